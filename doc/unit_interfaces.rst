@@ -1,0 +1,249 @@
+Unit interfaces
+===============
+
+The units of ``gsk_toe`` talk through the signals listed here. Types and
+widths are in ``rtl/gsk_pkg.sv``. Everything runs on ``i_clk`` and every unit
+is reset by ``i_rst_n``. A signal named ``*_valid`` without a matching
+``*_ready`` is a single-cycle pulse that the receiver must take. A
+``valid``/``ready`` pair transfers in each cycle in which both are high, and
+the sender holds its data stable from the first cycle of ``valid`` until the
+transfer. Every output listed as exported state is registered.
+
+Feed receive to dedup front
+---------------------------
+
+Each feed has three event pulses and no backpressure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - When
+     - Content
+   * - ``o_hdr_valid``
+     - once trigger bytes 0 to 11 are in and the Ethernet, VLAN, IPv4
+       (header checksum included), UDP header and group checks passed
+     - ``trig_hdr_t``: ID, session, template, patch count, ``malformed``
+       (reserved bit set, count above 4, or UDP payload shorter than
+       12 + 8 x count or longer than that by more than 32 bytes), arrival
+       time of the frame's start character, promised verdict cycle
+   * - ``o_fld_valid``
+     - once every patch value is in, at most 2 cycles after the last patch
+       byte is at the pins (the same rule applies to byte 11 when the count
+       is 0)
+     - all four patch values, zero above the count
+   * - ``o_vrd_valid``
+     - exactly once after every header event, no later than the promised
+       cycle
+     - good, or bad with a ``vrd_reason_e``
+
+The events of one feed are strictly ordered: header, then at most one fields
+event, then the verdict, and only then the next frame's header. A good
+verdict always follows a fields event. The promised cycle is the frame's end
+computed from the larger of the IPv4 total length and 46, plus the Ethernet
+and VLAN header, the FCS and the unit's fixed latency. A frame that has not
+ended by then gets a bad verdict (``VRD_LONG``) at that cycle and the rest of
+it is dropped.
+
+Dedup front to scheduler
+------------------------
+
+``o_enq_valid`` with ``enq_t`` appends an entry to the tail of its session's
+queue. It comes once the Bloom result is known, at most one a cycle, and is
+always accepted. ``o_ent_status`` exports the live state of all 64 entries.
+Per copy it gives presence, fields in, verdict known, good and reason, so that
+the scheduler can follow the verdict of the copy whose order it has issued
+even after the dedup front has switched the active copy. The session,
+template, count and ``malformed`` bit are those of the active copy.
+
+The dedup front switches the active copy by itself whenever the active copy's
+verdict turns bad and the other copy is present and not bad. When no copy is
+left, or the exact table finds the ID, or the dedup front has reported the
+trigger to the host (exact table full, possible duplicate), the entry becomes
+``dead``. A dead entry leaves the ID compare in the same cycle, so a later
+copy of that ID allocates a new entry. The scheduler unlinks a dead entry
+when it reaches the head of its queue.
+
+A takeover copy may carry a different session index than the copy that
+allocated the entry (a corrupted session byte on one feed). The scheduler
+compares ``session`` with the queue that holds the entry when the entry is at
+the head. On a mismatch it pops the entry and appends it to the queue of the
+new session, and repeats the session and cap checks there.
+
+The scheduler reports the end of its use of an entry on ``o_done``
+(``valid``/``ready``, ``done_t``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Meaning
+     - What the dedup front does
+   * - ``DONE_SENT``
+     - the order's FCS has been sent and its copy's verdict was good
+     - inserts the ID in the current Bloom set and the exact table, sends
+       the sent report, frees the entry once both inserts have landed
+   * - ``DONE_RETIRE``
+     - retired with ``outcome``, only after a good verdict of the active
+       copy
+     - inserts the ID, sends the trigger report, frees the entry after the
+       inserts
+   * - ``DONE_UNLINK``
+     - a dead entry has been unlinked
+     - frees the entry
+   * - ``DONE_ABORT``
+     - the frame built from ``copy`` was aborted on the wire
+     - sends the abort report; the entry stays linked and keeps whatever
+       active copy its state gives
+
+After ``DONE_SENT``, ``DONE_RETIRE`` or ``DONE_UNLINK`` the scheduler never
+names the entry again until it has been enqueued anew. The dedup front itself
+sends the reports that need no scheduler decision: overload at the header
+event, exact table full and possible duplicate once a copy's verdict is good.
+
+The order builder reads the field store with ``i_fld_rd_valid``, entry and
+copy. The patch values appear on ``o_fld_rd_data`` in the next cycle. The
+read port is free of conflicts with the field writes.
+
+Dedup front to exact table
+--------------------------
+
+Lookups and inserts use ``valid``/``ready``, each carrying the ID, the entry
+and the current generation tag sampled when the operation entered the dedup
+pipeline. A response pulse returns the entry index. An insert response means
+the write has landed, so a lookup issued after it sees the ID. Lookups are
+answered in order, and so are inserts. ``i_scrub_valid`` with a tag starts
+the scrub of every entry and overflow mark carrying that tag. ``o_scrub_busy``
+is high from the accepted request until the scrub is done. Live tags are the
+current one and the one before it, modulo 4.
+
+Scheduler to the transmit path
+------------------------------
+
+Each port's MAC arbitrates four classes. A class head is offered by its owner
+and, once valid, stays valid and unchanged until granted:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Owner
+     - Offer
+   * - new segment
+     - scheduler
+     - ``o_tx_req_valid``, ``tx_req_t`` (order or host segment)
+   * - retransmit
+     - retransmit manager
+     - ``o_rtx_req_valid``, ``rtx_req_t``
+   * - pure ACK
+     - TCP transmit
+     - ``o_ack_req_valid``
+   * - raw host frame
+     - host interface
+     - ``o_raw_tx_valid`` and length
+
+``o_grant_valid`` with the class is a pulse in a cycle in which that class is
+offered. Every unit that serves the frame samples the offer in that cycle:
+the order builder (new segments), TCP transmit (header for the new,
+retransmit and ACK classes), the retransmit manager (new segments, to copy
+their payload) and the host interface (raw frames). The MAC grants the next
+frame while the current one is on the wire, so at most two granted frames per
+port are outstanding. ``o_tx_start`` pulses in the cycle a frame's start
+character is driven. Every granted frame ends with exactly one
+``o_tx_done_valid`` pulse, in grant order, carrying the class, ``aborted``
+and, for a frame that never started, ``cancelled``.
+
+The header stream (TCP transmit) and the payload streams (order builder,
+retransmit manager, host interface) are ``valid``/``ready`` beats of 4 bytes,
+the first byte in lane 0 and ``keep`` on the last beat. The header is 54 bytes,
+or 58 with a VLAN tag, so its last beat carries two bytes; the MAC shifts the
+payload to follow it. A raw host frame is one stream from the destination
+address to the end of the payload, without FCS. The MAC starts a frame only
+when its header beat and its first payload beat are valid. From then on both
+sources deliver one beat a cycle. A source that runs dry makes the MAC abort
+the frame with ``ABORT_UNDERRUN``, which an assertion also flags.
+
+``o_wire_vrd`` gives the verdict of the oldest granted new segment that has
+not ended. A host segment is always known and good. The MAC never sends the
+FCS of a new segment whose verdict is not known and good. If the verdict is
+known bad before the start character, the frame is cancelled and its streams
+are drained. If it turns bad during the frame, or is still unknown when the
+FCS is due, the frame is aborted with ``ABORT_VERDICT`` or ``ABORT_LATE``.
+
+The order builder answers every granted new segment with ``o_psum_valid``
+and the 16-bit one's-complement sum of the payload, in grant order, no more
+than 8 cycles after the grant. For a host segment it is the sum that the host
+interface staged. TCP transmit needs the sum for the checksum in header beat
+12.
+
+Retransmit buffer
+-----------------
+
+The retransmit manager copies the payload beats of each new segment as the
+MAC takes them, allocating 64-byte blocks. The first block holds a
+``SEG_DESC_BYTES`` descriptor. A segment of ``len`` payload bytes needs
+ceil((len + 16) / 64) blocks. The blocks are reserved at the grant, so
+``o_free_blocks`` and ``o_sess_blocks`` (registered, one cycle after the
+grant) already count them. A committed segment is linked to its session,
+an aborted or cancelled one gives its blocks back, and ``wnd_upd_t`` with
+``una_moved`` frees every segment that ends at or below ``snd_una``.
+
+TCP transmit and receive
+------------------------
+
+TCP transmit applies commits, rollbacks, ACK events and session commands in
+one event pipeline. A commit of a new segment and an ACK event for the same
+session in the same cycle are applied commit first. Every change of
+``snd_una``, ``snd_wnd`` or ``snd_nxt`` is announced with one
+``o_wnd_upd_valid`` pulse carrying the new values (``snd_wnd`` already
+scaled). The scheduler keeps its usable window from these pulses and its own
+issues.
+
+TCP receive sends one ACK event per good segment of an installed session
+(``valid``/``ready``), exports ``rcv_nxt`` and the advertised window per
+session, and pulses ``o_ack_force_valid`` when a segment must be answered at
+once (out of order, duplicate, or a sequence outside the window). In-order
+payload goes to the host interface behind a descriptor on the first beat.
+TCP receive checks ``i_pay_space`` (free words of the payload FIFO) before it
+moves ``rcv_nxt``. Only TCP receive writes that FIFO, so the space cannot
+shrink between the check and the write.
+
+Host interface
+--------------
+
+The host interface owns every register and exports plain settings as
+``cfg_t`` and the group table as ``group_t`` entries. ``o_sess_cmd_valid``
+pulses with a ``sess_cmd_t``, and every unit that keeps session fields
+applies it in the same cycle. ``o_cycle`` counts clock cycles from reset and
+``o_ns_time`` is the nanosecond counter. Template bytes, descriptors and
+template commands reach the order builder on a ``cfg_req_t`` request that is
+held until ``o_cfg_done`` pulses with the response. The builder's address
+map is given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address (bytes)
+     - Content
+   * - ``0x0000`` to ``0x7ffc``
+     - template bytes, template ``t`` byte ``b`` at ``t * 256 + b``, four
+       bytes a word, byte ``b`` in bits 7:0 when ``b`` mod 4 is 0
+   * - ``0x8000 + t * 16``
+     - length in bits 8:0 (1 to 256)
+   * - ``0x8004 + t * 16``
+     - slots 0 and 1: offset in bits 7:0 and 23:16, width in bits 11:8 and
+       27:24 (1 to 8), enable in bits 15 and 31
+   * - ``0x8008 + t * 16``
+     - slots 2 and 3, same layout
+   * - ``0x800c + t * 16``
+     - write bit 0 = 1 to enable, 0 to disable; read bit 0 enabled, bit 1
+       in use, bits 31:16 base sum
+
+A write of template bytes or of a descriptor of an enabled or in-use template
+is refused with ``err``. An enable with an empty or out-of-range slot layout
+(offset plus width above the length, or two enabled slots overlapping) is
+refused with ``err``. The base sum and the default-byte sum of every slot are
+computed at enable.
+
+Statistics are pulse vectors, one bit per counter, indexed by the enums in
+the package. The host interface owns the counters.
