@@ -1,0 +1,106 @@
+module gsk_fifo #(
+    parameter int WIDTH = 32,
+    parameter int DEPTH = 4
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_valid,
+    output logic                       o_ready,
+    input  logic [          WIDTH-1:0] i_data,
+    output logic                       o_valid,
+    input  logic                       i_ready,
+    output logic [          WIDTH-1:0] o_data,
+    output logic [$clog2(DEPTH+1)-1:0] o_count
+);
+
+  localparam int PTR_W = $clog2(DEPTH);
+  localparam int COUNT_W = $clog2(DEPTH + 1);
+  localparam logic [PTR_W-1:0] LAST_PTR = PTR_W'(DEPTH - 1);
+  localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(DEPTH);
+
+  if (DEPTH < 2) begin : g_bad_depth
+    $error("gsk_fifo: DEPTH must be at least 2");
+  end
+
+  logic [WIDTH-1:0] mem[DEPTH];
+  logic [PTR_W-1:0] wr_ptr_r;
+  logic [PTR_W-1:0] rd_ptr_r;
+  logic [COUNT_W-1:0] count_r;
+  logic [COUNT_W-1:0] count_nxt;
+  logic full_r;
+  logic nonempty_r;
+  logic push;
+  logic pop;
+
+  function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
+    return (ptr == LAST_PTR) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // a full fifo refuses a push even in a cycle that pops
+  assign o_ready = !full_r;
+  assign o_valid = nonempty_r;
+  assign o_data = mem[rd_ptr_r];
+  assign o_count = count_r;
+
+  assign push = i_valid && o_ready;
+  assign pop = o_valid && i_ready;
+  assign count_nxt = count_r + COUNT_W'(push) - COUNT_W'(pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r <= '0;
+      rd_ptr_r <= '0;
+      count_r <= '0;
+      full_r <= 1'b0;
+      nonempty_r <= 1'b0;
+    end else begin
+      if (push) begin
+        wr_ptr_r <= next_ptr(wr_ptr_r);
+      end
+      if (pop) begin
+        rd_ptr_r <= next_ptr(rd_ptr_r);
+      end
+      count_r <= count_nxt;
+      full_r <= count_nxt == FULL_COUNT;
+      nonempty_r <= count_nxt != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      mem[wr_ptr_r] <= i_data;
+    end
+  end
+
+`ifndef SYNTHESIS
+  ready_only_when_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready == (count_r < FULL_COUNT));
+
+  valid_when_not_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (count_r != '0));
+
+  no_push_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> count_r < FULL_COUNT);
+
+  no_pop_when_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> count_r != '0);
+
+  count_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= DEPTH);
+
+  pointers_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(wr_ptr_r) < DEPTH && int'(rd_ptr_r) < DEPTH);
+
+  pointers_match_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'(wr_ptr_r) - int'(rd_ptr_r) + DEPTH) % DEPTH == int'(count_r) % DEPTH);
+
+  head_stable_while_stalled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && o_valid && !i_ready |=> o_valid && $stable(
+      o_data
+  ));
+`endif
+
+endmodule

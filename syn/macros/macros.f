@@ -1,0 +1,14 @@
+syn/macros/gsk_fakeram_model.sv
+syn/macros/gsk_fakeregfile_model.sv
+syn/macros/fakeram7_128x64.sv
+syn/macros/fakeram7_2048x39.sv
+syn/macros/fakeram7_256x256.sv
+syn/macros/fakeram7_256x32.sv
+syn/macros/fakeram7_256x34.sv
+syn/macros/fakeram7_64x256.sv
+syn/macros/fakeram_256x128.sv
+syn/macros/fakeram_256x64.sv
+syn/macros/fakeram_512x8.sv
+syn/macros/fakeregfile_128x64.sv
+syn/macros/fakeregfile_32x46.sv
+syn/macros/fakeregfile_64x64.sv
