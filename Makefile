@@ -1,0 +1,137 @@
+BUILD := build
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+RUMUR ?= rumur
+MODEL_CC ?= cc
+MODEL_TIMEOUT ?= 300
+TESTS ?=
+
+include tools/tools.mk
+
+# whole-design builds as top:file-list pairs
+BUILDS :=
+
+UNITS := \
+  feed_rx:gsk_feed_rx \
+  dedup:gsk_dedup \
+  exact:gsk_exact_table \
+  sched:gsk_trigger_sched \
+  build:gsk_order_build \
+  tcp_tx:gsk_tcp_tx \
+  retx:gsk_retx \
+  tcp_rx:gsk_tcp_rx \
+  mac_tx:gsk_mac_tx \
+  host_if:gsk_host_if
+
+LINT_WAIVERS := rtl/lint_waivers.vlt
+SLANG_FLAGS := -Wextra -Wconversion -Werror
+VERILATOR_LINT_FLAGS := --lint-only -Wall
+
+comma := ,
+BASE_INPUTS := rtl/gsk_pkg.sv,rtl/common.f
+
+list_files = $(filter %.sv %.v,$(shell cat $(1)))
+modules_in = $(shell sed -n 's/^module[[:space:]]\{1,\}\([A-Za-z0-9_]\{1,\}\).*/\1/p' $(1))
+unit_name = $(firstword $(subst :, ,$(1)))
+unit_top = $(lastword $(subst :, ,$(1)))
+check_top = $(firstword $(subst :, ,$(1)))
+check_inputs = $(subst $(comma), ,$(lastword $(subst :, ,$(1))))
+input_args = $(foreach item,$(1),$(if $(filter %.f,$(item)),-f $(item),$(item)))
+
+COMMON_TOPS := $(if $(wildcard rtl/common.f),$(call modules_in,$(call list_files,rtl/common.f)))
+COMMON_CHECKS := $(foreach top,$(COMMON_TOPS),$(top):$(BASE_INPUTS))
+UNIT_CHECKS := $(foreach unit,$(UNITS),$(if $(wildcard rtl/$(call unit_name,$(unit)).f),$(call unit_top,$(unit)):$(BASE_INPUTS)$(comma)rtl/$(call unit_name,$(unit)).f))
+CHECKS := $(BUILDS) $(UNIT_CHECKS) $(COMMON_CHECKS)
+
+.PHONY: all lint lint-waivers test elab model ci clean
+
+all: ci
+
+# lint
+
+define lint_rule
+.PHONY: lint-$(call check_top,$(1))
+lint: lint-$(call check_top,$(1))
+lint-$(call check_top,$(1)): lint-waivers
+	@for input in $(call check_inputs,$(1)); do \
+	  test -f $$$$input || { echo "error: $$$$input not found"; exit 1; }; \
+	done
+	$(VERILATOR) $(VERILATOR_LINT_FLAGS) $(wildcard $(LINT_WAIVERS)) --top-module $(call check_top,$(1)) $(call input_args,$(call check_inputs,$(1)))
+	$(SLANG) $(SLANG_FLAGS) --top $(call check_top,$(1)) $(call input_args,$(call check_inputs,$(1))) > $(BUILD)/lint/$(call check_top,$(1)).slang.log 2>&1 || { cat $(BUILD)/lint/$(call check_top,$(1)).slang.log; exit 1; }
+endef
+
+$(foreach check,$(CHECKS),$(eval $(call lint_rule,$(check))))
+
+lint:
+	@test -n "$(strip $(CHECKS))" || { echo "error: no build or unit file list to lint"; exit 1; }
+	@echo "lint passed: $(foreach check,$(CHECKS),$(call check_top,$(check)))"
+
+# every waiver sits in one file, each with a comment line above it
+lint-waivers:
+	@mkdir -p $(BUILD)/lint
+	@awk 'function reason(line) { return line ~ /^[[:space:]]*\/\/[[:space:]]*[a-z]/ && line !~ /lint_o(n|ff)/ } \
+	  function fail(file, line) { printf "error: %s:%d: waiver without a reason next to it\n", file, line; bad = 1 } \
+	  FNR == 1 { if (pending) fail(pending_file, pending); previous = ""; pending = 0 } \
+	  NF && pending { if (!reason($$0)) fail(FILENAME, pending); pending = 0 } \
+	  /lint_off/ { if (!reason(previous)) { pending = FNR; pending_file = FILENAME } } \
+	  NF { previous = $$0 } \
+	  END { if (pending) fail(pending_file, pending); exit bad }' \
+	  $(wildcard $(LINT_WAIVERS)) $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.v')
+
+# tests
+
+test:
+	$(PYTHON) dv/scripts/run_tests.py -j $(JOBS) --sim $(SIM_RUN) --build $(BUILD)/tests $(TESTS)
+
+# elaboration in synthesis
+
+define elab_rule
+.PHONY: elab-$(call check_top,$(1))
+elab: elab-$(call check_top,$(1))
+elab-$(call check_top,$(1)):
+	@mkdir -p $(BUILD)/elab
+	$(ELAB_RUN) $(call check_top,$(1)) $(call check_inputs,$(1)) > $(BUILD)/elab/$(call check_top,$(1)).log 2>&1 || { cat $(BUILD)/elab/$(call check_top,$(1)).log; exit 1; }
+endef
+
+$(foreach check,$(CHECKS),$(eval $(call elab_rule,$(check))))
+
+elab:
+	@test -n "$(strip $(CHECKS))" || { echo "error: no build or unit file list to elaborate"; exit 1; }
+	@echo "elab passed: $(foreach check,$(CHECKS),$(call check_top,$(check)))"
+
+# protocol models, outside CI
+
+MODELS := $(wildcard dv/model/*.m)
+
+define model_rule
+.PHONY: model-$(basename $(notdir $(1)))
+model: model-$(basename $(notdir $(1)))
+model-$(basename $(notdir $(1))):
+	@mkdir -p $(BUILD)/model
+	$(RUMUR) --output $(BUILD)/model/$(basename $(notdir $(1))).c $(1)
+	$(MODEL_CC) -O2 -mcx16 -o $(BUILD)/model/$(basename $(notdir $(1))) $(BUILD)/model/$(basename $(notdir $(1))).c -lpthread
+	timeout $(MODEL_TIMEOUT) $(BUILD)/model/$(basename $(notdir $(1))) > $(BUILD)/model/$(basename $(notdir $(1))).log 2>&1; \
+	  status=$$$$?; tail -n 20 $(BUILD)/model/$(basename $(notdir $(1))).log; \
+	  if [ $$$$status -eq 124 ]; then echo "error: $(1) ran past $(MODEL_TIMEOUT) s"; fi; exit $$$$status
+endef
+
+$(foreach model,$(MODELS),$(eval $(call model_rule,$(model))))
+
+model:
+	@test -n "$(MODELS)" || { echo "error: no model in dv/model"; exit 1; }
+	@echo "models passed: $(MODELS)"
+
+# continuous integration
+
+ci:
+	@failed=""; \
+	for target in lint test elab; do \
+	  $(MAKE) --no-print-directory $$target || failed="$$failed $$target"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "ci failed:$$failed"; exit 1; fi; \
+	echo "ci passed"
+
+clean:
+	rm -rf $(BUILD) obj_dir
