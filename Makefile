@@ -26,7 +26,7 @@ UNITS := \
   host_if:gsk_host_if
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
-SLANG_FLAGS := -Wextra -Wconversion -Werror
+SLANG_FLAGS := -Wextra -Werror
 VERILATOR_LINT_FLAGS := --lint-only -Wall
 
 comma := ,

@@ -1,0 +1,356 @@
+Dedup front
+===========
+
+The dedup front (``gsk_dedup``) keeps the first copy of every trigger ID that
+arrives on feed A or feed B and hands it to the scheduler as an in-flight
+entry. It holds the 64 in-flight entries with their ID compare, a partitioned
+Bloom filter of three sets, the generation control that ages the Bloom sets
+and the exact table, the per-feed field stores and the report path to the
+host. Its ports and the meaning of every signal at them are given in Unit
+interfaces.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``gsk_dedup``
+     - input registers, feed arbitration, Bloom result stage, exact-table
+       queues, operation counts, statistics
+   * - ``gsk_dedup_table``
+     - entry state, ID compare and allocation, copy events, takeover,
+       entry release
+   * - ``gsk_dedup_bloom``
+     - 12 Bloom arrays, lookup and insert ports, background clear
+   * - ``gsk_dedup_gen``
+     - roles of the three sets, generation tag, swap, clear and scrub start
+   * - ``gsk_dedup_store``
+     - field store, takeover header store and report store, one of each
+       per feed
+   * - ``gsk_dedup_report``
+     - done handshake, trigger and abort report FIFOs
+   * - ``gsk_dedup_pkg``
+     - unit-local types and the Bloom hash helpers
+
+Header path
+-----------
+
+Header, fields and verdict events are registered on input. At most one
+header event enters the compare stage per cycle. Feed A goes first when both
+feeds raise a header in the same cycle, and the B event then waits one cycle
+in a skid register. Because header events of one feed are at least 16 cycles
+apart, one skid register is enough.
+
+In the compare stage the ID is compared with every entry that is busy and not
+dead. The outcome is decided in the same cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Compare
+     - Entry state
+     - Outcome
+     - Statistic
+   * - hit
+     - not committed, no copy from this feed
+     - attached as this feed's copy
+     - ``DST_ATTACH``
+   * - hit
+     - not committed, copy from this feed present
+     - dropped
+     - ``DST_SAME_FEED``
+   * - hit
+     - committed
+     - dropped as a duplicate
+     - ``DST_DUP_COMPARE``
+   * - miss
+     - a free entry exists
+     - lowest free entry allocated, exact pending
+     - ``DST_NEW``
+   * - miss
+     - no free entry
+     - overload report, ID not recorded
+     - ``DST_OVERLOAD``
+
+The allocation is written at the end of the compare cycle, so a header event
+in the next cycle (the other copy one cycle later, or B out of the skid
+register) already meets the new entry. No forwarding is needed.
+
+The Bloom arrays are read in the compare cycle itself, with row and bit
+indices hashed while the event sits in the input register. Every header event
+reads them, and the result is used only for a new entry. In the next cycle a
+Bloom miss clears ``exact_pend`` and a Bloom hit (``DST_BLOOM_HIT``) queues an
+exact lookup for the entry. Both enqueue the entry with ``o_enq`` one cycle
+later. The exact lookup queue holds 64 requests, one per entry, so it never
+refuses one. The exact-table answers are applied as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Exact answer
+     - Entry
+   * - ``EXACT_NEW``
+     - ``exact_pend`` cleared
+   * - ``EXACT_FOUND``
+     - dead at once (``DST_DUP_EXACT``)
+   * - ``EXACT_FULL``
+     - stays exact pending until a copy is good, then an
+       ``OUT_EXACT_FULL`` report is sent and the entry is dead
+   * - ``EXACT_OVERFLOW``
+     - the same with ``OUT_POSSIBLE_DUP``
+
+Note that a full or overflow report records nothing. A copy that arrives
+after the entry is dead allocates a new entry and can report again.
+
+Copies and takeover
+-------------------
+
+A fields or verdict event updates the copy of its feed in the entry that the
+feed's last header attached to or allocated. When the event is processed in
+the same cycle as its own header's compare (feed B after a skid cycle), it
+takes the compare's target directly. A copy that was dropped, and every event
+after the entry is freed, is ignored. A fields event also writes the four
+patch values into the feed's field store at the entry's row.
+
+An entry becomes dead in the cycle in which no copy is left that is present
+and not bad, unless it has committed. A dead entry leaves the compare at
+once. When the active copy turns bad and the other copy is present and not
+bad, the dedup front reads the other copy's header word (session, template,
+count, ``malformed``, promised verdict cycle, arrival cycle) and switches
+``active_copy`` one cycle later (``DST_TAKEOVER``). One takeover is started
+per cycle.
+
+``arrival_cyc`` is taken from a cycle counter of the unit that starts at
+reset. It counts the same cycles as the host interface counter, so deadlines
+computed from the two agree up to the fixed offset between the two resets'
+first cycles.
+
+Commit and release
+------------------
+
+``DONE_SENT`` and ``DONE_RETIRE`` mark the entry committed. The ID stays in
+the compare, where any later copy is dropped as a duplicate, until both the
+Bloom insert and the exact insert have landed. The entry is then freed in the
+same cycle. Both inserts sample the current set and generation tag when the
+done is accepted. ``DONE_UNLINK`` frees a dead entry, or marks it to be freed
+when its exact lookup answers if that lookup is still outstanding.
+``DONE_ABORT`` only sends an abort report.
+
+``o_done_ready`` is low while an exact-table report is being taken, while a
+report FIFO could not take one more record, or while either insert queue (4
+deep) is full.
+
+Bloom filter
+------------
+
+The filter has three sets (current, previous, standby) of four partitions.
+Partition ``k`` is indexed by ``bloom_hash(id, k)``: bits 14:7 select one of
+256 rows and bits 6:0 one of the 128 bits in the row. Each partition is one
+``gsk_ram_sp`` of 256 x 128. An ID is present in a set when all four of its
+bits are set, and a lookup hits when the ID is present in the current or the
+previous set.
+
+Each array has one port per cycle. The users are ranked as follows:
+
+#. the lookup of the header in the compare stage (current and previous sets),
+#. the insert, which reads its row in one cycle and writes it in a later one,
+#. the clear of the standby set, one row of all four partitions per cycle.
+
+An insert therefore waits while a lookup uses its set, and a lookup can fall
+between the insert's read and its write. Such a lookup reads the row without
+the insert's bit. To avoid a false miss, the insert's row and bit are compared
+with the lookup's and the match is ORed into the lookup result (bypass). The
+bypass covers the whole window from the cycle after the insert's read to the
+cycle of its write. A lookup never shares a cycle with the write, so a lookup
+after the write reads the new row. The entry of the inserted ID stays in the
+compare until the write has landed, so the bypass is needed for the false
+positive rate rather than for correctness of the same ID.
+
+Generations
+-----------
+
+A generation closes after 4,096 inserts or after ``i_gen_period`` cycles
+since it opened, whichever comes first (0 disables the period). The swap
+then waits until the standby set is clear and no exact-table scrub is
+requested or running. This is slightly stronger than waiting for the scrub of
+the tag about to be reused only. On the swap the standby set becomes current,
+the current set becomes previous, the previous set becomes standby, and the
+generation tag (``o_gen_tag``) increments modulo 4.
+
+Every Bloom lookup (with its exact lookup, if any), Bloom insert and exact
+insert is counted when it starts, by the parity of the tag it sampled, and
+uncounted when it has finished with the arrays. After a swap the clear of the
+new standby set and the scrub of the tag that died (the new tag minus 2) start
+only when the count of the old parity is zero. The dedup window is therefore
+between one and two generations.
+
+After reset all three sets are cleared in 256 cycles. ``o_init_done`` rises
+when that sweep and the exact table's initialization are both done. Header
+events are refused until then.
+
+Reports
+-------
+
+Trigger reports leave through an 8-deep FIFO and abort reports through a
+4-deep FIFO. Reports that need a copy's arrival time and session read the
+feed's report store in the cycle the done (or the exact-table report) is
+taken and are written to the FIFO in the next cycle. Overload reports are
+built from the header itself and wait in a 4-deep queue in front of the
+trigger FIFO, which they enter in cycles without another report. The host
+interface must keep draining trigger reports, because an overload cannot be
+held back at a feed. An assertion flags a full overload queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Report
+     - ``outcome``
+     - ``feed``
+     - ``port``, ``seq``, ``ts_order``
+   * - overload
+     - ``OUT_OVERLOAD``
+     - header's feed
+     - zero
+   * - exact table full or overflow
+     - ``OUT_EXACT_FULL``, ``OUT_POSSIBLE_DUP``
+     - a good copy, the active one if it is good
+     - zero
+   * - sent
+     - ``OUT_SENT``
+     - done ``copy``
+     - from the done
+   * - retired
+     - done ``outcome``
+     - done ``copy``
+     - from the done
+   * - abort (``abort_rpt_t``)
+     - done ``abort_reason`` and the copy's verdict reason
+     - done ``copy``
+     - from the done
+
+Latencies
+---------
+
+Cycle 0 is the cycle in which the event is at the unit's inputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+   * - header (A, or B alone)
+     - entry in ``o_ent_status``
+     - 2
+   * - header (A, or B alone)
+     - ``o_enq_valid``
+     - 3
+   * - header after a Bloom hit
+     - ``o_xlkp_valid``
+     - 3
+   * - header overloaded
+     - ``o_trig_rpt_valid``, host ready
+     - 3
+   * - fields or verdict event
+     - ``fields_in`` or verdict in ``o_ent_status``, field store readable
+     - 2
+   * - verdict that leaves no copy
+     - ``dead``
+     - 2
+   * - verdict that starts a takeover
+     - new ``active_copy`` and its fields
+     - 4
+   * - exact lookup response
+     - ``o_ent_status``
+     - 1
+   * - ``i_fld_rd_valid``
+     - ``o_fld_rd_data``
+     - 1
+   * - done accepted
+     - ``o_trig_rpt_valid`` or ``o_abort_rpt_valid``, empty FIFO
+     - 2
+
+A header of feed B that arrives in the same cycle as one of feed A is one
+cycle later on every line.
+
+Assertions
+----------
+
+Each module ends with concurrent assertions. Among them:
+
+* an ID matches at most one live entry, and a dead entry never matches or
+  attaches,
+* every header event has exactly one outcome,
+* an entry is freed only after the scheduler's done and, for a commit, after
+  both inserts have landed,
+* the done kinds arrive only for entries in a matching state,
+* an insert never reads or writes in a cycle in which a lookup uses its set,
+  the clear never touches a set in use, and a lookup that meets an insert of
+  its own ID in the read-modify-write window hits,
+* a swap happens only with the standby set clear and no scrub pending, and
+  the old parity's count is zero at every swap,
+* the operation counts never underflow or overflow,
+* report FIFOs are never pushed while full and every handshake holds its data.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/dedup/tb_gsk_dedup.sv``) drives both feeds and
+contains a behavioural exact table, a behavioural scheduler and a
+transaction-level reference model. It checks that every ID with a good copy
+gets exactly one commit or one report (overloads and full-bucket reports
+aside), that no ID commits twice inside its window, every report field, every
+abort report and the field store contents read back at random. Its phases are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Traffic
+   * - skews
+     - both copies in the same cycle, and each feed ahead by 1 to 8 cycles
+   * - bad copies
+     - speculative sends, aborts, takeovers, both copies bad
+   * - resend
+     - copies of committed IDs, found in the compare or through the exact table
+   * - exact answers
+     - committed IDs missing from the exact table, answered full or overflow
+   * - overload
+     - scheduler stopped until the table is full
+   * - swaps
+     - 400-cycle generations, slow exact lookups and backpressure, so that
+       swaps land during exact lookups and inserts race the clear and scrub
+   * - after reset
+     - reset with traffic in flight, then a header in the first cycles after
+       initialization
+   * - random
+     - 1,500 triggers, random skews and verdicts, backpressure on every
+       handshake
+   * - false positives (``+test=fp``)
+     - random unique IDs on both feeds, 4,096 per generation, five generations
+
+The false-positive phase prints ``FIGURE bloom_exact_path_fraction`` and fails
+above 0.1 %. It counts first copies from the first swap on, when the previous
+set is full.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Result
+   * - ``dedup_unit``, simulator
+     - 1, 2, 3
+     - pass
+   * - ``dedup_unit_vl``, Verilator
+     - 1 to 5
+     - pass
+   * - ``dedup_bloom_fp``, simulator
+     - 1
+     - 2 Bloom hits in 16,384 first copies (0.0122 %)
+   * - ``dedup_bloom_fp_vl``, Verilator
+     - 2
+     - 7 Bloom hits in 16,383 first copies (0.0427 %)
+
+Synthesis and timing of the unit have not been run yet.

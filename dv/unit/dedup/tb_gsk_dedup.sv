@@ -1,0 +1,987 @@
+module tb_gsk_dedup;
+  import gsk_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int FEED_SPACING = 16;
+  localparam int FP_GENERATIONS = 5;
+  localparam real FP_TARGET = 0.1;
+
+  typedef struct {
+    trig_id_t    id;
+    sess_t       session;
+    tpl_t        tpl;
+    logic [2:0]  patch_cnt;
+    logic        malformed;
+    bit          good;
+    vrd_reason_e reason;
+    bit          send_fields;
+    int          fld_delay;
+    int          vrd_delay;
+    longint      earliest;
+  } frame_t;
+
+  typedef struct {
+    exact_req_t req;
+    longint     due;
+  } xreq_t;
+
+  typedef struct {
+    sess_t session;
+    ts_t   ts;
+  } copy_seen_t;
+
+  logic                             clk;
+  logic                             rst_n;
+  longint                           cycle;
+  int                               seed = 1;
+  string                            test_name = "unit";
+
+  // dut ports
+  logic           [  NUM_FEEDS-1:0] hdr_valid;
+  trig_hdr_t      [  NUM_FEEDS-1:0] hdr;
+  logic           [  NUM_FEEDS-1:0] fld_valid;
+  patches_t       [  NUM_FEEDS-1:0] fld;
+  logic           [  NUM_FEEDS-1:0] vrd_valid;
+  verdict_t       [  NUM_FEEDS-1:0] vrd;
+  logic           [           31:0] gen_period;
+  logic                             enq_valid;
+  enq_t                             enq;
+  ent_status_t    [NUM_ENTRIES-1:0] status;
+  logic                             done_valid;
+  logic                             done_ready;
+  done_t                            done;
+  logic                             fld_rd_valid;
+  entry_t                           fld_rd_entry;
+  logic                             fld_rd_copy;
+  patches_t                         fld_rd_data;
+  logic                             xlkp_valid;
+  logic                             xlkp_ready;
+  exact_req_t                       xlkp;
+  logic                             xlkp_rsp_valid;
+  exact_rsp_t                       xlkp_rsp;
+  logic                             xins_valid;
+  logic                             xins_ready;
+  exact_req_t                       xins;
+  logic                             xins_rsp_valid;
+  exact_ins_rsp_t                   xins_rsp;
+  logic                             xscrub_valid;
+  logic                             xscrub_ready;
+  gen_tag_t                         xscrub_tag;
+  logic                             xscrub_busy;
+  logic                             xinit_done;
+  logic                             trig_rpt_valid;
+  logic                             trig_rpt_ready;
+  trig_rpt_t                        trig_rpt;
+  logic                             abort_rpt_valid;
+  logic                             abort_rpt_ready;
+  abort_rpt_t                       abort_rpt;
+  logic                             init_done;
+  gen_tag_t                         gen_tag;
+  logic           [  DST_COUNT-1:0] stat;
+
+  gsk_dedup u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_hdr_valid      (hdr_valid),
+      .i_hdr            (hdr),
+      .i_fld_valid      (fld_valid),
+      .i_fld            (fld),
+      .i_vrd_valid      (vrd_valid),
+      .i_vrd            (vrd),
+      .i_gen_period     (gen_period),
+      .i_ns_time        ('0),
+      .o_enq_valid      (enq_valid),
+      .o_enq            (enq),
+      .o_ent_status     (status),
+      .i_done_valid     (done_valid),
+      .o_done_ready     (done_ready),
+      .i_done           (done),
+      .i_fld_rd_valid   (fld_rd_valid),
+      .i_fld_rd_entry   (fld_rd_entry),
+      .i_fld_rd_copy    (fld_rd_copy),
+      .o_fld_rd_data    (fld_rd_data),
+      .o_xlkp_valid     (xlkp_valid),
+      .i_xlkp_ready     (xlkp_ready),
+      .o_xlkp           (xlkp),
+      .i_xlkp_rsp_valid (xlkp_rsp_valid),
+      .i_xlkp_rsp       (xlkp_rsp),
+      .o_xins_valid     (xins_valid),
+      .i_xins_ready     (xins_ready),
+      .o_xins           (xins),
+      .i_xins_rsp_valid (xins_rsp_valid),
+      .i_xins_rsp       (xins_rsp),
+      .o_xscrub_valid   (xscrub_valid),
+      .i_xscrub_ready   (xscrub_ready),
+      .o_xscrub_tag     (xscrub_tag),
+      .i_xscrub_busy    (xscrub_busy),
+      .i_xinit_done     (xinit_done),
+      .o_trig_rpt_valid (trig_rpt_valid),
+      .i_trig_rpt_ready (trig_rpt_ready),
+      .o_trig_rpt       (trig_rpt),
+      .o_abort_rpt_valid(abort_rpt_valid),
+      .i_abort_rpt_ready(abort_rpt_ready),
+      .o_abort_rpt      (abort_rpt),
+      .o_init_done      (init_done),
+      .o_gen_tag        (gen_tag),
+      .o_stat           (stat)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > longint'(WATCHDOG_CYCLES)) begin
+      $fatal(1, "watchdog: no finish after %0d cycles", cycle);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // knobs of the current phase
+  int         ready_pct = 100;
+  int         xlkp_lat_max = 6;
+  int         sched_run = 1;
+  int         spec_pct = 30;
+  int         retire_pct = 10;
+  int         rpt_ready_pct = 100;
+  bit         traffic_on = 1'b1;
+
+  // ---------------------------------------------------------------------
+  // reference model, transaction level
+  bit         good_any            [trig_id_t];
+  int         commits             [trig_id_t];
+  int         overloads           [trig_id_t];
+  int         xreports            [trig_id_t];
+  bit         force_full          [trig_id_t];
+  bit         force_overflow      [trig_id_t];
+  bit         relaxed             [trig_id_t];
+  bit         committed_ids       [trig_id_t];
+  copy_seen_t seen                [NUM_FEEDS] [trig_id_t];
+  trig_rpt_t  expect_trig         [        $];
+  abort_rpt_t expect_abort        [        $];
+  int         checks_enq;
+  int         checks_trig;
+  int         checks_abort;
+  int         checks_fld;
+  int         checks_outcome;
+  int         checks_scrub;
+  longint     stat_count          [DST_COUNT];
+  longint     fp_new;
+  longint     fp_hit;
+  bit         fp_count_on;
+
+  function automatic bit pct(input int percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  function automatic trig_id_t random_id();
+    return {$urandom(), $urandom()};
+  endfunction
+
+  longint   gen_at_commit[trig_id_t];
+  longint   generation;
+  gen_tag_t gen_tag_seen;
+
+  // generations counted from the tag output, which wraps
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      generation   <= 0;
+      gen_tag_seen <= '0;
+    end else if (gen_tag != gen_tag_seen) begin
+      generation   <= generation + 1;
+      gen_tag_seen <= gen_tag;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // feed drivers
+  frame_t feed_q   [NUM_FEEDS] [$];
+  longint feed_free[NUM_FEEDS];
+  bit     feed_busy[NUM_FEEDS];
+
+  task automatic drive_feed(input int feed);
+    frame_t frame;
+    longint start;
+    forever begin
+      @(posedge clk);
+      hdr_valid[feed] <= 1'b0;
+      fld_valid[feed] <= 1'b0;
+      vrd_valid[feed] <= 1'b0;
+      if (feed_q[feed].size() == 0 || !traffic_on) begin
+        feed_busy[feed] = 1'b0;
+        continue;
+      end
+      if (cycle < feed_q[feed][0].earliest || cycle < feed_free[feed]) begin
+        continue;
+      end
+      feed_busy[feed] = 1'b1;
+      frame = feed_q[feed].pop_front();
+      start = cycle;
+      hdr_valid[feed] <= 1'b1;
+      hdr[feed].id <= frame.id;
+      hdr[feed].session <= frame.session;
+      hdr[feed].tpl <= frame.tpl;
+      hdr[feed].patch_cnt <= frame.patch_cnt;
+      hdr[feed].malformed <= frame.malformed;
+      hdr[feed].ts_arrival <= {32'(feed), 32'(cycle)};
+      hdr[feed].verdict_cyc <= CYC_W'(cycle + 40);
+      if (committed_ids.exists(frame.id) && generation > gen_at_commit[frame.id] + 1) begin
+        relaxed[frame.id] = 1'b1;
+      end
+      // a resend inside the window meets the first copy's entry, so that copy's header stays
+      if (!seen[feed].exists(
+              frame.id
+          ) || relaxed.exists(
+              frame.id
+          ) || force_full.exists(
+              frame.id
+          ) || force_overflow.exists(
+              frame.id
+          )) begin
+        seen[feed][frame.id] = '{session: frame.session, ts: {32'(feed), 32'(cycle)}};
+      end
+      if (frame.good) begin
+        good_any[frame.id] = 1'b1;
+      end
+      if (!commits.exists(frame.id)) begin
+        commits[frame.id] = 0;
+      end
+      @(posedge clk);
+      hdr_valid[feed] <= 1'b0;
+      repeat (frame.fld_delay - 1) @(posedge clk);
+      if (frame.send_fields) begin
+        fld_valid[feed] <= 1'b1;
+        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          fld[feed][slot] <= {frame.id[31:0], 8'(feed), 8'(slot), frame.id[47:32]};
+        end
+      end
+      @(posedge clk);
+      fld_valid[feed] <= 1'b0;
+      repeat (frame.vrd_delay - 1) @(posedge clk);
+      vrd_valid[feed]  <= 1'b1;
+      vrd[feed].good   <= frame.good;
+      vrd[feed].reason <= frame.good ? VRD_GOOD : frame.reason;
+      feed_free[feed] = (start + FEED_SPACING > cycle + 1) ? start + FEED_SPACING : cycle + 1;
+      // a window that may have closed around the header makes the copy free to commit again
+      if (committed_ids.exists(frame.id) && generation > gen_at_commit[frame.id] + 1) begin
+        relaxed[frame.id] = 1'b1;
+        seen[feed][frame.id] = '{session: frame.session, ts: {32'(feed), 32'(start)}};
+      end
+    end
+  endtask
+
+  // one trigger, copies on the feeds chosen with skews from now
+  task automatic send_trigger(input trig_id_t id, input bit on_a, input bit on_b, input int skew_a,
+                              input int skew_b, input bit good_a, input bit good_b);
+    frame_t frame;
+    frame.id = id;
+    frame.session = sess_t'($urandom());
+    frame.tpl = tpl_t'($urandom());
+    frame.patch_cnt = 3'($urandom_range(4, 0));
+    frame.malformed = pct(5);
+    frame.reason = VRD_FCS;
+    frame.fld_delay = $urandom_range(4, 1);
+    frame.vrd_delay = $urandom_range(12, 1);
+    for (int feed = 0; feed < NUM_FEEDS; feed++) begin
+      if (feed == 0 ? on_a : on_b) begin
+        frame.good = feed == 0 ? good_a : good_b;
+        frame.send_fields = frame.good || pct(50);
+        frame.reason = frame.good ? VRD_GOOD : vrd_reason_e'($urandom_range(7, 1));
+        frame.earliest = cycle + (feed == 0 ? skew_a : skew_b);
+        frame.fld_delay = $urandom_range(4, 1);
+        frame.vrd_delay = $urandom_range(12, 1);
+        feed_q[feed].push_back(frame);
+      end
+    end
+  endtask
+
+  task automatic wait_feeds_idle();
+    do begin
+      @(posedge clk);
+    end while (feed_q[0].size() != 0 || feed_q[1].size() != 0 || feed_busy[0] || feed_busy[1]);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // exact table, behavioural
+  gen_tag_t xtable      [trig_id_t];
+  xreq_t    xlkp_q      [        $];
+  xreq_t    xins_q      [        $];
+  int       scrub_left;
+  gen_tag_t scrub_tag_r;
+
+  function automatic bit tag_live(input gen_tag_t tag, input gen_tag_t cur);
+    return tag == cur || tag == cur - 2'd1;
+  endfunction
+
+  always @(posedge clk) begin
+    xlkp_rsp_valid <= 1'b0;
+    xins_rsp_valid <= 1'b0;
+    if (!rst_n) begin
+      xlkp_q.delete();
+      xins_q.delete();
+      xtable.delete();
+      scrub_left = 0;
+      xscrub_busy  <= 1'b0;
+      xscrub_ready <= 1'b0;
+      xlkp_ready   <= 1'b0;
+      xins_ready   <= 1'b0;
+    end else begin
+      if (xlkp_valid && xlkp_ready) begin
+        xlkp_q.push_back('{req: xlkp, due: cycle + $urandom_range(xlkp_lat_max, 1)});
+      end
+      if (xins_valid && xins_ready) begin
+        xins_q.push_back('{req: xins, due: cycle + $urandom_range(4, 1)});
+      end
+      if (xlkp_q.size() != 0 && cycle >= xlkp_q[0].due) begin
+        xreq_t request;
+        exact_result_e result;
+        request = xlkp_q.pop_front();
+        if (xtable.exists(
+                request.req.id
+            ) && tag_live(
+                xtable[request.req.id], request.req.cur_tag
+            )) begin
+          result = EXACT_FOUND;
+        end else if (force_full.exists(request.req.id)) begin
+          result = EXACT_FULL;
+        end else if (force_overflow.exists(request.req.id)) begin
+          result = EXACT_OVERFLOW;
+        end else begin
+          result = EXACT_NEW;
+        end
+        xlkp_rsp_valid  <= 1'b1;
+        xlkp_rsp.entry  <= request.req.entry;
+        xlkp_rsp.result <= result;
+      end
+      if (xins_q.size() != 0 && cycle >= xins_q[0].due) begin
+        xreq_t request;
+        request = xins_q.pop_front();
+        xtable[request.req.id] = request.req.cur_tag;
+        xins_rsp_valid <= 1'b1;
+        xins_rsp.entry <= request.req.entry;
+        xins_rsp.overflowed <= 1'b0;
+      end
+
+      // scrub, checking that nothing in flight still counts the tag as live
+      if (xscrub_valid && xscrub_ready) begin
+        foreach (xlkp_q[i]) begin
+          if (tag_live(xscrub_tag, xlkp_q[i].req.cur_tag)) begin
+            $fatal(1, "scrub of tag %0d while a lookup with tag %0d is in flight", xscrub_tag,
+                   xlkp_q[i].req.cur_tag);
+          end
+        end
+        foreach (xins_q[i]) begin
+          if (xins_q[i].req.cur_tag == xscrub_tag) begin
+            $fatal(1, "scrub of tag %0d while an insert of that tag is in flight", xscrub_tag);
+          end
+        end
+        if (xlkp_valid && tag_live(xscrub_tag, xlkp.cur_tag)) begin
+          $fatal(1, "scrub of tag %0d while a lookup with tag %0d waits", xscrub_tag, xlkp.cur_tag);
+        end
+        checks_scrub++;
+        scrub_left  = $urandom_range(60, 4);
+        scrub_tag_r = xscrub_tag;
+        xscrub_busy <= 1'b1;
+      end else if (scrub_left > 0) begin
+        scrub_left--;
+        if (scrub_left == 0) begin
+          foreach (xtable[id]) begin
+            if (xtable[id] == scrub_tag_r) begin
+              xtable.delete(id);
+            end
+          end
+          xscrub_busy <= 1'b0;
+        end
+      end
+      xscrub_ready <= pct(ready_pct) && !xscrub_busy && scrub_left == 0;
+      xlkp_ready   <= pct(ready_pct);
+      xins_ready   <= pct(ready_pct);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // scheduler, behavioural
+  bit linked     [NUM_ENTRIES];
+  int spec_copy  [NUM_ENTRIES];
+  int hold       [NUM_ENTRIES];
+  int entry_order[          $];
+
+  function automatic bit copy_is_good(input copy_status_t copy);
+    return copy.vrd_known && copy.vrd_good;
+  endfunction
+
+  function automatic bit copy_is_bad(input copy_status_t copy);
+    return copy.vrd_known && !copy.vrd_good;
+  endfunction
+
+  function automatic void accept_done(input done_t accepted);
+    trig_id_t   id;
+    trig_rpt_t  report;
+    abort_rpt_t abort;
+    id = u_dut.u_table.id_r[accepted.entry];
+    case (accepted.kind)
+      DONE_SENT, DONE_RETIRE: begin
+        commits[id]++;
+        committed_ids[id] = 1'b1;
+        gen_at_commit[id] = generation;
+        report = '0;
+        report.id = id;
+        report.session = seen[accepted.copy][id].session;
+        report.outcome = accepted.kind == DONE_SENT ? OUT_SENT : accepted.outcome;
+        report.feed = accepted.copy;
+        report.port = accepted.port;
+        report.seq = accepted.seq;
+        report.ts_arrival = seen[accepted.copy][id].ts;
+        report.ts_order = accepted.ts_order;
+        expect_trig.push_back(report);
+        linked[accepted.entry] = 1'b0;
+      end
+      DONE_UNLINK: begin
+        linked[accepted.entry] = 1'b0;
+      end
+      default: begin
+        abort = '0;
+        abort.id = id;
+        abort.session = seen[accepted.copy][id].session;
+        abort.port = accepted.port;
+        abort.feed = accepted.copy;
+        abort.reason = accepted.abort_reason;
+        abort.vrd_reason = status[accepted.entry].copy[accepted.copy].vrd_reason;
+        abort.seq = accepted.seq;
+        abort.ts_order = accepted.ts_order;
+        expect_abort.push_back(abort);
+      end
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid <= 1'b0;
+      foreach (linked[entry]) begin
+        linked[entry] = 1'b0;
+        spec_copy[entry] = -1;
+      end
+      entry_order.delete();
+    end else begin
+      if (enq_valid) begin
+        if (linked[enq.entry] || !status[enq.entry].busy) begin
+          $fatal(1, "enqueue of entry %0d that is linked or free", enq.entry);
+        end
+        linked[enq.entry] = 1'b1;
+        spec_copy[enq.entry] = -1;
+        hold[enq.entry] = $urandom_range(6, 0);
+        entry_order.push_back(enq.entry);
+        checks_enq++;
+      end
+
+      if (done_valid && done_ready) begin
+        accept_done(done);
+        done_valid <= 1'b0;
+      end
+
+      if (!(done_valid && !done_ready) && sched_run != 0) begin
+        done_t next;
+        bit found;
+        found = 1'b0;
+        next  = '0;
+        for (int i = 0; i < entry_order.size() && !found; i++) begin
+          int entry;
+          ent_status_t entry_status;
+          entry = entry_order[i];
+          if (!linked[entry]) begin
+            entry_order.delete(i);
+            i--;
+            continue;
+          end
+          entry_status = status[entry];
+          if (done_valid && done.entry == entry) begin
+            continue;
+          end
+          if (hold[entry] > 0) begin
+            hold[entry]--;
+            continue;
+          end
+          if (spec_copy[entry] >= 0) begin
+            if (copy_is_good(entry_status.copy[spec_copy[entry]])) begin
+              next.kind = DONE_SENT;
+              next.copy = 1'(spec_copy[entry]);
+              found = 1'b1;
+            end else if (copy_is_bad(entry_status.copy[spec_copy[entry]])) begin
+              next.kind = DONE_ABORT;
+              next.copy = 1'(spec_copy[entry]);
+              next.abort_reason = ABORT_VERDICT;
+              spec_copy[entry] = -1;
+              found = 1'b1;
+            end
+          end else if (entry_status.dead) begin
+            next.kind = DONE_UNLINK;
+            found = 1'b1;
+          end else if (!entry_status.exact_pend &&
+                       entry_status.copy[entry_status.active_copy].fields_in) begin
+            if (copy_is_good(entry_status.copy[entry_status.active_copy])) begin
+              next.kind = pct(retire_pct) ? DONE_RETIRE : DONE_SENT;
+              next.copy = entry_status.active_copy;
+              next.outcome = entry_status.malformed ? OUT_MALFORMED : OUT_STALE;
+              found = 1'b1;
+            end else if (!entry_status.copy[entry_status.active_copy].vrd_known && pct(
+                    spec_pct
+                )) begin
+              spec_copy[entry] = entry_status.active_copy;
+            end
+          end
+          if (found) begin
+            next.entry = entry_t'(entry);
+            next.port = 1'($urandom());
+            next.seq = $urandom();
+            next.ts_order = {$urandom(), $urandom()};
+          end
+        end
+        if (found) begin
+          done_valid <= 1'b1;
+          done <= next;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // output monitors
+  always @(posedge clk) begin
+    trig_rpt_ready  <= pct(rpt_ready_pct);
+    abort_rpt_ready <= pct(rpt_ready_pct);
+    if (rst_n) begin
+      for (int index = 0; index < DST_COUNT; index++) begin
+        stat_count[index] += stat[index];
+      end
+      if (fp_count_on) begin
+        fp_new += stat[DST_NEW];
+        fp_hit += stat[DST_BLOOM_HIT];
+      end
+      if (stat[DST_HEADERS] != (stat[DST_NEW] + stat[DST_ATTACH] + stat[DST_SAME_FEED] +
+                                stat[DST_DUP_COMPARE] + stat[DST_OVERLOAD])) begin
+        $fatal(1, "a header event without exactly one outcome");
+      end
+    end
+    if (rst_n && trig_rpt_valid && trig_rpt_ready) begin
+      checks_trig++;
+      case (trig_rpt.outcome)
+        OUT_OVERLOAD: begin
+          if (!seen[trig_rpt.feed].exists(
+                  trig_rpt.id
+              ) || seen[trig_rpt.feed][trig_rpt.id].ts != trig_rpt.ts_arrival || seen[trig_rpt.feed]
+                  [trig_rpt.id].session != trig_rpt.session || trig_rpt.ts_order != '0) begin
+            $fatal(1, "overload report for id %h does not match its header", trig_rpt.id);
+          end
+          overloads[trig_rpt.id]++;
+        end
+        OUT_EXACT_FULL, OUT_POSSIBLE_DUP: begin
+          if ((trig_rpt.outcome == OUT_EXACT_FULL && !force_full.exists(
+                  trig_rpt.id
+              )) || (trig_rpt.outcome == OUT_POSSIBLE_DUP && !force_overflow.exists(
+                  trig_rpt.id
+              )) || seen[trig_rpt.feed][trig_rpt.id].ts != trig_rpt.ts_arrival ||
+                  seen[trig_rpt.feed][trig_rpt.id].session != trig_rpt.session) begin
+            $fatal(1, "unexpected exact-table report %s for id %h", trig_rpt.outcome.name(),
+                   trig_rpt.id);
+          end
+          xreports[trig_rpt.id]++;
+        end
+        default: begin
+          int found;
+          found = -1;
+          foreach (expect_trig[i]) begin
+            if (expect_trig[i] == trig_rpt) begin
+              found = i;
+              break;
+            end
+          end
+          if (found < 0) begin
+            foreach (expect_trig[i]) begin
+              if (expect_trig[i].id == trig_rpt.id) begin
+                $display("expected %p", expect_trig[i]);
+              end
+            end
+            $display("got %p", trig_rpt);
+            $fatal(1, "trigger report for id %h outcome %s not expected", trig_rpt.id,
+                   trig_rpt.outcome.name());
+          end
+          expect_trig.delete(found);
+        end
+      endcase
+    end
+    if (rst_n && abort_rpt_valid && abort_rpt_ready) begin
+      int found;
+      found = -1;
+      checks_abort++;
+      foreach (expect_abort[i]) begin
+        if (expect_abort[i] == abort_rpt) begin
+          found = i;
+          break;
+        end
+      end
+      if (found < 0) begin
+        $fatal(1, "abort report for id %h not expected", abort_rpt.id);
+      end
+      expect_abort.delete(found);
+    end
+  end
+
+  // field store reads, as the order builder would do them
+  bit       fld_check_r;
+  entry_t   fld_entry_r;
+  logic     fld_copy_r;
+  patches_t fld_expect_r;
+
+  bit       fld_check_rr;
+
+  always @(posedge clk) begin
+    fld_rd_valid <= 1'b0;
+    fld_check_r  <= 1'b0;
+    fld_check_rr <= fld_check_r;
+    if (rst_n) begin
+      if (fld_check_rr) begin
+        if (fld_rd_data != fld_expect_r) begin
+          $fatal(1, "field store entry %0d copy %0d holds %h", fld_entry_r, fld_copy_r,
+                 fld_rd_data);
+        end
+        checks_fld++;
+      end
+      begin
+        int entry;
+        int copy;
+        entry = $urandom_range(NUM_ENTRIES - 1, 0);
+        copy  = $urandom_range(1, 0);
+        if (status[entry].busy && status[entry].copy[copy].fields_in && !fld_check_r &&
+            !fld_check_rr) begin
+          trig_id_t id;
+          id = u_dut.u_table.id_r[entry];
+          fld_rd_valid <= 1'b1;
+          fld_rd_entry <= entry_t'(entry);
+          fld_rd_copy  <= 1'(copy);
+          fld_check_r  <= 1'b1;
+          fld_entry_r  <= entry_t'(entry);
+          fld_copy_r   <= 1'(copy);
+          for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+            fld_expect_r[slot] <= {id[31:0], 8'(copy), 8'(slot), id[47:32]};
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // phase control
+  task automatic reset_dut(input int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    clear_model();
+    rst_n <= 1'b1;
+    xinit_done <= 1'b0;
+    repeat (20) @(posedge clk);
+    xinit_done <= 1'b1;
+    while (!init_done) @(posedge clk);
+  endtask
+
+  function automatic void clear_model();
+    good_any.delete();
+    commits.delete();
+    overloads.delete();
+    xreports.delete();
+    relaxed.delete();
+    committed_ids.delete();
+    gen_at_commit.delete();
+    expect_trig.delete();
+    expect_abort.delete();
+    feed_q[0].delete();
+    feed_q[1].delete();
+    seen[0].delete();
+    seen[1].delete();
+  endfunction
+
+  task automatic drain();
+    int idle;
+    wait_feeds_idle();
+    idle = 0;
+    while (idle < 50) begin
+      bit busy;
+      @(posedge clk);
+      busy = done_valid || trig_rpt_valid || abort_rpt_valid || xlkp_valid || xins_valid;
+      foreach (status[entry]) begin
+        busy |= status[entry].busy;
+      end
+      idle = busy ? 0 : idle + 1;
+    end
+  endtask
+
+  // every first valid copy ends in one order or one report
+  task automatic check_outcomes(input string phase);
+    foreach (commits[id]) begin
+      int limit;
+      limit = relaxed.exists(id) ? 2 : 1;
+      if (commits[id] > limit) begin
+        $fatal(1, "%s: id %h committed %0d times", phase, id, commits[id]);
+      end
+      if (!good_any.exists(id)) begin
+        if (commits[id] != 0 || xreports.exists(id)) begin
+          $fatal(1, "%s: id %h without a good copy has an outcome", phase, id);
+        end
+      end else if (force_full.exists(id) || force_overflow.exists(id)) begin
+        // a full or overflow report records nothing, so each copy may report
+        if (commits[id] != 1 || !xreports.exists(id) || xreports[id] > NUM_FEEDS) begin
+          $fatal(1, "%s: id %h with full buckets has %0d commits", phase, id, commits[id]);
+        end
+      end else if (!overloads.exists(id) && !relaxed.exists(id)) begin
+        if (commits[id] + (xreports.exists(id) ? xreports[id] : 0) != 1) begin
+          $fatal(1, "%s: id %h has %0d commits and %0d reports", phase, id, commits[id],
+                 xreports.exists(id) ? xreports[id] : 0);
+        end
+      end
+      checks_outcome++;
+    end
+    if (expect_trig.size() != 0 || expect_abort.size() != 0) begin
+      $fatal(1, "%s: %0d trigger and %0d abort reports missing", phase, expect_trig.size(),
+             expect_abort.size());
+    end
+    $display("%s: %0d ids checked", phase, commits.size());
+  endtask
+
+  task automatic phase_skews();
+    // same cycle, then one copy ahead by 1 to 8 cycles either way
+    for (int skew = -8; skew <= 8; skew++) begin
+      trig_id_t id;
+      id = random_id();
+      send_trigger(id, 1, 1, skew < 0 ? -skew : 0, skew > 0 ? skew : 0, 1, 1);
+      wait_feeds_idle();
+      repeat ($urandom_range(30, 0)) @(posedge clk);
+    end
+    drain();
+    check_outcomes("skews");
+  endtask
+
+  task automatic phase_bad_copies();
+    spec_pct = 100;
+    for (int round = 0; round < 40; round++) begin
+      trig_id_t id;
+      int skew;
+      id   = random_id();
+      skew = $urandom_range(8, 0);
+      case (round % 4)
+        0: send_trigger(id, 1, 1, 0, skew, 0, 1);
+        1: send_trigger(id, 1, 1, skew, 0, 1, 0);
+        2: send_trigger(id, 1, 1, 0, skew, 0, 0);
+        default: send_trigger(id, 1, 0, 0, 0, 0, 0);
+      endcase
+      wait_feeds_idle();
+      repeat ($urandom_range(20, 0)) @(posedge clk);
+    end
+    drain();
+    spec_pct = 30;
+    check_outcomes("bad copies");
+  endtask
+
+  task automatic phase_resend();
+    trig_id_t ids[$];
+    for (int round = 0; round < 30; round++) begin
+      ids.push_back(random_id());
+      send_trigger(ids[$], 1, 1, 0, $urandom_range(8, 0), 1, 1);
+      repeat (20) @(posedge clk);
+    end
+    wait_feeds_idle();
+    repeat (40) @(posedge clk);
+    foreach (ids[i]) begin
+      send_trigger(ids[i], pct(70), 1, $urandom_range(3, 0), $urandom_range(3, 0), 1, 1);
+      repeat ($urandom_range(10, 0)) @(posedge clk);
+    end
+    drain();
+    check_outcomes("resend");
+  endtask
+
+  // a committed id whose exact insert found full buckets is known to the
+  // bloom filter only, so a later copy gets the exact table's full or
+  // overflow answer
+  task automatic phase_exact_answers();
+    trig_id_t ids[$];
+    for (int round = 0; round < 24; round++) begin
+      ids.push_back(random_id());
+      send_trigger(ids[$], 1, 0, 0, 0, 1, 0);
+      repeat (20) @(posedge clk);
+    end
+    drain();
+    foreach (ids[i]) begin
+      if (i % 2 == 0) begin
+        force_full[ids[i]] = 1'b1;
+      end else begin
+        force_overflow[ids[i]] = 1'b1;
+      end
+      xtable.delete(ids[i]);
+      send_trigger(ids[i], 1, 1, 0, $urandom_range(8, 0), pct(50), 1);
+      wait_feeds_idle();
+    end
+    drain();
+    check_outcomes("exact answers");
+  endtask
+
+  task automatic phase_overload();
+    sched_run = 0;
+    for (int round = 0; round < NUM_ENTRIES + 12; round++) begin
+      send_trigger(random_id(), 1, pct(60), 0, $urandom_range(8, 0), 1, pct(80));
+      repeat (9) @(posedge clk);
+    end
+    wait_feeds_idle();
+    repeat (50) @(posedge clk);
+    if (stat_count[DST_OVERLOAD] == 0) begin
+      $fatal(1, "overload: no overload seen with the table full");
+    end
+    sched_run = 1;
+    drain();
+    check_outcomes("overload");
+  endtask
+
+  task automatic phase_swaps();
+    trig_id_t ids[$];
+    gen_period <= 32'd400;
+    xlkp_lat_max = 60;
+    ready_pct = 60;
+    for (int round = 0; round < 300; round++) begin
+      if (ids.size() != 0 && pct(40)) begin
+        trig_id_t old_id;
+        old_id = ids[$urandom_range(ids.size()-1, 0)];
+        if (committed_ids.exists(
+                old_id
+            ) && !relaxed.exists(
+                old_id
+            ) && generation <= gen_at_commit[old_id] + 1) begin
+          send_trigger(old_id, 1, pct(50), 0, $urandom_range(8, 0), 1, 1);
+        end
+      end else begin
+        ids.push_back(random_id());
+        send_trigger(ids[$], pct(90), 1, $urandom_range(8, 0), $urandom_range(8, 0), pct(90), 1);
+      end
+      repeat ($urandom_range(20, 4)) @(posedge clk);
+    end
+    drain();
+    if (stat_count[DST_SWAP] < 3) begin
+      $fatal(1, "swaps: only %0d swaps", stat_count[DST_SWAP]);
+    end
+    gen_period <= '0;
+    xlkp_lat_max = 6;
+    ready_pct = 100;
+    check_outcomes("swaps");
+  endtask
+
+  task automatic phase_random(input int triggers);
+    ready_pct = 70;
+    rpt_ready_pct = 60;
+    gen_period <= 32'd2000;
+    for (int round = 0; round < triggers; round++) begin
+      send_trigger(random_id(), pct(92), pct(92), $urandom_range(8, 0), $urandom_range(8, 0), pct(85
+                   ), pct(85));
+      repeat ($urandom_range(14, 1)) @(posedge clk);
+    end
+    drain();
+    gen_period <= '0;
+    ready_pct = 100;
+    rpt_ready_pct = 100;
+    check_outcomes("random");
+  endtask
+
+  task automatic phase_reset_in_traffic();
+    for (int round = 0; round < 40; round++) begin
+      send_trigger(random_id(), 1, 1, $urandom_range(8, 0), $urandom_range(8, 0), 1, 1);
+      repeat ($urandom_range(12, 2)) @(posedge clk);
+    end
+    traffic_on = 1'b0;
+    reset_dut($urandom_range(4, 1));
+    traffic_on = 1'b1;
+    // the first header after reset is taken at once
+    send_trigger(random_id(), 1, 1, 0, 0, 1, 1);
+    drain();
+    check_outcomes("after reset");
+  endtask
+
+  task automatic phase_false_positives();
+    sched_run = 1;
+    spec_pct = 0;
+    retire_pct = 0;
+    fp_new = 0;
+    fp_hit = 0;
+    while (stat_count[DST_SWAP] < FP_GENERATIONS) begin
+      fp_count_on = stat_count[DST_SWAP] >= 1;
+      send_trigger(random_id(), 1, 0, 0, 0, 1, 0);
+      send_trigger(random_id(), 0, 1, 0, 0, 1, 1);
+      repeat (FEED_SPACING) @(posedge clk);
+      while (feed_q[0].size() > 2 || feed_q[1].size() > 2) @(posedge clk);
+    end
+    fp_count_on = 1'b0;
+    drain();
+    $display("false positives: %0d bloom hits in %0d first copies", fp_hit, fp_new);
+    $display("FIGURE bloom_exact_path_fraction %0.4f %% target %0.1f",
+             100.0 * real'(fp_hit) / real'(fp_new), FP_TARGET);
+    if (fp_new < 4096 || 100.0 * real'(fp_hit) / real'(fp_new) > FP_TARGET) begin
+      $fatal(1, "bloom exact-path fraction %0d of %0d over target", fp_hit, fp_new);
+    end
+    check_outcomes("false positives");
+  endtask
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("test=%s", test_name));
+    void'($urandom(seed));
+    cycle = 0;
+    rst_n = 1'b0;
+    hdr_valid = '0;
+    fld_valid = '0;
+    vrd_valid = '0;
+    hdr = '0;
+    fld = '0;
+    vrd = '0;
+    gen_period = '0;
+    xinit_done = 1'b0;
+    done = '0;
+    fld_rd_valid = 1'b0;
+    fld_rd_entry = '0;
+    fld_rd_copy = 1'b0;
+    fp_count_on = 1'b0;
+    feed_free[0] = 0;
+    feed_free[1] = 0;
+    fork
+      drive_feed(0);
+      drive_feed(1);
+    join_none
+    reset_dut(4);
+
+    if (test_name == "fp") begin
+      phase_false_positives();
+      if (checks_outcome == 0 || checks_enq == 0 || checks_trig == 0) begin
+        $fatal(1, "not every check ran");
+      end
+    end else begin
+      phase_skews();
+      phase_bad_copies();
+      phase_resend();
+      phase_exact_answers();
+      phase_overload();
+      phase_swaps();
+      phase_reset_in_traffic();
+      phase_random(1500);
+      if (checks_outcome == 0 || checks_enq == 0 || checks_trig == 0 || checks_abort == 0 ||
+          checks_fld == 0 || checks_scrub == 0 || stat_count[DST_TAKEOVER] == 0 ||
+          stat_count[DST_SAME_FEED] == 0 || stat_count[DST_DUP_COMPARE] == 0 ||
+          stat_count[DST_DUP_EXACT] == 0 || stat_count[DST_BLOOM_HIT] == 0 ||
+          stat_count[DST_EXACT_FULL] == 0 || stat_count[DST_POSSIBLE_DUP] == 0) begin
+        $fatal(1, "not every check ran: enq %0d trig %0d abort %0d fld %0d scrub %0d", checks_enq,
+               checks_trig, checks_abort, checks_fld, checks_scrub);
+      end
+    end
+    for (
+        dedup_stat_e index = dedup_stat_e'(0); index < DST_COUNT; index = dedup_stat_e'(index + 1)
+    ) begin
+      $display("stat %s %0d", index.name(), stat_count[index]);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,124 @@
+module gsk_dedup_store
+  import gsk_pkg::*;
+  import gsk_dedup_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // copy words, written when a header event attaches or allocates
+    input logic      i_copy_wr_valid,
+    input logic      i_copy_wr_feed,
+    input entry_t    i_copy_wr_entry,
+    input copy_hdr_t i_copy_wr_hdr,
+    input copy_rpt_t i_copy_wr_rpt,
+
+    // patch values
+    input logic     [NUM_FEEDS-1:0] i_fld_wr_valid,
+    input entry_t   [NUM_FEEDS-1:0] i_fld_wr_entry,
+    input patches_t [NUM_FEEDS-1:0] i_fld_wr_data,
+
+    // order builder read
+    input  logic     i_fld_rd_valid,
+    input  entry_t   i_fld_rd_entry,
+    input  logic     i_fld_rd_copy,
+    output patches_t o_fld_rd_data,
+
+    // takeover read
+    input  logic      i_hdr_rd_valid,
+    input  entry_t    i_hdr_rd_entry,
+    input  logic      i_hdr_rd_copy,
+    output copy_hdr_t o_hdr_rd_data,
+
+    // report read
+    input  logic      i_rpt_rd_valid,
+    input  entry_t    i_rpt_rd_entry,
+    input  logic      i_rpt_rd_copy,
+    output copy_rpt_t o_rpt_rd_data
+);
+
+  patches_t  [NUM_FEEDS-1:0] fld_rdata;
+  copy_hdr_t [NUM_FEEDS-1:0] hdr_rdata;
+  copy_rpt_t [NUM_FEEDS-1:0] rpt_rdata;
+  logic                      fld_copy_r;
+  logic                      hdr_copy_r;
+  logic                      rpt_copy_r;
+
+  for (genvar feed = 0; feed < NUM_FEEDS; feed++) begin : g_feed
+    gsk_ram_1r1w #(
+        .DEPTH(NUM_ENTRIES),
+        .WIDTH($bits(patches_t))
+    ) u_fields (
+        .i_clk    (i_clk),
+        .i_wr_en  (i_fld_wr_valid[feed]),
+        .i_wr_addr(i_fld_wr_entry[feed]),
+        .i_wr_data(i_fld_wr_data[feed]),
+        .i_rd_en  (i_fld_rd_valid && i_fld_rd_copy == feed),
+        .i_rd_addr(i_fld_rd_entry),
+        .o_rd_data(fld_rdata[feed])
+    );
+
+    gsk_ram_1r1w #(
+        .DEPTH(NUM_ENTRIES),
+        .WIDTH($bits(copy_hdr_t))
+    ) u_hdr (
+        .i_clk    (i_clk),
+        .i_wr_en  (i_copy_wr_valid && i_copy_wr_feed == feed),
+        .i_wr_addr(i_copy_wr_entry),
+        .i_wr_data(i_copy_wr_hdr),
+        .i_rd_en  (i_hdr_rd_valid && i_hdr_rd_copy == feed),
+        .i_rd_addr(i_hdr_rd_entry),
+        .o_rd_data(hdr_rdata[feed])
+    );
+
+    gsk_ram_1r1w #(
+        .DEPTH(NUM_ENTRIES),
+        .WIDTH($bits(copy_rpt_t))
+    ) u_rpt (
+        .i_clk    (i_clk),
+        .i_wr_en  (i_copy_wr_valid && i_copy_wr_feed == feed),
+        .i_wr_addr(i_copy_wr_entry),
+        .i_wr_data(i_copy_wr_rpt),
+        .i_rd_en  (i_rpt_rd_valid && i_rpt_rd_copy == feed),
+        .i_rd_addr(i_rpt_rd_entry),
+        .o_rd_data(rpt_rdata[feed])
+    );
+  end
+
+  // read data follows the copy of the last read
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fld_copy_r <= 1'b0;
+      hdr_copy_r <= 1'b0;
+      rpt_copy_r <= 1'b0;
+    end else begin
+      if (i_fld_rd_valid) begin
+        fld_copy_r <= i_fld_rd_copy;
+      end
+      if (i_hdr_rd_valid) begin
+        hdr_copy_r <= i_hdr_rd_copy;
+      end
+      if (i_rpt_rd_valid) begin
+        rpt_copy_r <= i_rpt_rd_copy;
+      end
+    end
+  end
+
+  assign o_fld_rd_data = fld_rdata[fld_copy_r];
+  assign o_hdr_rd_data = hdr_rdata[hdr_copy_r];
+  assign o_rpt_rd_data = rpt_rdata[rpt_copy_r];
+
+`ifndef SYNTHESIS
+  write_enables_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      i_fld_wr_valid
+  ) && !$isunknown(
+      i_copy_wr_valid
+  ));
+
+  field_read_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fld_rd_valid |-> !$isunknown(
+      {i_fld_rd_entry, i_fld_rd_copy}
+  ));
+`endif
+
+endmodule
