@@ -1,0 +1,432 @@
+module gsk_build_cfg
+  import gsk_pkg::*;
+  import gsk_build_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic     i_cfg_valid,
+    input  cfg_req_t i_cfg_req,
+    output logic     o_cfg_done,
+    output cfg_rsp_t o_cfg_rsp,
+
+    output tpl_info_t [NUM_TEMPLATES-1:0] o_tpl_info,
+
+    // the template addressed by the request being served
+    output tpl_t o_tpl,
+    input  logic i_in_use,
+
+    output logic      o_tpl_req,
+    output logic      o_tpl_we,
+    output tpl_addr_t o_tpl_addr,
+    output row_t      o_tpl_wdata,
+    input  logic      i_tpl_grant,
+    input  row_t      i_tpl_rdata,
+
+    output logic  o_desc_rd_req,
+    input  logic  i_desc_rd_grant,
+    input  desc_t i_desc_rdata,
+    output logic  o_desc_wr_en,
+    output desc_t o_desc_wr_data,
+
+    output logic o_refused
+);
+
+  localparam int SUMS = NUM_SLOTS + 1;
+  localparam int BASE = NUM_SLOTS;
+
+  typedef enum logic [3:0] {
+    CFG_IDLE,
+    CFG_CHECK,
+    CFG_TPL_READ,
+    CFG_TPL_WAIT,
+    CFG_TPL_WRITE,
+    CFG_DESC_READ,
+    CFG_DESC_WAIT,
+    CFG_DESC_WRITE,
+    CFG_WALK,
+    CFG_DONE
+  } cfg_state_e;
+
+  typedef enum logic [1:0] {
+    AREA_TPL,
+    AREA_DESC,
+    AREA_NONE
+  } area_e;
+
+  cfg_state_e                                            state_r;
+  cfg_req_t                                              req_r;
+  area_e                                                 area;
+  tpl_t                                                  tpl;
+  logic       [              1:0]                        field;
+  logic                                                  locked;
+  logic       [        ROW_W-1:0]                        row;
+  logic       [              1:0]                        word;
+  logic                                                  enable_cmd_r;
+
+  logic       [NUM_TEMPLATES-1:0]                        enabled_r;
+  logic       [NUM_TEMPLATES-1:0][  TPL_LEN_W-1:0]       len_r;
+  logic       [NUM_TEMPLATES-1:0][PATCH_CNT_W-1:0]       slots_r;
+
+  row_t                                                  row_r;
+  desc_t                                                 desc_r;
+  desc_t                                                 desc_merged;
+  logic                                                  layout_ok;
+  logic                                                  layout_ok_r;
+
+  // walk of the template rows at enable
+  logic       [          ROW_W:0]                        walk_issue_r;
+  logic       [          ROW_W:0]                        walk_done_r;
+  logic                                                  walk_ret_r;
+  logic       [        ROW_W-1:0]                        walk_ret_row_r;
+  logic                                                  fold_valid_r;
+  logic                                                  pair_valid_r;
+  row_t       [         SUMS-1:0]                        masked;
+  row_t       [         SUMS-1:0]                        masked_r;
+  logic       [         SUMS-1:0][            1:0][15:0] pair_r;
+  csum_t      [         SUMS-1:0]                        acc_r;
+
+  // request decode
+  always_comb begin
+    if (!req_r.addr[15]) begin
+      area = AREA_TPL;
+      tpl  = req_r.addr[14:8];
+    end else if (req_r.addr[14:11] == '0) begin
+      area = AREA_DESC;
+      tpl  = req_r.addr[10:4];
+    end else begin
+      area = AREA_NONE;
+      tpl  = req_r.addr[10:4];
+    end
+  end
+
+  assign field = req_r.addr[3:2];
+  assign row = req_r.addr[7:4];
+  assign word = req_r.addr[3:2];
+  assign locked = enabled_r[tpl] || i_in_use;
+  assign o_tpl = tpl;
+
+  function automatic logic slot_legal(input slot_t slot, input logic [TPL_LEN_W-1:0] len);
+    return !slot.enable || (slot.width != '0 && slot.width <= WIDTH_W'(MAX_SLOT_BYTES)
+        && TPL_LEN_W'(slot.offset) + TPL_LEN_W'(slot.width) <= len);
+  endfunction
+
+  function automatic logic slots_apart(input slot_t first, input slot_t second);
+    logic [TPL_LEN_W-1:0] first_end;
+    logic [TPL_LEN_W-1:0] second_end;
+    first_end  = TPL_LEN_W'(first.offset) + TPL_LEN_W'(first.width);
+    second_end = TPL_LEN_W'(second.offset) + TPL_LEN_W'(second.width);
+    return !first.enable || !second.enable || first_end <= TPL_LEN_W'(second.offset)
+        || second_end <= TPL_LEN_W'(first.offset);
+  endfunction
+
+  always_comb begin
+    logic [TPL_LEN_W-1:0] len;
+    len = len_r[tpl];
+    layout_ok = len != '0 && len <= TPL_LEN_W'(TPL_BYTES);
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      layout_ok = layout_ok && slot_legal(i_desc_rdata.slot[k], len);
+      for (int j = k + 1; j < NUM_SLOTS; j++) begin
+        layout_ok = layout_ok && slots_apart(i_desc_rdata.slot[k], i_desc_rdata.slot[j]);
+      end
+    end
+  end
+
+  // slot word merge
+  always_comb begin
+    int first;
+    desc_merged = i_desc_rdata;
+    first = field == DESC_SLOTS_HI ? 2 : 0;
+    for (int half = 0; half < 2; half++) begin
+      desc_merged.slot[first+half].offset = req_r.wdata[16*half+:8];
+      desc_merged.slot[first+half].width  = req_r.wdata[16*half+8+:4];
+      desc_merged.slot[first+half].enable = req_r.wdata[16*half+15];
+    end
+  end
+
+  function automatic logic [31:0] slot_word(input slot_t low, input slot_t high);
+    return {high.enable, 3'd0, high.width, high.offset, low.enable, 3'd0, low.width, low.offset};
+  endfunction
+
+  function automatic logic [PATCH_CNT_W-1:0] count_slots(input slot_t [NUM_SLOTS-1:0] slot);
+    logic [PATCH_CNT_W-1:0] count;
+    count = '0;
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      count = count + PATCH_CNT_W'(slot[k].enable);
+    end
+    return count;
+  endfunction
+
+  // engine
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r      <= CFG_IDLE;
+      enabled_r    <= '0;
+      len_r        <= '0;
+      slots_r      <= '0;
+      o_cfg_rsp    <= '0;
+      o_refused    <= 1'b0;
+      enable_cmd_r <= 1'b0;
+      walk_issue_r <= '0;
+    end else begin
+      o_refused <= 1'b0;
+      case (state_r)
+        CFG_IDLE: begin
+          if (i_cfg_valid) begin
+            state_r      <= CFG_CHECK;
+            o_cfg_rsp    <= '0;
+            enable_cmd_r <= 1'b0;
+          end
+        end
+
+        CFG_CHECK: begin
+          state_r <= CFG_DONE;
+          if (area == AREA_NONE) begin
+            o_cfg_rsp.err <= 1'b1;
+            o_refused     <= req_r.write;
+          end else if (area == AREA_TPL) begin
+            if (req_r.write && locked) begin
+              o_cfg_rsp.err <= 1'b1;
+              o_refused     <= 1'b1;
+            end else begin
+              state_r <= CFG_TPL_READ;
+            end
+          end else if (field == DESC_LEN) begin
+            if (!req_r.write) begin
+              o_cfg_rsp.rdata <= 32'(len_r[tpl]);
+            end else if (locked) begin
+              o_cfg_rsp.err <= 1'b1;
+              o_refused     <= 1'b1;
+            end else begin
+              len_r[tpl] <= req_r.wdata[TPL_LEN_W-1:0];
+            end
+          end else if (field == DESC_CTRL && req_r.write) begin
+            if (!req_r.wdata[0]) begin
+              enabled_r[tpl] <= 1'b0;
+            end else if (!enabled_r[tpl]) begin
+              enable_cmd_r <= 1'b1;
+              state_r      <= CFG_DESC_READ;
+            end
+          end else if (req_r.write && locked) begin
+            o_cfg_rsp.err <= 1'b1;
+            o_refused     <= 1'b1;
+          end else begin
+            state_r <= CFG_DESC_READ;
+          end
+        end
+
+        CFG_TPL_READ: begin
+          if (i_tpl_grant) begin
+            state_r <= CFG_TPL_WAIT;
+          end
+        end
+
+        CFG_TPL_WAIT: begin
+          o_cfg_rsp.rdata <= req_r.write ? '0 : i_tpl_rdata[32*word+:32];
+          state_r <= req_r.write ? CFG_TPL_WRITE : CFG_DONE;
+        end
+
+        CFG_TPL_WRITE: begin
+          if (i_tpl_grant) begin
+            state_r <= CFG_DONE;
+          end
+        end
+
+        CFG_DESC_READ: begin
+          if (i_desc_rd_grant) begin
+            state_r <= CFG_DESC_WAIT;
+          end
+        end
+
+        CFG_DESC_WAIT: begin
+          state_r <= CFG_DONE;
+          if (enable_cmd_r) begin
+            if (layout_ok) begin
+              state_r      <= CFG_WALK;
+              walk_issue_r <= '0;
+            end else begin
+              o_cfg_rsp.err <= 1'b1;
+              o_refused     <= 1'b1;
+            end
+          end else if (field == DESC_CTRL) begin
+            o_cfg_rsp.rdata <= {i_desc_rdata.base_sum, 14'd0, i_in_use, enabled_r[tpl]};
+          end else if (!req_r.write) begin
+            o_cfg_rsp.rdata <= field == DESC_SLOTS_HI ?
+                slot_word(i_desc_rdata.slot[2], i_desc_rdata.slot[3]) :
+                slot_word(i_desc_rdata.slot[0], i_desc_rdata.slot[1]);
+          end else begin
+            slots_r[tpl] <= count_slots(desc_merged.slot);
+            state_r      <= CFG_DESC_WRITE;
+          end
+        end
+
+        CFG_WALK: begin
+          if (o_tpl_req && i_tpl_grant) begin
+            walk_issue_r <= walk_issue_r + 1'b1;
+          end
+          if (walk_done_r == (ROW_W + 1)'(TPL_ROWS)) begin
+            state_r <= CFG_DESC_WRITE;
+          end
+        end
+
+        CFG_DESC_WRITE: begin
+          state_r <= CFG_DONE;
+          if (enable_cmd_r) begin
+            enabled_r[tpl] <= 1'b1;
+          end
+        end
+
+        default: begin
+          state_r <= CFG_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == CFG_IDLE && i_cfg_valid) begin
+      req_r <= i_cfg_req;
+    end
+    if (state_r == CFG_TPL_WAIT) begin
+      row_r <= i_tpl_rdata;
+      row_r[32*word+:32] <= req_r.wdata;
+    end
+    if (state_r == CFG_DESC_WAIT) begin
+      desc_r      <= enable_cmd_r ? i_desc_rdata : desc_merged;
+      layout_ok_r <= layout_ok;
+    end
+    if (state_r == CFG_WALK && walk_done_r == (ROW_W + 1)'(TPL_ROWS)) begin
+      desc_r.base_sum <= acc_r[BASE];
+      for (int k = 0; k < NUM_SLOTS; k++) begin
+        desc_r.default_sum[k] <= acc_r[k];
+      end
+    end
+  end
+
+  assign o_cfg_done = state_r == CFG_DONE;
+
+  // ram requests
+  always_comb begin
+    o_tpl_req   = 1'b0;
+    o_tpl_we    = 1'b0;
+    o_tpl_addr  = {tpl, row};
+    o_tpl_wdata = row_r;
+    case (state_r)
+      CFG_TPL_READ: o_tpl_req = 1'b1;
+      CFG_TPL_WRITE: begin
+        o_tpl_req = 1'b1;
+        o_tpl_we  = 1'b1;
+      end
+      CFG_WALK: begin
+        o_tpl_req  = walk_issue_r < (ROW_W + 1)'(TPL_ROWS);
+        o_tpl_addr = {tpl, walk_issue_r[ROW_W-1:0]};
+      end
+      default: ;
+    endcase
+  end
+
+  assign o_desc_rd_req  = state_r == CFG_DESC_READ;
+  assign o_desc_wr_en   = state_r == CFG_DESC_WRITE;
+  assign o_desc_wr_data = desc_r;
+
+  // sums at enable
+  always_comb begin
+    for (int i = 0; i < ROW_BYTES; i++) begin
+      logic [TPL_LEN_W-1:0] position;
+      logic                 in_slot;
+      logic [          7:0] data;
+      // byte 0 of a row is the first payload byte, the high byte of a word
+      position = TPL_LEN_W'({walk_ret_row_r, 4'(i)});
+      data = i_tpl_rdata[8*i+:8];
+      in_slot = 1'b0;
+      for (int k = 0; k < NUM_SLOTS; k++) begin
+        logic hit;
+        hit = desc_r.slot[k].enable && position >= TPL_LEN_W'(desc_r.slot[k].offset)
+            && position < TPL_LEN_W'(desc_r.slot[k].offset) + TPL_LEN_W'(desc_r.slot[k].width);
+        in_slot = in_slot || hit;
+        masked[k][8*(ROW_BYTES-1-i)+:8] = hit ? data : 8'd0;
+      end
+      masked[BASE][8*(ROW_BYTES-1-i)+:8] = !in_slot && position < len_r[tpl] ? data : 8'd0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_ret_r   <= 1'b0;
+      fold_valid_r <= 1'b0;
+      pair_valid_r <= 1'b0;
+      walk_done_r  <= '0;
+    end else begin
+      walk_ret_r   <= state_r == CFG_WALK && o_tpl_req && i_tpl_grant;
+      fold_valid_r <= walk_ret_r;
+      pair_valid_r <= fold_valid_r;
+      if (state_r != CFG_WALK) begin
+        walk_done_r <= '0;
+      end else if (pair_valid_r) begin
+        walk_done_r <= walk_done_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == CFG_WALK && o_tpl_req && i_tpl_grant) begin
+      walk_ret_row_r <= walk_issue_r[ROW_W-1:0];
+    end
+    if (walk_ret_r) begin
+      masked_r <= masked;
+    end
+    if (fold_valid_r) begin
+      for (int s = 0; s < SUMS; s++) begin
+        for (int half = 0; half < 2; half++) begin
+          pair_r[s][half] <= gsk_crc_pkg::csum_add16(
+              gsk_crc_pkg::csum_add16(
+                  masked_r[s][64*half+48+:16], masked_r[s][64*half+32+:16]
+              ),
+              gsk_crc_pkg::csum_add16(
+                  masked_r[s][64*half+16+:16], masked_r[s][64*half+:16])
+          );
+        end
+      end
+    end
+    if (state_r != CFG_WALK) begin
+      acc_r <= '0;
+    end else if (pair_valid_r) begin
+      for (int s = 0; s < SUMS; s++) begin
+        acc_r[s] <=
+            gsk_crc_pkg::csum_add16(acc_r[s], gsk_crc_pkg::csum_add16(pair_r[s][0], pair_r[s][1]));
+      end
+    end
+  end
+
+  // exported template facts
+  always_comb begin
+    for (int t = 0; t < NUM_TEMPLATES; t++) begin
+      o_tpl_info[t].enabled = enabled_r[t];
+      o_tpl_info[t].len     = len_r[t];
+      o_tpl_info[t].slots   = slots_r[t];
+    end
+  end
+
+`ifndef SYNTHESIS
+  request_held_while_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r != CFG_IDLE && state_r != CFG_DONE |-> i_cfg_valid && $stable(
+      i_cfg_req
+  ));
+
+  enable_only_with_legal_layout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == CFG_DESC_WRITE && enable_cmd_r |-> layout_ok_r);
+
+  no_template_write_while_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tpl_req && o_tpl_we |-> !locked);
+
+  walk_reads_sixteen_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(walk_issue_r) <= TPL_ROWS && int'(walk_done_r) <= TPL_ROWS);
+
+  done_is_a_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cfg_done |=> !o_cfg_done);
+`endif
+
+endmodule
