@@ -1,0 +1,678 @@
+`timescale 1ns / 1ps
+
+module tb_gsk_mac_tx;
+  import gsk_pkg::*;
+
+  localparam int HDR = 54;
+  localparam int WATCHDOG = 400000;
+
+  typedef enum int {
+    V_GOOD,
+    V_BAD_EARLY,
+    V_BAD_MID,
+    V_LATE,
+    V_LATE_OK
+  } vrd_mode_e;
+
+  class frame_c;
+    int            cls;
+    int            len;
+    byte           hdr           [$];
+    byte           pay           [$];
+    vrd_mode_e     mode;
+    int            bad_after;
+    int            stall_beat;
+    int            start_cycle;
+    bit            started;
+    bit            done;
+    bit            expect_abort;
+    bit            expect_cancel;
+    abort_reason_e expect_reason;
+  endclass
+
+  logic                              clk = 1'b0;
+  logic                              rst_n = 1'b0;
+  logic      [NUM_CLASSES-1:0][11:0] quantum;
+  logic                              vlan_en = 1'b0;
+  logic                              new_valid;
+  seg_len_t                          new_len;
+  logic                              rtx_valid;
+  seg_len_t                          rtx_len;
+  logic                              ack_valid;
+  logic                              raw_valid;
+  seg_len_t                          raw_len;
+  logic                              grant_valid;
+  grant_t                            grant;
+  logic                              hdr_valid;
+  logic                              hdr_ready;
+  beat_t                             hdr;
+  logic      [            2:0]       pay_valid;
+  logic      [            2:0]       pay_ready;
+  beat_t     [            2:0]       pay;
+  wire_vrd_t                         wire_vrd;
+  logic                              tx_start;
+  logic                              tx_done_valid;
+  tx_done_t                          tx_done;
+  logic      [   XGMII_DW-1:0]       txd;
+  logic      [   XGMII_CW-1:0]       txc;
+  logic      [  TST_COUNT-1:0]       stat;
+
+  always #1.6 clk = !clk;
+
+  gsk_mac_tx #(
+      .PORT(0)
+  ) dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_quantum      (quantum),
+      .i_vlan_en      (vlan_en),
+      .i_new_valid    (new_valid),
+      .i_new_len      (new_len),
+      .i_rtx_valid    (rtx_valid),
+      .i_rtx_len      (rtx_len),
+      .i_ack_valid    (ack_valid),
+      .i_raw_valid    (raw_valid),
+      .i_raw_len      (raw_len),
+      .o_grant_valid  (grant_valid),
+      .o_grant        (grant),
+      .i_hdr_valid    (hdr_valid),
+      .o_hdr_ready    (hdr_ready),
+      .i_hdr          (hdr),
+      .i_new_pay_valid(pay_valid[0]),
+      .o_new_pay_ready(pay_ready[0]),
+      .i_new_pay      (pay[0]),
+      .i_rtx_pay_valid(pay_valid[1]),
+      .o_rtx_pay_ready(pay_ready[1]),
+      .i_rtx_pay      (pay[1]),
+      .i_raw_pay_valid(pay_valid[2]),
+      .o_raw_pay_ready(pay_ready[2]),
+      .i_raw_pay      (pay[2]),
+      .i_wire_vrd     (wire_vrd),
+      .o_tx_start     (tx_start),
+      .o_tx_done_valid(tx_done_valid),
+      .o_tx_done      (tx_done),
+      .o_txd          (txd),
+      .o_txc          (txc),
+      .o_stat         (stat)
+  );
+
+  // reference crc, bit serial
+  function automatic logic [31:0] crc_bytes(input logic [31:0] crc, input byte data[$]);
+    foreach (data[i]) begin
+      crc ^= 32'(data[i]) & 32'hff;
+      for (int b = 0; b < 8; b++) crc = crc[0] ? (crc >> 1) ^ 32'hedb88320 : crc >> 1;
+    end
+    return crc;
+  endfunction
+
+  // state of the run
+  frame_c offer_q           [NUM_CLASSES] [$];
+  frame_c granted_q         [          $];
+  frame_c wire_q            [          $];
+  frame_c done_q            [          $];
+  byte    hdr_q             [          $];
+  bit     hdr_last_q        [          $];
+  int     hdr_at            [          $];
+  byte    pay_q             [          3] [$];
+  int     pay_at            [          3] [$];
+  int     cycle = 0;
+  int     checks = 0;
+  int     frames_ok = 0;
+  int     aborts_seen = 0;
+  int     cancels_seen = 0;
+  longint granted_bytes     [NUM_CLASSES];
+  int     granted_count     [NUM_CLASSES];
+  int     gap_sum = 0;
+  int     gap_count = 0;
+  int     gap_min = 1000;
+  int     start_cycles      [          $];
+  bit     track_gaps = 1'b0;
+  int     stall_left = 0;
+
+  function automatic int data_len(frame_c f);
+    int total;
+    total = (f.cls == CLS_RAW ? 0 : HDR + (vlan_en ? 4 : 0)) + f.len;
+    return total < 60 ? 60 : total;
+  endfunction
+
+  function automatic frame_c make_frame(int cls, int len, vrd_mode_e mode);
+    frame_c f = new();
+    f.cls = cls;
+    f.len = (cls == CLS_ACK) ? 0 : len;
+    f.mode = (cls == CLS_NEW) ? mode : V_GOOD;
+    f.bad_after = 3 + $urandom_range(0, 8);
+    f.stall_beat = -1;
+    if (cls != CLS_RAW) begin
+      for (int i = 0; i < HDR + (vlan_en ? 4 : 0); i++) f.hdr.push_back(byte'($urandom));
+    end
+    for (int i = 0; i < f.len; i++) f.pay.push_back(byte'($urandom));
+    f.expect_cancel = f.mode == V_BAD_EARLY;
+    f.expect_abort  = f.mode inside {V_BAD_EARLY, V_BAD_MID, V_LATE};
+    f.expect_reason = f.mode == V_LATE ? ABORT_LATE : ABORT_VERDICT;
+    return f;
+  endfunction
+
+  // class offers, driven between clock edges
+  always @(negedge clk) begin
+    new_valid = offer_q[CLS_NEW].size() != 0;
+    rtx_valid = offer_q[CLS_RETX].size() != 0;
+    ack_valid = offer_q[CLS_ACK].size() != 0;
+    raw_valid = offer_q[CLS_RAW].size() != 0;
+    new_len   = new_valid ? seg_len_t'(offer_q[CLS_NEW][0].len) : '0;
+    rtx_len   = rtx_valid ? seg_len_t'(offer_q[CLS_RETX][0].len) : '0;
+    raw_len   = raw_valid ? seg_len_t'(offer_q[CLS_RAW][0].len) : '0;
+  end
+
+  // stream sources, one beat a cycle once the frame is granted
+  function automatic beat_t beat_from(ref byte q[$], input int first);
+    beat_t b;
+    int n;
+    n = q.size() - first;
+    b = '0;
+    for (int i = 0; i < 4 && i < n; i++) begin
+      b.data[8*i+:8] = q[first+i];
+      b.keep[i] = 1'b1;
+    end
+    return b;
+  endfunction
+
+  int hdr_sizes[$];
+  int pay_sizes[3] [$];
+
+  always @(negedge clk) begin
+    hdr = '0;
+    hdr_valid = hdr_q.size() != 0 && cycle >= hdr_at[0];
+    if (hdr_valid) begin
+      hdr = beat_from(hdr_q, 0);
+      hdr.keep = hdr_sizes[0] >= 4 ? 4'hf : 4'((1 << hdr_sizes[0]) - 1);
+      hdr.last = hdr_sizes[0] <= 4;
+    end
+    for (int s = 0; s < 3; s++) begin
+      pay[s] = '0;
+      pay_valid[s] = pay_q[s].size() != 0 && cycle >= pay_at[s][0] && !(s == 0 && stall_left > 0);
+      if (pay_valid[s]) begin
+        pay[s] = beat_from(pay_q[s], 0);
+        pay[s].keep = pay_sizes[s][0] >= 4 ? 4'hf : 4'((1 << pay_sizes[s][0]) - 1);
+        pay[s].last = pay_sizes[s][0] <= 4;
+      end
+    end
+  end
+
+  function automatic int stream_of(int cls);
+    return cls == CLS_NEW ? 0 : cls == CLS_RETX ? 1 : 2;
+  endfunction
+
+  // verdict of the oldest new segment that has not ended, one cycle late
+  task automatic update_verdict();
+    frame_c oldest;
+    oldest = null;
+    foreach (granted_q[i]) begin
+      if (granted_q[i].cls == CLS_NEW && !granted_q[i].done) begin
+        oldest = granted_q[i];
+        break;
+      end
+    end
+    wire_vrd <= '0;
+    if (oldest != null) begin
+      case (oldest.mode)
+        V_GOOD: wire_vrd <= '{known: 1'b1, good: 1'b1, reason: VRD_GOOD};
+        V_BAD_EARLY: wire_vrd <= '{known: 1'b1, good: 1'b0, reason: VRD_FCS};
+        V_BAD_MID: begin
+          if (oldest.started && cycle - oldest.start_cycle >= oldest.bad_after) begin
+            wire_vrd <= '{known: 1'b1, good: 1'b0, reason: VRD_FCS};
+          end
+        end
+        V_LATE_OK: begin
+          if (oldest.started && cycle - oldest.start_cycle >= 6) begin
+            wire_vrd <= '{known: 1'b1, good: 1'b1, reason: VRD_GOOD};
+          end
+        end
+        default: ;
+      endcase
+    end
+  endtask
+
+  // handshakes and grants
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      // sources are reset with the mac
+    end else begin
+      if (hdr_valid && hdr_ready) begin
+        int n;
+        n = hdr_sizes[0] >= 4 ? 4 : hdr_sizes[0];
+        repeat (n) void'(hdr_q.pop_front());
+        hdr_sizes[0] -= n;
+        if (hdr_sizes[0] == 0) begin
+          void'(hdr_sizes.pop_front());
+          void'(hdr_at.pop_front());
+        end
+      end
+      for (int s = 0; s < 3; s++) begin
+        if (pay_valid[s] && pay_ready[s]) begin
+          int n;
+          n = pay_sizes[s][0] >= 4 ? 4 : pay_sizes[s][0];
+          repeat (n) void'(pay_q[s].pop_front());
+          pay_sizes[s][0] -= n;
+          if (pay_sizes[s][0] == 0) begin
+            void'(pay_sizes[s].pop_front());
+            void'(pay_at[s].pop_front());
+          end
+          if (s == 0) begin
+            foreach (granted_q[i]) begin
+              if (granted_q[i].cls == CLS_NEW && !granted_q[i].done && granted_q[i].stall_beat >= 0) begin
+                if (granted_q[i].stall_beat == 0) stall_left <= 6;
+                granted_q[i].stall_beat--;
+                break;
+              end
+            end
+          end
+        end
+      end
+      if (stall_left > 0) stall_left <= stall_left - 1;
+      if (grant_valid) begin
+        frame_c f;
+        if (offer_q[grant.class_id].size() == 0)
+          $fatal(1, "grant of class %0d without an offer", grant.class_id);
+        f = offer_q[grant.class_id].pop_front();
+        granted_q.push_back(f);
+        done_q.push_back(f);
+        if (!f.expect_cancel) wire_q.push_back(f);
+        granted_bytes[f.cls] += data_len(f);
+        granted_count[f.cls]++;
+        if (f.cls != CLS_RAW) begin
+          foreach (f.hdr[i]) hdr_q.push_back(f.hdr[i]);
+          hdr_sizes.push_back(f.hdr.size());
+          hdr_at.push_back(cycle + 1 + $urandom_range(0, 3));
+        end
+        if (f.len != 0) begin
+          foreach (f.pay[i]) pay_q[stream_of(f.cls)].push_back(f.pay[i]);
+          pay_sizes[stream_of(f.cls)].push_back(f.len);
+          pay_at[stream_of(f.cls)].push_back(cycle + 1 + $urandom_range(0, 4));
+        end
+      end
+      if (tx_start) begin
+        foreach (granted_q[i]) begin
+          if (!granted_q[i].started && !granted_q[i].expect_cancel) begin
+            granted_q[i].started = 1'b1;
+            granted_q[i].start_cycle = cycle;
+            break;
+          end
+        end
+        start_cycles.push_back(cycle);
+      end
+      if (tx_done_valid) begin
+        frame_c f;
+        if (done_q.size() == 0) $fatal(1, "done without a granted frame");
+        f = done_q.pop_front();
+        f.done = 1'b1;
+        if (tx_done.class_id != tx_class_e'(f.cls) || tx_done.aborted != f.expect_abort
+            || tx_done.cancelled != f.expect_cancel || (f.expect_abort && tx_done.reason != f.expect_reason))
+          $fatal(
+              1,
+              "done mismatch: class %0d aborted %0d cancelled %0d reason %0d, expected %0d %0d %0d %0d",
+              tx_done.class_id,
+              tx_done.aborted,
+              tx_done.cancelled,
+              tx_done.reason,
+              f.cls,
+              f.expect_abort,
+              f.expect_cancel,
+              f.expect_reason
+          );
+        if (f.expect_cancel) cancels_seen++;
+        checks++;
+        while (granted_q.size() != 0 && granted_q[0].done) void'(granted_q.pop_front());
+      end
+    end
+    update_verdict();
+  end
+
+  // xgmii receiver
+  typedef enum int {
+    R_IDLE,
+    R_PRE,
+    R_DATA,
+    R_BADFCS,
+    R_TERM
+  } rx_state_e;
+  rx_state_e        rx_state = R_IDLE;
+  byte              rx_bytes          [$];
+  byte              rx_fcs            [$];
+  int               idle_bytes = 0;
+  bit               seen_frame = 1'b0;
+  bit               reset_seen = 1'b0;
+  logic      [31:0] abort_crc;
+
+  task automatic finish_frame(input bit aborted);
+    frame_c f;
+    byte expect_bytes[$];
+    if (wire_q.size() == 0) $fatal(1, "frame on the wire that was never granted");
+    f = wire_q.pop_front();
+    foreach (f.hdr[i]) expect_bytes.push_back(f.hdr[i]);
+    foreach (f.pay[i]) expect_bytes.push_back(f.pay[i]);
+    while (expect_bytes.size() < 60) expect_bytes.push_back(8'h00);
+    if (aborted != f.expect_abort)
+      $fatal(1, "frame abort %0d, expected %0d (mode %0d)", aborted, f.expect_abort, f.mode);
+    if (!aborted) begin
+      logic [31:0] crc;
+      if (rx_bytes.size() != expect_bytes.size() + 4)
+        $fatal(1, "frame of %0d bytes, expected %0d", rx_bytes.size(), expect_bytes.size() + 4);
+      foreach (expect_bytes[i])
+      if (rx_bytes[i] != expect_bytes[i])
+        $fatal(1, "frame byte %0d is %h, expected %h", i, rx_bytes[i], expect_bytes[i]);
+      crc = crc_bytes(32'hffffffff, expect_bytes);
+      crc = ~crc;
+      for (int i = 0; i < 4; i++)
+      if (rx_bytes[expect_bytes.size()+i] != crc[8*i+:8]) $fatal(1, "bad fcs byte %0d", i);
+      frames_ok++;
+    end else begin
+      byte sent[$];
+      sent = rx_bytes;
+      foreach (sent[i])
+      if (sent[i] != expect_bytes[i]) $fatal(1, "aborted frame byte %0d wrong", i);
+      abort_crc = crc_bytes(32'hffffffff, sent);
+      for (int i = 0; i < 4; i++)
+      if (rx_fcs[i] != abort_crc[8*i+:8])
+        $fatal(1, "abort fcs byte %0d is %h, expected %h", i, rx_fcs[i], abort_crc[8*i+:8]);
+      aborts_seen++;
+    end
+    checks++;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rx_state <= R_IDLE;
+      rx_bytes.delete();
+      idle_bytes = 0;
+      seen_frame = 1'b0;
+      if (reset_seen && (txd !== {4{8'h07}} || txc !== 4'hf))
+        $fatal(1, "transmit not idle in reset");
+      reset_seen = 1'b1;
+    end else begin
+      reset_seen = 1'b0;
+      for (int lane = 0; lane < 4; lane++) begin
+        logic [7:0] d;
+        logic c;
+        d = txd[8*lane+:8];
+        c = txc[lane];
+        case (rx_state)
+          R_IDLE: begin
+            if (c && d == 8'hfb) begin
+              if (lane != 0) $fatal(1, "start outside lane 0");
+              if (seen_frame) begin
+                if (idle_bytes < 9) $fatal(1, "gap of %0d bytes", idle_bytes);
+                if (track_gaps) begin
+                  if (idle_bytes > 15) $fatal(1, "back-to-back gap of %0d bytes", idle_bytes);
+                  gap_sum += idle_bytes;
+                  gap_count++;
+                  if (idle_bytes < gap_min) gap_min = idle_bytes;
+                end
+              end
+              rx_state = R_PRE;
+              rx_bytes.delete();
+              rx_fcs.delete();
+              idle_bytes = 0;
+            end else if (c && d == 8'h07) begin
+              idle_bytes++;
+            end else $fatal(1, "unexpected %h/%0d between frames", d, c);
+          end
+          R_PRE: begin
+            if (c) $fatal(1, "control in the preamble");
+            rx_bytes.push_back(d);
+            if (rx_bytes.size() == 7) begin
+              byte pre[$];
+              pre = rx_bytes;
+              if (pre.size() != 7 || pre[6] != 8'hd5) $fatal(1, "bad preamble");
+              for (int i = 0; i < 6; i++) if (pre[i] != 8'h55) $fatal(1, "bad preamble byte");
+              rx_bytes.delete();
+              rx_state = R_DATA;
+            end
+          end
+          R_DATA: begin
+            if (c && d == 8'hfe) begin
+              if (lane != 0 || txc != 4'hf || txd != 32'hfefefefe)
+                $fatal(1, "abort is not a full error transfer");
+              rx_state = R_BADFCS;
+              break;
+            end else if (c && d == 8'hfd) begin
+              finish_frame(1'b0);
+              seen_frame = 1'b1;
+              idle_bytes = 1;
+              rx_state   = R_IDLE;
+            end else if (c) $fatal(1, "control %h inside a frame", d);
+            else rx_bytes.push_back(d);
+          end
+          R_BADFCS: begin
+            if (c) $fatal(1, "control where the inverted fcs belongs");
+            rx_fcs.push_back(d);
+            if (lane == 3) rx_state = R_TERM;
+          end
+          R_TERM: begin
+            if (lane == 0) begin
+              if (!(c && d == 8'hfd)) $fatal(1, "no terminate after the inverted fcs");
+              finish_frame(1'b1);
+              seen_frame = 1'b1;
+              idle_bytes = 1;
+            end else if (!(c && d == 8'h07)) $fatal(1, "no idle after the terminate");
+            else idle_bytes++;
+            if (lane == 3) rx_state = R_IDLE;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // stimulus helpers
+  task automatic wait_idle(input int limit);
+    int start;
+    start = cycle;
+    while ((done_q.size() != 0 || offer_q[0].size() + offer_q[1].size() + offer_q[2].size()
+            + offer_q[3].size() != 0) && cycle - start < limit)
+      @(posedge clk);
+    if (cycle - start >= limit) $fatal(1, "traffic did not drain in %0d cycles", limit);
+    repeat (8) @(posedge clk);
+  endtask
+
+  task automatic do_reset();
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    foreach (offer_q[c]) offer_q[c].delete();
+    granted_q.delete();
+    wire_q.delete();
+    done_q.delete();
+    hdr_q.delete();
+    hdr_sizes.delete();
+    hdr_at.delete();
+    for (int s = 0; s < 3; s++) begin
+      pay_at[s].delete();
+      pay_q[s].delete();
+      pay_sizes[s].delete();
+    end
+    stall_left = 0;
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic random_traffic(input int count, input bit verdicts);
+    for (int i = 0; i < count; i++) begin
+      int cls;
+      int len;
+      vrd_mode_e mode;
+      cls = $urandom_range(0, 3);
+      len = $urandom_range(0, 3) == 0 ? $urandom_range(1, 8) : $urandom_range(1, 400);
+      if (cls == CLS_RAW) len = $urandom_range(14, 300);
+      mode = V_GOOD;
+      if (verdicts) begin
+        case ($urandom_range(
+            0, 9
+        ))
+          0: mode = V_BAD_EARLY;
+          1: mode = V_BAD_MID;
+          2: mode = V_LATE;
+          3: mode = V_LATE_OK;
+          default: mode = V_GOOD;
+        endcase
+      end
+      offer_q[cls].push_back(make_frame(cls, len, mode));
+      if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 30)) @(posedge clk);
+    end
+  endtask
+
+  // watchdog
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "watchdog: run did not finish");
+  end
+
+  initial begin
+    quantum = '{12'd1500, 12'd1500, 12'd1500, 12'd1500};
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      granted_bytes[c] = 0;
+      granted_count[c] = 0;
+    end
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // directed: every class, short and long, verdict kinds
+    offer_q[CLS_ACK].push_back(make_frame(CLS_ACK, 0, V_GOOD));
+    wait_idle(2000);
+    offer_q[CLS_NEW].push_back(make_frame(CLS_NEW, 1, V_GOOD));
+    offer_q[CLS_NEW].push_back(make_frame(CLS_NEW, 7, V_GOOD));
+    offer_q[CLS_RETX].push_back(make_frame(CLS_RETX, 0, V_GOOD));
+    offer_q[CLS_RAW].push_back(make_frame(CLS_RAW, 14, V_GOOD));
+    offer_q[CLS_RAW].push_back(make_frame(CLS_RAW, 61, V_GOOD));
+    wait_idle(4000);
+    for (int len = 1; len <= 24; len++)
+    offer_q[CLS_NEW].push_back(make_frame(CLS_NEW, len, V_GOOD));
+    wait_idle(20000);
+    offer_q[CLS_NEW].push_back(make_frame(CLS_NEW, 40, V_BAD_EARLY));
+    offer_q[CLS_NEW].push_back(make_frame(CLS_NEW, 300, V_BAD_MID));
+    offer_q[CLS_NEW].push_back(make_frame(CLS_NEW, 17, V_LATE));
+    offer_q[CLS_NEW].push_back(make_frame(CLS_NEW, 18, V_LATE));
+    offer_q[CLS_NEW].push_back(make_frame(CLS_NEW, 100, V_LATE_OK));
+    offer_q[CLS_NEW].push_back(make_frame(CLS_NEW, 33, V_GOOD));
+    wait_idle(10000);
+    if (cancels_seen != 1 || aborts_seen != 3)
+      $fatal(1, "cancel %0d abort %0d", cancels_seen, aborts_seen);
+
+    // vlan headers
+    vlan_en = 1'b1;
+    offer_q[CLS_NEW].push_back(make_frame(CLS_NEW, 2, V_GOOD));
+    offer_q[CLS_ACK].push_back(make_frame(CLS_ACK, 0, V_GOOD));
+    offer_q[CLS_RETX].push_back(make_frame(CLS_RETX, 99, V_GOOD));
+    wait_idle(4000);
+    vlan_en = 1'b0;
+
+    // back-to-back minimum frames
+    for (int i = 0; i < 60; i++) offer_q[CLS_ACK].push_back(make_frame(CLS_ACK, 0, V_GOOD));
+    repeat (60) @(posedge clk);
+    start_cycles.delete();
+    gap_sum = 0;
+    gap_count = 0;
+    track_gaps = 1'b1;
+    wait_idle(4000);
+    track_gaps = 1'b0;
+    for (int i = 1; i < start_cycles.size(); i++)
+    if (start_cycles[i] - start_cycles[i-1] != 21)
+      $fatal(1, "minimum frames %0d cycles apart", start_cycles[i] - start_cycles[i-1]);
+    if (gap_count < 40 || gap_sum != 12 * gap_count)
+      $fatal(1, "minimum frame gaps %0d over %0d", gap_sum, gap_count);
+    $display("minimum frames: %0d starts, 21 cycles apart, gap 12", start_cycles.size());
+    checks++;
+
+    // back-to-back maximum frames, gap averages 12 through the deficit count
+    for (int i = 0; i < 24; i++) offer_q[CLS_NEW].push_back(make_frame(CLS_NEW, 1460, V_GOOD));
+    repeat (400) @(posedge clk);
+    start_cycles.delete();
+    gap_sum = 0;
+    gap_count = 0;
+    gap_min = 1000;
+    track_gaps = 1'b1;
+    wait_idle(20000);
+    track_gaps = 1'b0;
+    begin
+      int span;
+      int frames;
+      span   = start_cycles[start_cycles.size()-1] - start_cycles[0];
+      frames = start_cycles.size() - 1;
+      // 8 preamble + 1518 frame + 12 gap bytes, 4 bytes a cycle
+      if (4 * span < 1538 * frames - 4 || 4 * span > 1538 * frames + 4)
+        $fatal(1, "maximum frames took %0d cycles for %0d", span, frames);
+      if (gap_sum < 12 * gap_count - 3 || gap_sum > 12 * gap_count + 3 || gap_min < 9)
+        $fatal(1, "gaps %0d over %0d", gap_sum, gap_count);
+      $display("maximum frames: %0d cycles for %0d frames, mean gap %0d/%0d, minimum %0d", span,
+               frames, gap_sum, gap_count, gap_min);
+    end
+    checks++;
+
+    // shares with every class backlogged
+    quantum = '{12'd600, 12'd1200, 12'd600, 12'd2400};
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      granted_bytes[c] = 0;
+      granted_count[c] = 0;
+    end
+    for (int i = 0; i < 300; i++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (offer_q[c].size() < 4)
+          offer_q[c].push_back(make_frame(c, $urandom_range(6, 200), V_GOOD));
+      end
+      repeat (20) @(posedge clk);
+    end
+    begin
+      longint total;
+      total = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) total += granted_bytes[c];
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        real share;
+        real expect_share;
+        share = real'(granted_bytes[c]) / real'(total);
+        expect_share = real'(quantum[c]) / 4800.0;
+        $display("class %0d: %0d frames, share %f, expected %f", c, granted_count[c], share,
+                 expect_share);
+        if (share < expect_share - 0.03 || share > expect_share + 0.03)
+          $fatal(1, "class %0d share off", c);
+      end
+    end
+    wait_idle(20000);
+    checks++;
+    quantum = '{12'd1500, 12'd1500, 12'd1500, 12'd1500};
+
+    // random classes and verdicts
+    random_traffic(300, 1'b1);
+    wait_idle(40000);
+
+    // reset in mid-traffic, then traffic right after
+    random_traffic(6, 1'b0);
+    repeat (30) @(posedge clk);
+    do_reset();
+    offer_q[CLS_NEW].push_back(make_frame(CLS_NEW, 5, V_GOOD));
+    offer_q[CLS_ACK].push_back(make_frame(CLS_ACK, 0, V_GOOD));
+    wait_idle(4000);
+    random_traffic(60, 1'b1);
+    wait_idle(20000);
+
+`ifdef GSK_UNDERRUN_EXPECTED
+    begin
+      frame_c f;
+      f = make_frame(CLS_NEW, 200, V_GOOD);
+      f.stall_beat = 10;
+      f.expect_abort = 1'b1;
+      f.expect_reason = ABORT_UNDERRUN;
+      offer_q[CLS_NEW].push_back(f);
+      offer_q[CLS_NEW].push_back(make_frame(CLS_NEW, 30, V_GOOD));
+      wait_idle(4000);
+    end
+`endif
+
+    if (checks < 400 || frames_ok < 300)
+      $fatal(1, "only %0d checks, %0d good frames", checks, frames_ok);
+    $display("frames %0d good, %0d aborted, %0d cancelled, %0d checks", frames_ok, aborts_seen,
+             cancels_seen, checks);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,517 @@
+module gsk_mac_tx
+  import gsk_pkg::*;
+  import gsk_mac_tx_pkg::*;
+#(
+    parameter int PORT = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic [NUM_CLASSES-1:0][11:0] i_quantum,
+    input logic                         i_vlan_en,
+
+    // class heads
+    input logic     i_new_valid,
+    input seg_len_t i_new_len,
+    input logic     i_rtx_valid,
+    input seg_len_t i_rtx_len,
+    input logic     i_ack_valid,
+    input logic     i_raw_valid,
+    input seg_len_t i_raw_len,
+
+    output logic   o_grant_valid,
+    output grant_t o_grant,
+
+    // tcp header for the new, retransmit and ack classes
+    input  logic  i_hdr_valid,
+    output logic  o_hdr_ready,
+    input  beat_t i_hdr,
+
+    // payload per class, raw frames carry the whole frame without fcs
+    input  logic  i_new_pay_valid,
+    output logic  o_new_pay_ready,
+    input  beat_t i_new_pay,
+    input  logic  i_rtx_pay_valid,
+    output logic  o_rtx_pay_ready,
+    input  beat_t i_rtx_pay,
+    input  logic  i_raw_pay_valid,
+    output logic  o_raw_pay_ready,
+    input  beat_t i_raw_pay,
+
+    input wire_vrd_t i_wire_vrd,
+
+    output logic     o_tx_start,
+    output logic     o_tx_done_valid,
+    output tx_done_t o_tx_done,
+
+    output logic [XGMII_DW-1:0] o_txd,
+    output logic [XGMII_CW-1:0] o_txc,
+
+    output logic [TST_COUNT-1:0] o_stat
+);
+
+  typedef struct packed {
+    tx_class_e  class_id;
+    logic       has_hdr;
+    logic       vlan;
+    seg_len_t   len;
+    frame_len_t data_len;
+  } frame_t;
+
+  typedef enum logic [2:0] {
+    A_IDLE,
+    A_PRE,
+    A_BODY,
+    A_FCS,
+    A_TAIL,
+    A_BADFCS,
+    A_TERM
+  } asm_state_e;
+
+  localparam int FRAMES = 2;
+
+  // class offers
+  logic          [NUM_CLASSES-1:0] offer_valid;
+  frame_len_t    [NUM_CLASSES-1:0] offer_len;
+  logic                            allow;
+  logic                            pick;
+  tx_class_e                       pick_class;
+  frame_t                          pick_frame;
+
+  // granted frames, the head is on the wire or next to start
+  frame_t        [     FRAMES-1:0] frame_r;
+  logic          [            1:0] count_r;
+  logic          [            1:0] hold_r;
+  logic                            started_r;
+  frame_t                          head;
+  logic                            head_new;
+
+  // assembler
+  asm_state_e                      state_r;
+  frame_len_t                      pos_r;
+  logic          [           15:0] carry_r;
+  logic          [            1:0] gap_r;
+  logic          [            1:0] dic_r;
+  logic                            hdr_done_r;
+  logic                            pay_done_r;
+  logic                            ended_r;
+  logic                            aborted_r;
+  abort_reason_e                   reason_r;
+  logic                            cancelled_r;
+  frame_len_t                      hdr_len;
+  frame_len_t                      pay_start;
+  frame_len_t                      data_end;
+  logic          [            1:0] tail_bytes;
+  logic                            need_hdr;
+  logic                            need_pay;
+  logic                            last_data;
+  logic                            vrd_bad;
+  logic                            vrd_good;
+  logic                            starved;
+  logic                            can_start;
+  logic                            finish;
+  logic                            drained;
+  logic                            drain;
+
+  logic                            pay_valid;
+  beat_t                           pay;
+  logic                            pay_take;
+  logic                            hdr_take;
+  logic                            pay_ready;
+
+  wire_kind_e                      kind;
+  logic          [           31:0] data;
+  logic                            begin_frame;
+  logic                            end_wire;
+  logic          [            1:0] term_lane;
+  logic                            abort_now;
+  abort_reason_e                   abort_reason;
+
+  logic          [            1:0] done_pipe_r;
+  tx_done_t      [            1:0] done_info_r;
+  logic          [            1:0] word_pipe_r;
+
+  // frame lengths for the deficit
+  assign offer_valid = {i_raw_valid, i_ack_valid, i_rtx_valid, i_new_valid};
+  assign offer_len[CLS_NEW] = data_bytes(1'b1, i_vlan_en, i_new_len);
+  assign offer_len[CLS_RETX] = data_bytes(1'b1, i_vlan_en, i_rtx_len);
+  assign offer_len[CLS_ACK] = data_bytes(1'b1, i_vlan_en, '0);
+  assign offer_len[CLS_RAW] = data_bytes(1'b0, 1'b0, i_raw_len);
+
+  // one frame may wait besides the one on the wire
+  assign allow = !o_grant_valid && (count_r == 2'd0 || (count_r == 2'd1 && started_r));
+
+  gsk_mac_tx_arb u_arb (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_allow     (allow),
+      .i_valid     (offer_valid),
+      .i_len       (offer_len),
+      .i_quantum   (i_quantum),
+      .o_pick      (pick),
+      .o_pick_class(pick_class)
+  );
+
+  always_comb begin
+    pick_frame.class_id = pick_class;
+    pick_frame.has_hdr = pick_class != CLS_RAW;
+    pick_frame.vlan = i_vlan_en;
+    pick_frame.data_len = offer_len[pick_class];
+    case (pick_class)
+      CLS_NEW:  pick_frame.len = i_new_len;
+      CLS_RETX: pick_frame.len = i_rtx_len;
+      CLS_RAW:  pick_frame.len = i_raw_len;
+      default:  pick_frame.len = '0;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_grant_valid <= 1'b0;
+      o_grant       <= '0;
+    end else begin
+      o_grant_valid    <= pick;
+      o_grant.class_id <= pick_class;
+    end
+  end
+
+  // frame queue
+  assign head = frame_r[0];
+  assign head_new = head.class_id == CLS_NEW;
+
+  // the verdict input follows grants and dones one cycle late
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+      hold_r  <= '0;
+    end else begin
+      count_r <= count_r + 2'(pick) - 2'(finish);
+      if (finish) begin
+        hold_r <= 2'd2;
+      end else if (pick && count_r == '0) begin
+        hold_r <= 2'd1;
+      end else if (hold_r != '0) begin
+        hold_r <= hold_r - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (finish) begin
+      frame_r[0] <= frame_r[1];
+    end
+    if (pick) begin
+      frame_r[int'(count_r)-int'(finish)] <= pick_frame;
+    end
+  end
+
+  // position of the beat in the frame
+  assign hdr_len = head.has_hdr ? frame_len_t'(head.vlan ? HDR_VLAN_BYTES : HDR_BYTES) : '0;
+  assign pay_start = head.has_hdr ? hdr_len - frame_len_t'(2) : '0;
+  assign data_end = hdr_len + frame_len_t'(head.len);
+  assign tail_bytes = head.data_len[1:0];
+  assign need_hdr = head.has_hdr && pos_r < hdr_len;
+  assign need_pay = head.len != '0 && pos_r >= pay_start && pos_r - pay_start < frame_len_t'(head.len);
+  assign last_data = head.data_len - pos_r <= frame_len_t'(4);
+
+  assign vrd_bad = head_new && i_wire_vrd.known && !i_wire_vrd.good;
+  assign vrd_good = !head_new || (i_wire_vrd.known && i_wire_vrd.good);
+
+  always_comb begin
+    case (head.class_id)
+      CLS_NEW: begin
+        pay_valid = i_new_pay_valid;
+        pay = i_new_pay;
+      end
+      CLS_RETX: begin
+        pay_valid = i_rtx_pay_valid;
+        pay = i_rtx_pay;
+      end
+      default: begin
+        pay_valid = i_raw_pay_valid;
+        pay = i_raw_pay;
+      end
+    endcase
+  end
+
+  assign starved = (need_hdr && !i_hdr_valid) || (need_pay && !pay_valid);
+  assign can_start = count_r != '0 && hold_r == '0 && !started_r && !cancelled_r && gap_r == '0
+      && (!head.has_hdr || i_hdr_valid) && (head.len == '0 || pay_valid);
+
+  // stream handshakes
+  assign drain = count_r != '0 && aborted_r;
+  assign o_hdr_ready = (state_r == A_BODY && need_hdr) || (drain && head.has_hdr && !hdr_done_r);
+  assign pay_ready = (state_r == A_BODY && need_pay) || (drain && head.len != '0 && !pay_done_r);
+  assign o_new_pay_ready = pay_ready && count_r != '0 && head.class_id == CLS_NEW;
+  assign o_rtx_pay_ready = pay_ready && count_r != '0 && head.class_id == CLS_RETX;
+  assign o_raw_pay_ready = pay_ready && count_r != '0 && head.class_id == CLS_RAW;
+  assign hdr_take = o_hdr_ready && i_hdr_valid;
+  assign pay_take = pay_ready && count_r != '0 && pay_valid;
+
+  assign drained = (!head.has_hdr || hdr_done_r || (hdr_take && i_hdr.last))
+      && (head.len == '0 || pay_done_r || (pay_take && pay.last));
+
+  // beat contents
+  always_comb begin
+    for (int lane = 0; lane < 4; lane++) begin
+      frame_len_t index;
+      logic [7:0] byte_value;
+      index = pos_r + frame_len_t'(lane);
+      if (!head.has_hdr) begin
+        byte_value = pay.data[8*lane+:8];
+      end else if (index < hdr_len) begin
+        byte_value = i_hdr.data[8*lane+:8];
+      end else if (lane < 2) begin
+        byte_value = carry_r[8*lane+:8];
+      end else begin
+        byte_value = pay.data[8*(lane-2)+:8];
+      end
+      data[8*lane+:8] = index < data_end ? byte_value : 8'd0;
+    end
+  end
+
+  // wire sequence
+  always_comb begin
+    kind = K_IDLE;
+    begin_frame = 1'b0;
+    end_wire = 1'b0;
+    term_lane = '0;
+    abort_now = 1'b0;
+    abort_reason = ABORT_VERDICT;
+    case (state_r)
+      A_IDLE: begin
+        if (can_start && !vrd_bad) begin
+          kind = K_START;
+          begin_frame = 1'b1;
+        end
+      end
+      A_PRE: begin
+        kind = K_PRE;
+        if (vrd_bad) begin
+          abort_now = 1'b1;
+        end
+      end
+      A_BODY: begin
+        kind = last_data && tail_bytes != '0 ? K_LAST : K_DATA;
+        if (vrd_bad) begin
+          abort_now = 1'b1;
+        end else if (starved) begin
+          abort_now = 1'b1;
+          abort_reason = ABORT_UNDERRUN;
+        end else if (kind == K_LAST && !vrd_good) begin
+          abort_now = 1'b1;
+          abort_reason = ABORT_LATE;
+        end
+      end
+      A_FCS: begin
+        kind = K_FCS;
+        if (!vrd_good) begin
+          abort_now = 1'b1;
+          abort_reason = vrd_bad ? ABORT_VERDICT : ABORT_LATE;
+        end
+      end
+      A_TAIL: begin
+        kind = K_TAIL;
+        end_wire = 1'b1;
+        term_lane = tail_bytes;
+      end
+      A_BADFCS: kind = K_BADFCS;
+      A_TERM: begin
+        kind = K_TERM;
+        end_wire = 1'b1;
+      end
+      default: begin
+        kind = K_IDLE;
+      end
+    endcase
+    if (abort_now) begin
+      kind = K_ABORT;
+    end
+  end
+
+  // a frame ends once its terminate is out and both streams are drained
+  assign finish = count_r != '0 && (ended_r || cancelled_r || end_wire) && drained;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r     <= A_IDLE;
+      pos_r       <= '0;
+      gap_r       <= '0;
+      dic_r       <= '0;
+      started_r   <= 1'b0;
+      ended_r     <= 1'b0;
+      aborted_r   <= 1'b0;
+      cancelled_r <= 1'b0;
+      reason_r    <= ABORT_VERDICT;
+      hdr_done_r  <= 1'b0;
+      pay_done_r  <= 1'b0;
+    end else begin
+      if (gap_r != '0 && state_r == A_IDLE) begin
+        gap_r <= gap_r - 1'b1;
+      end
+      if (hdr_take && i_hdr.last) begin
+        hdr_done_r <= 1'b1;
+      end
+      if (pay_take && pay.last) begin
+        pay_done_r <= 1'b1;
+      end
+
+      case (state_r)
+        A_IDLE: begin
+          if (can_start && vrd_bad) begin
+            cancelled_r <= 1'b1;
+            aborted_r   <= 1'b1;
+            reason_r    <= ABORT_VERDICT;
+          end else if (begin_frame) begin
+            state_r   <= A_PRE;
+            started_r <= 1'b1;
+          end
+        end
+        A_PRE: begin
+          state_r <= abort_now ? A_BADFCS : A_BODY;
+          pos_r   <= '0;
+        end
+        A_BODY: begin
+          if (abort_now) begin
+            state_r <= A_BADFCS;
+          end else if (kind == K_LAST) begin
+            state_r <= A_TAIL;
+          end else if (last_data) begin
+            state_r <= A_FCS;
+          end
+          pos_r <= pos_r + frame_len_t'(4);
+        end
+        A_FCS: state_r <= abort_now ? A_BADFCS : A_TERM;
+        A_BADFCS: state_r <= A_TERM;
+        A_TAIL, A_TERM: begin
+          state_r <= A_IDLE;
+          ended_r <= 1'b1;
+          if (term_lane == '0) begin
+            gap_r <= 2'd2;
+          end else if (int'(dic_r) + int'(term_lane) <= 3) begin
+            gap_r <= 2'd2;
+            dic_r <= dic_r + term_lane;
+          end else begin
+            // the count drops by 4 - term_lane, which is the same sum modulo 4
+            gap_r <= 2'd3;
+            dic_r <= dic_r + term_lane;
+          end
+        end
+        default: state_r <= A_IDLE;
+      endcase
+
+      if (abort_now) begin
+        aborted_r <= 1'b1;
+        reason_r  <= abort_reason;
+      end
+
+      if (finish) begin
+        started_r   <= 1'b0;
+        ended_r     <= 1'b0;
+        aborted_r   <= 1'b0;
+        cancelled_r <= 1'b0;
+        hdr_done_r  <= 1'b0;
+        pay_done_r  <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pay_take) begin
+      carry_r <= pay.data[31:16];
+    end
+  end
+
+  gsk_mac_tx_enc u_enc (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_kind (kind),
+      .i_data (data),
+      .i_bytes(tail_bytes),
+      .o_start(o_tx_start),
+      .o_txd  (o_txd),
+      .o_txc  (o_txc)
+  );
+
+  // done and statistics line up with the terminate on the pins
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_pipe_r <= '0;
+      word_pipe_r <= '0;
+    end else begin
+      done_pipe_r <= {done_pipe_r[0], finish};
+      word_pipe_r <= {word_pipe_r[0], kind inside {K_DATA, K_LAST, K_FCS, K_TAIL}};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    done_info_r[0].class_id  <= head.class_id;
+    done_info_r[0].aborted   <= aborted_r || abort_now;
+    done_info_r[0].cancelled <= cancelled_r;
+    done_info_r[0].reason    <= aborted_r ? reason_r : abort_reason;
+    done_info_r[1]           <= done_info_r[0];
+  end
+
+  assign o_tx_done_valid = done_pipe_r[1];
+  assign o_tx_done = done_info_r[1];
+
+  always_comb begin
+    o_stat = '0;
+    o_stat[TST_BYTES] = word_pipe_r[1];
+    if (o_tx_done_valid) begin
+      o_stat[TST_ABORTS] = o_tx_done.aborted;
+      if (!o_tx_done.aborted) begin
+        o_stat[TST_FRAMES] = 1'b1;
+        o_stat[TST_ORDERS] = o_tx_done.class_id == CLS_NEW;
+        o_stat[TST_RETX] = o_tx_done.class_id == CLS_RETX;
+        o_stat[TST_ACKS] = o_tx_done.class_id == CLS_ACK;
+        o_stat[TST_RAW] = o_tx_done.class_id == CLS_RAW;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  at_most_two_frames :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= 2'd2);
+
+  grant_only_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_grant_valid |-> offer_valid[o_grant.class_id]);
+
+  done_only_for_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish |-> count_r != '0);
+
+  header_last_where_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == A_BODY && hdr_take |-> i_hdr.last == (pos_r + frame_len_t'(4) >= hdr_len));
+
+  payload_last_where_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == A_BODY && pay_take |-> pay.last == (pos_r - pay_start + frame_len_t'(4) >= frame_len_t'(head.len)));
+
+`ifndef GSK_UNDERRUN_EXPECTED
+  no_underrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == A_BODY |-> !starved)
+  else $error("port %0d: payload or header source ran dry", PORT);
+`endif  fcs_only_when_good :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    kind inside {K_LAST, K_FCS} |-> vrd_good);
+
+  gap_at_least_nine :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_wire |-> ##1 !begin_frame [* 2]);
+
+  header_ends_with_two_bytes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hdr_take && i_hdr.last |-> i_hdr.keep == 4'b0011);
+
+  payload_keep_matches_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pay_take && pay.last && !drain |->
+      pay.keep == 4'((5'd2 << 2'(head.len - 1'b1)) - 1'b1));
+
+  good_verdict_has_good_reason :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wire_vrd.known && i_wire_vrd.good |-> i_wire_vrd.reason == VRD_GOOD);
+`endif
+
+endmodule
