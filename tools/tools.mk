@@ -24,3 +24,7 @@ tool-check:
 	done
 	@$(SYNTHESIS) --version
 	@$(SIMULATOR) --version
+
+# synthesis
+
+SYNTH_RUN := tools/synth.sh

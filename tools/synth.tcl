@@ -1,0 +1,71 @@
+set top $::env(SYNTH_TOP)
+set out $::env(SYNTH_OUT)
+
+proc section {name} {
+  puts "@@ $name"
+}
+
+set_thread_count $::env(SYNTH_THREADS)
+
+# libraries
+foreach lib $::env(SYNTH_LIBS) {
+  read_liberty $lib
+}
+set_dont_use $::env(SYNTH_DONT_USE)
+
+# design
+set sources {}
+set channel [open $::env(SYNTH_SOURCES)]
+foreach line [split [read $channel] "\n"] {
+  if {[string trim $line] ne ""} {
+    lappend sources [string trim $line]
+  }
+}
+close $channel
+
+set defines {}
+foreach define $::env(SYNTH_DEFINES) {
+  lappend defines -define $define
+}
+
+read_rtl -top $top {*}$defines {*}$sources
+set_reset_inputs $::env(SYNTH_RESET)
+set_design_rules -same_polarity
+link_design $top
+read_sdc $::env(SYNTH_SDC)
+
+# macros as written, to compare with the netlist
+set linked {}
+foreach cell [get_cells -hierarchical -filter "is_macro == true"] {
+  dict incr linked [get_property $cell ref_name]
+}
+
+# build
+# Layout buffers every net that reaches many data pins. Counting those trees
+# here keeps write data fanned out to tiled macros from showing as a miss.
+set_layout_estimate -figures {pin_trees 8}
+synthesize
+write_netlist $out/$top.v
+
+# reports
+section results
+report_results
+
+section area
+report_design_area
+
+section cells
+report_cell_usage -flat
+
+section memories
+report_memories
+
+section linked
+dict for {macro count} $linked {
+  puts "$count $macro"
+}
+
+section timing
+report_checks -path_count $::env(SYNTH_PATHS)
+
+section end
