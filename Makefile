@@ -101,6 +101,34 @@ elab:
 	@test -n "$(strip $(CHECKS))" || { echo "error: no build or unit file list to elaborate"; exit 1; }
 	@echo "elab passed: $(foreach check,$(CHECKS),$(call check_top,$(check)))"
 
+# synthesis at the slow corner, outside CI
+
+include syn/synth.mk
+
+SYNTH_UNITS := $(foreach unit,$(UNITS),$(if $(wildcard rtl/$(call unit_name,$(unit)).f),$(unit)))
+
+define synth_rule
+.PHONY: synth-$(call unit_name,$(1))
+synth-$(call unit_name,$(1)):
+	@echo "synthesis of $(call unit_top,$(1))"
+	@$(SYNTH_ENV) $(SYNTH_RUN) $(call unit_top,$(1)) $(BUILD)/synth/$(call unit_name,$(1)) $(SYNTH_BASE) rtl/$(call unit_name,$(1)).f
+endef
+
+$(foreach unit,$(UNITS),$(eval $(call synth_rule,$(unit))))
+
+.PHONY: synth synth-units
+
+synth-units: $(foreach unit,$(SYNTH_UNITS),synth-$(call unit_name,$(unit)))
+
+ifneq ($(wildcard rtl/gsk_toe.f),)
+synth:
+	@echo "synthesis of gsk_toe"
+	@$(SYNTH_ENV) $(SYNTH_RUN) gsk_toe $(BUILD)/synth/gsk_toe $(SYNTH_BASE) rtl/gsk_toe.f
+else
+synth: synth-units
+	@echo "rtl/gsk_toe.f not found: synthesized the units only"
+endif
+
 # protocol models, outside CI
 
 MODELS := $(wildcard dv/model/*.m)
