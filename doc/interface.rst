@@ -1,0 +1,2046 @@
+Interface specification
+=======================
+
+``gsk_toe`` turns multicast UDP triggers into orders on hardware TCP
+sessions. Feed A and feed B carry the same triggers. For each trigger ID the
+block keeps the first valid copy, fills the order template that the trigger
+names with the trigger's patch values, and sends the order on the session
+that the trigger names, on one of two order ports. With speculation enabled
+the order leaves before the trigger's own checks are complete, and a copy
+that then fails is aborted on the wire while the other feed's copy takes
+over. The block acknowledges the exchange's data, retransmits lost segments,
+passes in-order session payload to the host and sends the host's own frames
+and session payload. Host software installs and removes sessions, programs
+templates and settings over AXI4-Lite, and receives a report for every
+trigger that was not sent.
+
+This document specifies what is seen at the ports and registers. Multi-byte
+fields on the wire are big-endian. On every 32-bit bus of the block the first
+byte of a stream is in bits 7:0, and a register field holding a number is
+an ordinary binary value.
+
+Ports
+-----
+
+Every port is synchronous to the rising edge of ``i_clk``. The sizes come
+from ``gsk_pkg`` (``NUM_FEEDS`` = 2, ``NUM_PORTS`` = 2, ``XGMII_DW`` = 32,
+``XGMII_CW`` = 4, ``AXIL_AW`` = 18). Index 0 of a feed array is feed A and
+index 1 is feed B.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 14 56
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - clock, 312.5 MHz
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_feed_rxd``
+     - in
+     - [2][32]
+     - XGMII receive data of feeds A and B
+   * - ``i_feed_rxc``
+     - in
+     - [2][4]
+     - XGMII receive control of feeds A and B
+   * - ``i_port_rxd``
+     - in
+     - [2][32]
+     - XGMII receive data of order ports 0 and 1
+   * - ``i_port_rxc``
+     - in
+     - [2][4]
+     - XGMII receive control of order ports 0 and 1
+   * - ``o_port_txd``
+     - out
+     - [2][32]
+     - XGMII transmit data of order ports 0 and 1
+   * - ``o_port_txc``
+     - out
+     - [2][4]
+     - XGMII transmit control of order ports 0 and 1
+   * - ``i_axil_awvalid``
+     - in
+     - 1
+     - AXI4-Lite write address valid
+   * - ``o_axil_awready``
+     - out
+     - 1
+     - write address ready
+   * - ``i_axil_awaddr``
+     - in
+     - 18
+     - write byte address
+   * - ``i_axil_wvalid``
+     - in
+     - 1
+     - write data valid
+   * - ``o_axil_wready``
+     - out
+     - 1
+     - write data ready
+   * - ``i_axil_wdata``
+     - in
+     - 32
+     - write data
+   * - ``i_axil_wstrb``
+     - in
+     - 4
+     - write byte strobes
+   * - ``o_axil_bvalid``
+     - out
+     - 1
+     - write response valid
+   * - ``i_axil_bready``
+     - in
+     - 1
+     - write response ready
+   * - ``o_axil_bresp``
+     - out
+     - 2
+     - write response (OKAY, SLVERR or DECERR)
+   * - ``i_axil_arvalid``
+     - in
+     - 1
+     - read address valid
+   * - ``o_axil_arready``
+     - out
+     - 1
+     - read address ready
+   * - ``i_axil_araddr``
+     - in
+     - 18
+     - read byte address
+   * - ``o_axil_rvalid``
+     - out
+     - 1
+     - read data valid
+   * - ``i_axil_rready``
+     - in
+     - 1
+     - read data ready
+   * - ``o_axil_rdata``
+     - out
+     - 32
+     - read data
+   * - ``o_axil_rresp``
+     - out
+     - 2
+     - read response (OKAY, SLVERR or DECERR)
+   * - ``o_hrx_tvalid``
+     - out
+     - 1
+     - host receive stream (block to host) valid
+   * - ``i_hrx_tready``
+     - in
+     - 1
+     - host receive stream ready
+   * - ``o_hrx_tdata``
+     - out
+     - 32
+     - host receive stream data
+   * - ``o_hrx_tkeep``
+     - out
+     - 4
+     - host receive stream byte enables
+   * - ``o_hrx_tlast``
+     - out
+     - 1
+     - last word of a record
+   * - ``i_htx_tvalid``
+     - in
+     - 1
+     - host transmit stream (host to block) valid
+   * - ``o_htx_tready``
+     - out
+     - 1
+     - host transmit stream ready
+   * - ``i_htx_tdata``
+     - in
+     - 32
+     - host transmit stream data
+   * - ``i_htx_tkeep``
+     - in
+     - 4
+     - host transmit stream byte enables
+   * - ``i_htx_tlast``
+     - in
+     - 1
+     - last word of a record
+   * - ``o_irq``
+     - out
+     - 1
+     - interrupt, level, active high
+
+Clock and reset
+---------------
+
+The block has one clock, ``i_clk`` at 312.5 MHz (3.2 ns), and one reset,
+``i_rst_n``. The reset is synchronous and active low, and it must be held low
+for at least one rising edge. It returns every register to its reset value,
+sets every statistics counter and the nanosecond counter to zero, uninstalls
+every session, disables every template, empties every FIFO and queue, and
+forgets every trigger in flight. It does not clear template bytes, template
+descriptors or the session readback words other than ``INSTALLED``. These
+read as undefined until they are written or until a session is installed.
+
+In the text below, cycle 0 is the first rising edge of ``i_clk`` at which
+``i_rst_n`` is high after a reset. From cycle 0 the block runs an
+initialization sweep that clears the Bloom filter sets, the exact table with
+its overflow marks, and the retransmit timer wheel. The sweep ends by cycle
+2,048, and ``STATUS.INIT_DONE`` and ``IRQ_STATUS.INIT_DONE`` read one no more
+than 4 cycles later.
+
+.. list-table:: Port behaviour around reset
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Interface
+     - While ``i_rst_n`` is low
+     - From cycle 0 until ``INIT_DONE``
+   * - Feed receive
+     - inputs ignored
+     - every frame whose start character arrives is dropped and counted
+       (``FST_INIT_DROP``)
+   * - Order-port receive
+     - inputs ignored
+     - every frame whose start character arrives is dropped and counted
+       (``RST_INIT_DROP``)
+   * - Order-port transmit
+     - idle (``txd`` = 0x07070707, ``txc`` = 0xF)
+     - idle
+   * - AXI4-Lite
+     - ``o_axil_awready``, ``o_axil_wready``, ``o_axil_arready``,
+       ``o_axil_bvalid`` and ``o_axil_rvalid`` low
+     - plain reads and writes are served normally, and every command
+       answers SLVERR
+   * - Host receive stream
+     - ``o_hrx_tvalid`` low
+     - ``o_hrx_tvalid`` low
+   * - Host transmit stream
+     - ``o_htx_tready`` low
+     - ``o_htx_tready`` low
+   * - ``o_irq``
+     - low
+     - follows ``IRQ_STATUS`` and ``IRQ_MASK``
+
+The outputs take the values in the middle column at the first rising edge at
+which ``i_rst_n`` is low. A frame that the block was sending at that edge is
+cut off without a terminate character. A frame that is arriving when the
+reset ends has no start character in the block's view, so it is ignored up to
+its end and is not counted.
+
+An access in cycle 0 is served like any other. The AXI4-Lite slave can accept
+a read or write address in cycle 0. A read returns the reset value with
+OKAY, so ``STATUS`` reads with ``INIT_DONE`` at zero. A write to a plain
+register takes effect, and a write to a command register answers SLVERR
+because the sweep is running. A frame whose start character is on a receive
+port in cycle 0 is dropped and counted as above, and the host transmit stream
+is not ready.
+
+XGMII interfaces
+----------------
+
+The four XGMII interfaces are 32-bit single data rate. Lane ``k`` is data
+bits ``8k+7:8k`` with control bit ``k``, and lane 0 carries the earliest byte.
+The control characters used are start (0xFB), terminate (0xFD), error (0xFE)
+and idle (0x07). A sequence ordered set has 0x9C in lane 0 with only control
+bit 0 set.
+
+Receive
+~~~~~~~
+
+A frame begins with a start character in lane 0 followed by the preamble
+(bytes 0x55 in lanes 1 to 3, then 0x55 0x55 0x55 0xD5). The next word carries
+frame bytes 0 to 3, so frame byte ``n`` is in lane ``n`` mod 4. The frame
+ends at the first terminate character, which may sit in any lane, and the
+data lanes before it in the same word belong to the frame. The last four
+bytes are the FCS (CRC-32 as IEEE 802.3 defines it).
+
+Outside a frame, idle, error and sequence ordered sets are ignored, and a
+start character in lanes 1 to 3 is ignored together with the frame that
+follows it. Sequence ordered sets are counted on the feeds
+(``FST_SEQ_OS``). Inside a frame, any control character other than terminate
+makes the frame bad. A start character in lane 0 inside a frame ends that
+frame as bad and begins a new one.
+
+A received frame is bad when its preamble differs from the one above, when
+it carries an error or other unexpected control character, when its FCS is
+wrong, when it is shorter than 64 bytes, or when it runs past 2,000 bytes
+without a terminate, in which case the receiver ends it there and ignores
+the rest up to the terminate. Every length here counts the frame from the
+first destination address byte to the last FCS byte.
+
+Transmit
+~~~~~~~~
+
+Between frames the transmit interface sends idle in all lanes. A frame is the
+start word (0xFB 0x55 0x55 0x55, control 0x1), the preamble word (0x55 0x55
+0x55 0xD5, control 0x0), the frame bytes, the FCS and a terminate character
+in the lane after the last FCS byte. The lanes after the terminate carry idle.
+A frame shorter than 60 bytes is padded with zero bytes to 60 bytes before
+the FCS, so no frame is shorter than 64 bytes.
+
+Every start character is in lane 0. The gap between two frames is counted
+from the terminate character (included) to the next start character
+(excluded), and it is chosen by the deficit idle count of IEEE 802.3 clause
+46. When the terminate sits in lane ``t``, the gap can be ``4 - t`` plus a
+multiple of four. With a deficit ``D`` that is 0 after reset, the MAC takes
+the largest such gap ``g`` not above 12 when ``D + 12 - g`` is at most 3, and
+then adds ``12 - g`` to ``D``. Otherwise it takes the smallest gap ``g``
+above 12 and subtracts ``g - 12`` from ``D``. Gaps therefore lie between 9
+and 15 bytes and average 12 over back-to-back frames. A gap is longer only
+when the MAC has no frame ready, and that does not change ``D``.
+
+An aborted frame ends with one word of error characters in all lanes
+(control 0xF), then the complement of the FCS of the frame bytes sent before
+that word, then a word with the terminate in lane 0 and idle in lanes 1 to 3.
+The error word takes the place of the next word the frame would have sent,
+so every frame byte before it is a whole word of data. Frame bytes include
+padding. The gap after an aborted frame follows the rule above with ``t`` = 0.
+
+Trigger frames
+--------------
+
+A feed frame is a trigger when its headers pass every check in the
+following table, in which ``H`` is the Ethernet header length (14, or 18 with
+a tag).
+
+.. list-table:: Trigger frame checks
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Rule
+   * - VLAN tag
+     - At most one 802.1Q tag (TPID 0x8100). A tagged frame passes when its
+       VLAN ID equals the feed's ``VLAN_ID``. An untagged frame passes when
+       ``UNTAGGED_OK`` is one and ``TAG_REQUIRED`` is zero. The priority and
+       DEI bits are ignored.
+   * - EtherType
+     - 0x0800 (after the tag, if any)
+   * - Destination MAC
+     - 01:00:5E followed by the low 23 bits of the destination IP address
+   * - IPv4 header
+     - version 4, header length 5 words, no fragment (MF clear, offset 0),
+       protocol 17, header checksum correct
+   * - IPv4 destination and UDP destination port
+     - equal to the address and port of a group table entry whose enable bit
+       for this feed is set
+   * - UDP length
+     - at least 20 (a UDP payload of at least 12 bytes)
+   * - ``CTRL.ENABLE``
+     - set when the UDP header is checked
+
+Other fields (source addresses, TTL, DSCP, DF, the IPv4 identification and
+the UDP source port) are not checked. Two group entries with the same address
+and port behave as one.
+
+A frame that is good but not a trigger is counted and dropped, or forwarded
+whole to the host as a raw frame when ``CTRL.RAW_FWD_A`` or
+``CTRL.RAW_FWD_B`` is set for its feed. A frame that is bad, or that was
+dropped during the initialization sweep, is never forwarded. The group table
+as it stands in the cycle in which a frame's UDP header is checked decides
+for that frame, so an entry changed later does not affect a frame already
+past its UDP header.
+
+For a trigger the block then checks the rest of the frame and gives a
+verdict, good or bad, for this copy. The verdict is known no later than a
+promised cycle that follows from the frame's start and from
+``H + max(L, 46) + 4`` bytes, where ``L`` is the IPv4 total length. A frame
+that has not ended by then is bad, even if it never terminates. A trigger is
+bad for the reasons in the following table. When several apply, the reason
+given is the first fault in the table among those seen when the verdict is
+made.
+
+.. list-table:: Verdict reasons (``vrd_reason_e``)
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Name
+     - Code
+     - Condition
+   * - ``VRD_GOOD``
+     - 0
+     - no fault, the copy is good
+   * - ``VRD_ERR_CHAR``
+     - 2
+     - error or unexpected control character in the frame
+   * - ``VRD_PREAMBLE``
+     - 3
+     - preamble or start frame delimiter wrong
+   * - ``VRD_LONG``
+     - 5
+     - frame longer than ``H + max(L, 46) + 4`` bytes, or still running at
+       the promised cycle
+   * - ``VRD_TRUNC``
+     - 4
+     - frame shorter than ``H + L + 4`` bytes, or shorter than 64 bytes
+   * - ``VRD_FCS``
+     - 1
+     - FCS wrong
+   * - ``VRD_LEN``
+     - 6
+     - UDP length differs from ``L - 20``
+   * - ``VRD_UDP_CSUM``
+     - 7
+     - UDP checksum not zero and wrong
+   * - ``VRD_RESET``
+     - 8
+     - reserved, never given
+
+Trigger payload
+~~~~~~~~~~~~~~~
+
+The trigger is the UDP payload, ``P`` = UDP length - 8 bytes long.
+
+.. list-table:: Trigger payload
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Bytes
+     - Field
+   * - 0 to 7
+     - trigger ID, 64 bits
+   * - 8
+     - session index in bits 5:0, bits 7:6 zero
+   * - 9
+     - template index in bits 6:0, bit 7 zero
+   * - 10
+     - patch count ``c``, 0 to 4
+   * - 11
+     - reserved, zero
+   * - 12 + 8k to 19 + 8k
+     - patch value ``k`` for ``k`` below ``c``
+   * - after the last patch
+     - up to 32 bytes, ignored
+
+A good trigger is malformed when a reserved bit is set, when ``c`` is above
+4, when ``P`` is below ``12 + 8c`` or above ``12 + 8c + 32``, or when ``c``
+is above the number of enabled slots of its template. A malformed trigger is
+not sent and is reported to the host as ``OUT_MALFORMED``.
+
+Deduplication
+-------------
+
+A trigger ID gets at most one order per dedup window. An ID with a good copy
+gets exactly one outcome, an order or a report to the host, except for the
+reports that record nothing (below). The first copy of an ID to arrive,
+whatever its feed, becomes the active copy. A copy of the
+same ID from the other feed that arrives while the first is in flight becomes
+the standby copy. Copies are ordered by the cycle in which their byte 11 is
+received, and when both feeds deliver it in the same cycle, feed A's copy is
+first. If the active copy turns out bad, the standby copy takes over, even
+when the active copy's order was already on the wire and had to be aborted.
+A copy that takes over is handled with its own session, template and patch
+values, which can differ from the first copy's when a byte was corrupted.
+When no good copy remains, the ID leaves the block without a trace, and a
+later copy of it is treated as new.
+
+An ID is recorded when its trigger commits. It commits when its order has
+been sent whole with a good verdict, or when it is retired to the host for a
+reason of its own: malformed, session not installed, template disabled,
+stale, session backlog, session closing or removed. A bad copy never commits.
+A recorded ID is recognized from then on until the second generation close
+after its commit, so the dedup window lasts between one and two generation
+periods. A generation closes at 4,096 commits or when ``GEN_PERIOD`` cycles
+have passed since the last close, whichever is first. A close that falls
+while the block is still clearing the arrays of the generation that left the
+window at the previous close waits until that clear is done, and
+``GEN_PERIOD`` then counts from the delayed close. After the window a copy of
+the ID is treated as new, except that the exact table may report it as a
+possible duplicate.
+
+.. list-table:: Outcome of a copy
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Case
+     - Order
+     - Host record
+   * - first good copy of a new ID, sendable
+     - sent once
+     - sent report (if enabled)
+   * - copy of an ID in flight, other feed
+     - none (standby)
+     - none
+   * - copy of an ID in flight, same feed as the active copy
+     - none, dropped
+     - none
+   * - copy of an ID recorded within the window
+     - none, dropped
+     - none
+   * - copy whose verdict is bad
+     - none, or an aborted frame
+     - abort report if a frame was aborted
+   * - good copy, outcome other than sent
+     - none
+     - unsent report with the outcome, ID recorded unless the outcome is
+       ``OUT_OVERLOAD``, ``OUT_EXACT_FULL`` or ``OUT_POSSIBLE_DUP``
+
+The block holds at most 64 IDs in flight. A copy that finds no free entry is
+reported as ``OUT_OVERLOAD`` at once, with nothing recorded. Because the
+three outcomes that record nothing leave the ID unknown to the block, the
+other copy of that ID is handled as a first copy and can produce its own
+report or even be sent.
+
+Entries are shared under caps so that one slow session or port cannot take
+them all. When a copy allocates an entry, the trigger is over its cap if its
+session already holds ``ENTRY_CAP`` queued entries, if its port already holds
+``PORT_ENTRY_CAP`` queued entries, or if no more than ``ENTRY_RESERVE``
+entries were free. An over-cap trigger is never queued. Once its verdict is
+good it is retired as ``OUT_BACKLOG``, with its ID recorded.
+
+The exact table holds 16,384 IDs in two banks of 2,048 buckets with four
+ways. A copy whose ID is not in flight but hits the Bloom filter waits for the
+exact table. If the table finds the ID, the copy is a duplicate. If both of
+its buckets are full, the trigger is reported as ``OUT_EXACT_FULL`` once its
+verdict is good. If a bucket carries an overflow mark of a live generation,
+it is reported as ``OUT_POSSIBLE_DUP``. A commit that finds both buckets full
+still stands and marks both buckets, so no later copy of that ID is sent
+within the window.
+
+Outcomes
+~~~~~~~~
+
+The outcome codes are ``outcome_e`` of ``gsk_pkg``. Every outcome except
+``OUT_OVERLOAD`` is given only after the verdict of the copy that decides it
+is good.
+
+.. list-table:: Trigger outcomes (``outcome_e``)
+   :header-rows: 1
+   :widths: 22 7 71
+
+   * - Name
+     - Code
+     - Meaning
+   * - ``OUT_SENT``
+     - 0
+     - the order was sent whole and its copy's verdict is good
+   * - ``OUT_MALFORMED``
+     - 1
+     - the trigger breaks a rule of the trigger payload
+   * - ``OUT_NO_SESSION``
+     - 2
+     - the session was not installed when the copy was accepted
+   * - ``OUT_TPL_DISABLED``
+     - 3
+     - the template was disabled when the copy was accepted
+   * - ``OUT_STALE``
+     - 4
+     - the trigger's deadline passed before its order could issue
+   * - ``OUT_BACKLOG``
+     - 5
+     - the trigger was over an entry cap
+   * - ``OUT_CLOSING``
+     - 6
+     - the session stopped issuing (FIN, RST, SYN or retry limit)
+   * - ``OUT_REMOVED``
+     - 7
+     - the session was removed by the host
+   * - ``OUT_OVERLOAD``
+     - 8
+     - no free in-flight entry, nothing recorded
+   * - ``OUT_EXACT_FULL``
+     - 9
+     - both exact-table buckets full at lookup, nothing recorded
+   * - ``OUT_POSSIBLE_DUP``
+     - 10
+     - a bucket carries a live overflow mark, nothing recorded
+
+The session and template states are sampled when the trigger reaches the
+head of its session's queue, because that is where it is issued. When a
+trigger qualifies for several outcomes, the first of ``OUT_MALFORMED``,
+``OUT_NO_SESSION`` and ``OUT_TPL_DISABLED`` that applies is given.
+
+Order frames
+------------
+
+An order is one TCP segment whose payload is the template with the patch
+values written in. Every frame the block builds on a session (orders, host
+session payload, retransmissions and pure ACKs) has the headers below.
+
+.. list-table:: Order frame headers
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Value
+   * - Destination MAC
+     - ``NEXT_HOP_MAC`` of the session's port
+   * - Source MAC
+     - ``LOCAL_MAC`` of the port
+   * - VLAN tag
+     - present when the port's ``TAG_EN`` is set: TPID 0x8100, PCP, DEI 0,
+       ``VLAN_ID``
+   * - EtherType
+     - 0x0800
+   * - IPv4
+     - version 4, header length 5, DSCP and ECN 0, total length 40 plus the
+       payload length, identification 0, flags DF, fragment offset 0, TTL
+       from ``IP_TTL``, protocol 6, header checksum, source ``LOCAL_IP`` of
+       the port, destination the session's remote address
+   * - TCP
+     - source port and destination port of the session, sequence number,
+       acknowledgment number ``rcv_nxt``, data offset 5, flags ACK and PSH
+       (ACK alone for a segment without payload), the window field of
+       ``S_RCV_WND``,
+       checksum, urgent pointer 0, no options
+
+A template holds 1 to 256 bytes and four patch slots. A slot has an offset, a
+width of 1 to 8 bytes and an enable, and the enabled slots are slots 0 to
+``n - 1``. Patch value ``k`` is written into slot ``k``: its last ``width``
+bytes replace template bytes ``offset`` to ``offset + width - 1``, in order.
+A slot at or above the trigger's patch count keeps the template's bytes. The
+TCP and IPv4 checksums are always correct for the bytes sent.
+
+Speculation
+~~~~~~~~~~~
+
+With ``CTRL.SPEC_EN`` clear, an order starts only after its copy's verdict is
+good. With it set, an order can start while the verdict is still pending, and
+the block never sends the FCS of an order whose verdict is not yet good. If
+the verdict turns bad while the frame is on the wire, or is still unknown
+when the FCS is due, the frame is aborted as described for the transmit
+interface, and the abort is reported to the host. If the verdict turns bad
+before the frame starts, nothing is sent. In both cases the session's
+sequence state is as if the order had never been issued, so the next segment
+of the session, which is usually the takeover copy's order, carries the same
+sequence number.
+
+.. list-table:: Abort reasons (``abort_reason_e``)
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Name
+     - Code
+     - Meaning
+   * - ``ABORT_VERDICT``
+     - 0
+     - the copy's verdict turned bad during the frame
+   * - ``ABORT_LATE``
+     - 1
+     - the verdict was still unknown when the FCS was due
+   * - ``ABORT_UNDERRUN``
+     - 2
+     - the frame's data was not delivered in time inside the block
+   * - ``ABORT_REMOVE``
+     - 3
+     - reserved, never given (a removal waits for the frame on the wire)
+
+TCP sessions
+------------
+
+The block keeps 64 sessions. Each belongs to one order port and is known by
+its 4-tuple (the port's ``LOCAL_IP``, the local TCP port, the remote address
+and the remote TCP port). Sequence arithmetic is modulo 2^32 throughout.
+
+Sending
+~~~~~~~
+
+A session's orders and host payload segments leave in the order in which they
+joined its queue. A trigger joins when its copy is accepted, and a host
+payload record joins once it has been staged and checked, which is after its
+last word has been accepted. A segment of
+``len`` bytes issues only when every one of these holds:
+
+* ``issue_nxt + len`` is at or below ``snd_una + snd_wnd``, where
+  ``issue_nxt`` is ``snd_nxt`` plus the bytes issued and not yet committed,
+* for an order, the session's token bucket holds at least one whole token,
+* the port has ``ceil((len + 16) / 64)`` free retransmit blocks, and the
+  session holds no more than ``BLOCK_CAP`` blocks with them.
+
+There is no congestion window, so the peer's window alone limits the sender.
+A segment commits once its last FCS byte has left with a good verdict. Then
+``snd_nxt`` advances to its end and the segment is kept for retransmission.
+
+Each session's token bucket is refilled once every 64 cycles by
+``TOKEN_RATE`` sixty-fourths of a token, up to ``TOKEN_BURST`` tokens, and it
+is full when the session is installed. An order takes one token at issue,
+and an aborted order does not get it back. Host payload segments take no
+token.
+
+An order whose trigger arrived more than ``DEADLINE`` cycles before the
+moment it could issue is retired to the host as ``OUT_STALE`` once its
+verdict is good. The time is counted from the cycle of the trigger frame's
+start character. ``DEADLINE`` = 0 turns the check off.
+
+Acknowledgments
+~~~~~~~~~~~~~~~
+
+Every segment with ACK that passes the receive checks on a session that is
+not halted is an ACK event for its session, processed as RFC 9293 says:
+
+* an acknowledgment below ``snd_una`` is ignored,
+* an acknowledgment in (``snd_una``, ``snd_nxt``] advances ``snd_una`` and
+  releases the acknowledged segments,
+* an acknowledgment above ``snd_nxt`` is answered with a pure ACK and the
+  whole segment is dropped (``CST_ACK_AHEAD``),
+* the send window is taken from the segment only when its acknowledgment is
+  in [``snd_una``, ``snd_nxt``] and ``snd_wl1`` is below the segment's
+  sequence number, or equal to it with ``snd_wl2`` at or below its
+  acknowledgment. Then ``snd_wnd`` becomes the window field shifted left
+  by the session's ``SND_WSCALE``, ``snd_wl1`` the sequence number and
+  ``snd_wl2`` the acknowledgment.
+
+A peer that moves the right edge of its window back is tolerated as RFC 9293
+section 3.8.6 says. No new data is issued while the usable window is below
+zero, and the case is counted (``CST_WND_BACK``) and reported as a
+``SEV_WND_BACK`` session event. While the peer never moves its right edge
+back, ``snd_una <= snd_nxt <= snd_una + snd_wnd`` holds at all times.
+
+An acknowledgment is a duplicate, as RFC 5681 defines it, when the segment
+has no payload and neither SYN nor FIN, its acknowledgment equals
+``snd_una``, its window equals the current send window, and data is
+outstanding. Data segments that repeat the acknowledgment are not
+duplicates. The third duplicate in a row resends the first unacknowledged
+segment once, and the count starts again when ``snd_una`` advances.
+
+An ACK event and a commit on one session in the same cycle are applied commit
+first. The block's own send state changes in this fixed order when several
+meet in one cycle: commit, rollback of an aborted order, ACK event, timer
+expiry, session command.
+
+Retransmission
+~~~~~~~~~~~~~~
+
+The retransmission timer of a session runs while data it sent is outstanding.
+It starts at ``RTO_INIT`` when a segment commits with no timer running, is
+restarted when ``snd_una`` advances and data remains outstanding, and stops
+when nothing is outstanding. Times are in ticks of 1,024 cycles, and a timer
+armed for ``n`` ticks expires after at least ``n`` and at most ``n + 1``
+ticks. On expiry every unacknowledged segment is sent again once, in
+sequence order, the timeout doubles up to ``RTO_MAX``, and the timer is armed
+again. The expiry that would be retry ``RETRY_LIMIT + 1`` instead halts the
+session and reports ``SEV_RTO_HALT``. When ``snd_una`` advances the timeout
+returns to ``RTO_INIT`` and the retry count to zero.
+
+A retransmitted segment repeats the original's sequence number and payload,
+and its header carries the acknowledgment and window of the moment it is
+sent.
+
+When nothing is outstanding and the segment at the head of the session's
+queue does not fit the window, whether the window is zero or merely too
+small, the persist timer runs with the same timeout rules (without the retry
+limit). At each expiry it sends a probe with sequence number
+``snd_una - 1``, no payload and flag ACK.
+
+Bytes between ``SND_UNA`` and ``SND_NXT`` at install belong to the host. Their
+acknowledgment advances ``snd_una`` as usual, but the block never
+retransmits them and runs no timer for them.
+
+Receiving
+~~~~~~~~~
+
+A frame on an order port goes to a session when it is good, untagged or
+tagged as the port's VLAN setting requires (untagged when ``TAG_EN`` is
+clear, tagged with the port's ``VLAN_ID`` when it is set), addressed to the
+port's ``LOCAL_MAC`` and ``LOCAL_IP``, an unfragmented IPv4 packet with a
+5-word header and a correct header checksum, and a TCP segment with a correct
+checksum whose 4-tuple matches an installed session of that port. TCP options
+are skipped. When two installed sessions share a 4-tuple, the lower session
+index receives. A good frame that goes to no session is forwarded raw to the
+host. A bad frame, or one whose IPv4 or TCP checksum is wrong, is dropped and
+counted.
+
+A segment for a session is handled in this order:
+
+#. RST with a sequence number in [``rcv_nxt``, ``rcv_nxt`` + ``W``) halts
+   the session with a ``SEV_RST`` event, where ``W`` is the advertised
+   window field shifted left by ``RCV_WSCALE``. Any other RST is dropped.
+#. SYN halts the session with a ``SEV_SYN`` event, and the segment is dropped.
+#. A segment without ACK is dropped.
+#. The ACK event is processed as above.
+#. Payload whose first byte is at ``rcv_nxt``, after trimming any bytes below
+   ``rcv_nxt``, is passed to the host and ``rcv_nxt`` advances past it. It is
+   passed whole or not at all, and when the payload FIFO lacks room it is
+   refused and counted (``RST_NO_ROOM``), ``rcv_nxt`` stays and no ACK is
+   sent for it. The window advertised to the peer is not enforced.
+#. A FIN at ``rcv_nxt`` advances ``rcv_nxt`` by one more and raises a
+   ``SEV_FIN`` event. The session stops issuing new segments.
+#. A segment with payload or FIN that is not at ``rcv_nxt`` (out of order or
+   a full duplicate) is dropped and answered at once with a pure ACK.
+
+An ACK is due on a session while ``rcv_nxt`` differs from the acknowledgment
+last sent in a frame that completed with a good FCS. A due ACK leaves in the
+next data segment of the session, or in a pure ACK when no data segment is
+about to leave. A pure ACK has flag ACK alone, no payload, and a sequence
+number between ``snd_nxt`` and ``snd_nxt`` plus the length of the session's
+segment on the wire, if any.
+
+Session states
+~~~~~~~~~~~~~~
+
+An installed session is active until one of these events, after which it
+issues no new segment and its queued triggers are retired to the host:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Event
+     - Effect
+   * - FIN
+     - outcome ``OUT_CLOSING``. ACK processing, acknowledgments and
+       retransmission continue.
+   * - SYN, RST, retry limit
+     - outcome ``OUT_CLOSING``. The session sends nothing more and its
+       received segments are dropped.
+   * - remove
+     - outcome ``OUT_REMOVED``. The session is uninstalled when the removal
+       completes.
+
+A frame of the session that is on the wire when one of these happens
+finishes first, with a commit or an abort, and only then is the queue
+retired. A copy that takes over after that abort is retired as well once its
+verdict is good. Host payload records waiting in the queue are discarded, and
+the final ``snd_nxt`` shows what was sent.
+
+Host streams
+------------
+
+Both host streams are AXI4-Stream with 32-bit data. A record is a header word
+followed by its body, and ``tlast`` marks its last word. Every word but the
+last has ``tkeep`` = 0xF, and the last word's bytes are contiguous from lane
+0. A 32-bit field of a record is a word of its own, sent as a binary value in
+``tdata``. Frame and payload bytes are packed four to a word with the first
+byte in bits 7:0.
+
+.. list-table:: Header word
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 31:28
+     - ``TYPE``
+     - record type
+   * - 27:24
+     - ``FLAGS``
+     - zero unless the record type gives a use, ignored on the transmit
+       stream
+   * - 23:16
+     - ``SOURCE``
+     - feed, port or session index, as the type gives
+   * - 15:0
+     - ``LENGTH``
+     - number of bytes after the header word
+
+.. list-table:: Record types
+   :header-rows: 1
+   :widths: 22 8 18 52
+
+   * - Name
+     - Code
+     - Direction
+     - ``SOURCE``
+   * - ``REC_RAW_FEED``
+     - 1
+     - to host
+     - feed (0 = A, 1 = B)
+   * - ``REC_RAW_PORT``
+     - 2
+     - both
+     - order port
+   * - ``REC_PAYLOAD``
+     - 3
+     - both
+     - session
+   * - ``REC_TRIG_FULL``
+     - 4
+     - to host
+     - session
+   * - ``REC_TRIG_COMPACT``
+     - 5
+     - to host
+     - session
+   * - ``REC_ABORT``
+     - 6
+     - to host
+     - session
+   * - ``REC_SESSION_EVENT``
+     - 7
+     - to host
+     - session
+
+Host receive records
+~~~~~~~~~~~~~~~~~~~~
+
+A raw frame record (``REC_RAW_FEED`` or ``REC_RAW_PORT``) carries a good
+frame from the destination MAC up to the FCS, padding included and the FCS
+left out. ``LENGTH`` is the frame length less 4.
+
+A session payload record (``REC_PAYLOAD``) carries one segment's in-order
+payload. Its body is the sequence number of the first byte, then the bytes.
+``LENGTH`` is 4 plus the number of bytes.
+
+A full trigger report (``REC_TRIG_FULL``) reports every outcome other than
+``OUT_SENT``, and ``OUT_SENT`` when ``CTRL.SENT_RPT_EN`` is set and
+``CTRL.COMPACT_RPT`` is clear. ``LENGTH`` is 32.
+
+.. list-table:: Full trigger report body
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Word
+     - Field
+     - Content
+   * - 1
+     - ``ID_HI``
+     - trigger ID bits 63:32
+   * - 2
+     - ``ID_LO``
+     - trigger ID bits 31:0
+   * - 3
+     - ``INFO``
+     - outcome in bits 3:0, feed of the deciding copy in bit 8, port of the
+       session in bit 9 (zero when the session is not installed), other bits
+       zero
+   * - 4
+     - ``SEQ``
+     - sequence number of the order, zero when not sent
+   * - 5
+     - ``ARRIVAL_HI``
+     - nanosecond time of the deciding copy's start character, bits 63:32
+   * - 6
+     - ``ARRIVAL_LO``
+     - same, bits 31:0
+   * - 7
+     - ``ORDER_HI``
+     - nanosecond time of the order's start character, or of the decision
+       when not sent, bits 63:32
+   * - 8
+     - ``ORDER_LO``
+     - same, bits 31:0
+
+The session in ``SOURCE`` is the one the deciding copy names, whether or not
+it is installed.
+
+A compact trigger report (``REC_TRIG_COMPACT``) reports ``OUT_SENT`` when
+both ``CTRL.SENT_RPT_EN`` and ``CTRL.COMPACT_RPT`` are set. ``LENGTH`` is
+16, and ``FLAGS`` bit 0 (bit 24 of the header) is the feed of the copy that
+was sent.
+
+.. list-table:: Compact trigger report body
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Word
+     - Field
+     - Content
+   * - 1
+     - ``ID_HI``
+     - trigger ID bits 63:32
+   * - 2
+     - ``ID_LO``
+     - trigger ID bits 31:0
+   * - 3
+     - ``SEQ``
+     - sequence number of the order
+   * - 4
+     - ``LATENCY``
+     - order start time minus arrival time, in nanoseconds, bits 31:0
+
+An abort report (``REC_ABORT``) is sent for every aborted order frame.
+``LENGTH`` is 24.
+
+.. list-table:: Abort report body
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Word
+     - Field
+     - Content
+   * - 1
+     - ``ID_HI``
+     - trigger ID bits 63:32
+   * - 2
+     - ``ID_LO``
+     - trigger ID bits 31:0
+   * - 3
+     - ``INFO``
+     - abort reason in bits 2:0, verdict reason of the copy in bits 7:4
+       (``VRD_GOOD`` when it was still unknown), feed of the copy in bit 8,
+       port in bit 9, other bits zero
+   * - 4
+     - ``SEQ``
+     - sequence number of the aborted frame
+   * - 5
+     - ``ORDER_HI``
+     - nanosecond time of the frame's start character, bits 63:32
+   * - 6
+     - ``ORDER_LO``
+     - same, bits 31:0
+
+A session event (``REC_SESSION_EVENT``) has ``LENGTH`` 12.
+
+.. list-table:: Session event body
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Word
+     - Field
+     - Content
+   * - 1
+     - ``EVENT``
+     - event code in bits 2:0, other bits zero
+   * - 2
+     - ``SEQ``
+     - the segment's sequence number, or ``snd_una`` for ``SEV_RTO_HALT``
+       and ``SEV_REMOVED``
+   * - 3
+     - ``ACK``
+     - the segment's acknowledgment number, or ``snd_nxt`` for
+       ``SEV_RTO_HALT`` and ``SEV_REMOVED``
+
+.. list-table:: Session events (``sess_evt_kind_e``)
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Name
+     - Code
+     - Cause
+   * - ``SEV_SYN``
+     - 0
+     - a SYN arrived
+   * - ``SEV_FIN``
+     - 1
+     - a FIN arrived at ``rcv_nxt``
+   * - ``SEV_RST``
+     - 2
+     - an RST arrived within the window
+   * - ``SEV_RTO_HALT``
+     - 3
+     - the retry limit was reached
+   * - ``SEV_REMOVED``
+     - 4
+     - a removal has completed, and the final state is readable
+   * - ``SEV_WND_BACK``
+     - 5
+     - the peer moved the right edge of its window back
+
+The words of one record leave together, with no word of another record
+between them. Full
+trigger reports and session events share one FIFO with strict priority over
+every other source, because they are the only outcome of an unsent trigger or
+a session change. The other sources are feed A raw, feed B raw, port 0 raw,
+port 1 raw, session payload, and sent and abort reports, and they are served
+round robin, one record at a time. Records of one source leave in the order
+they were made, so a session's payload records are in sequence order. A
+session event can overtake payload records of its own session, and its
+``SEQ`` and ``ACK`` words let the host place it.
+
+A record that finds its FIFO full is dropped whole and counted by reason, and
+``IRQ_STATUS.HRX_DROP`` is set. A raw frame whose verdict turns bad while it
+is being written is discarded without a count as a drop. Session payload is
+never dropped after ``rcv_nxt`` has moved, because TCP receive checks the
+FIFO's room first.
+
+Host transmit records
+~~~~~~~~~~~~~~~~~~~~~
+
+The host sends two kinds of record. ``REC_RAW_PORT`` with ``SOURCE`` = port
+carries a frame from the destination MAC to the end of its payload, 14 to
+1,518 bytes, and the MAC adds the preamble, padding and FCS. ``REC_PAYLOAD``
+with ``SOURCE`` = session carries 1 to ``MSS`` bytes of payload to send on an
+active session, and the block builds its headers. A payload record has no
+sequence number word. A record is staged whole before it is checked and
+released. ``o_htx_tready`` can be low at any time, for example while the
+staging buffer of the record's destination is full.
+
+A record is refused and dropped whole, counted by reason, with
+``IRQ_STATUS.HTX_BAD`` set, when its type is neither of the two, when
+``LENGTH`` differs from the number of bytes up to ``tlast`` or is out of
+range, when a word before the last has ``tkeep`` other than 0xF or the last
+word's ``tkeep`` is zero or not contiguous, when the port is above 1 or the
+session above 63, or when the session is not installed and active when the
+record is checked.
+
+Two records for one session are sent in stream order.
+
+Nanosecond counter
+------------------
+
+The nanosecond counter is 64 bits of whole nanoseconds and 28 fraction bits.
+It is zero in cycle 0 and adds ``NS_INC`` (4 integer and 28 fraction bits)
+every cycle, so without writes the counter in cycle ``n`` reads
+``floor(n * NS_INC / 2^28)``. The default increment 0x33333333 is 3.2 ns
+less 0.23 parts per billion. A timestamp is the counter value in the cycle
+in which the start character it refers to is on the pins. The counter is
+loaded by writing ``NS_LO`` and then ``NS_HI``. The write to ``NS_HI`` loads
+both halves and clears the fraction, and the counter reads the loaded value
+in the cycle after the write response.
+
+Registers
+---------
+
+The AXI4-Lite slave has 32-bit registers at byte addresses, word aligned.
+Address bits 1:0 are ignored. Byte strobes are applied to every writable
+register and to the template bytes. A write to a command register
+(``TPL_CTRL`` or ``SESS_CMD``) must have all four strobes set, or it answers
+SLVERR. Bits that no table lists read as zero and ignore writes.
+
+The slave serves one write and one read at a time. A write is complete when
+both its address and its data have been accepted, in either order. Requests
+are served in the order in which they become complete, and a write and a read
+completing in the same cycle are served write first. Every access is
+answered within 256 cycles while the master is ready for the response.
+
+Access types are RO (read only), RW (read and write), W1C (write one to
+clear) and CMD (a write starts a command, and a read returns what the
+register's table gives).
+
+.. list-table:: Address map
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Addresses
+     - Content
+   * - 0x00000 to 0x0003F
+     - global registers
+   * - 0x00100 to 0x0011F
+     - feed settings
+   * - 0x00180 to 0x001FF
+     - port settings
+   * - 0x00400 to 0x00A7F
+     - statistics counters
+   * - 0x01000 to 0x011FF
+     - group table
+   * - 0x02000 to 0x0203F
+     - session command and install staging
+   * - 0x03000 to 0x037FF
+     - session readback
+   * - 0x10000 to 0x17FFF
+     - template bytes
+   * - 0x18000 to 0x187FF
+     - template descriptors
+
+Every address that the tables below do not list answers DECERR.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 8 14 50
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x47534B54
+     - block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - major version in bits 31:16, minor in bits 15:0
+   * - 0x008
+     - ``CAPS``
+     - RO
+     - 0x00804040
+     - sessions in bits 7:0, groups in bits 15:8, templates in bits 23:16
+   * - 0x010
+     - ``CTRL``
+     - RW
+     - 0x00000030
+     - ``ENABLE`` (0), ``SPEC_EN`` (1), ``RAW_FWD_A`` (2), ``RAW_FWD_B``
+       (3), ``SENT_RPT_EN`` (4), ``COMPACT_RPT`` (5)
+   * - 0x014
+     - ``STATUS``
+     - RO
+     - 0x00000000
+     - ``INIT_DONE`` (0), ``CMD_BUSY`` (1), ``GEN_TAG`` (3:2), ``ERROR``
+       (8)
+   * - 0x018
+     - ``IRQ_STATUS``
+     - W1C
+     - 0x00000000
+     - see the interrupt table
+   * - 0x01C
+     - ``IRQ_MASK``
+     - RW
+     - 0x000000FF
+     - one bit per ``IRQ_STATUS`` bit, one masks it
+   * - 0x020
+     - ``IP_TTL``
+     - RW
+     - 0x00000040
+     - TTL of every IPv4 header sent, bits 7:0
+   * - 0x024
+     - ``GEN_PERIOD``
+     - RW
+     - 0x12A05F20
+     - generation period in cycles (312,500,000, one second), zero for
+       none
+   * - 0x028
+     - ``ENTRY_RESERVE``
+     - RW
+     - 0x00000004
+     - in-flight entries kept for over-cap triggers, bits 5:0
+   * - 0x030
+     - ``NS_LO``
+     - RW
+     - 0x00000000
+     - read: counter bits 31:0, and bits 63:32 are held for ``NS_HI``.
+       Write: staged low half
+   * - 0x034
+     - ``NS_HI``
+     - RW
+     - 0x00000000
+     - read: bits 63:32 held by the last ``NS_LO`` read. Write: loads the
+       counter
+   * - 0x038
+     - ``NS_INC``
+     - RW
+     - 0x33333333
+     - increment per cycle, 4.28 fixed point
+
+``CTRL.ENABLE`` gates triggers only. While it is clear, every feed frame is
+handled as not a trigger, and sessions, acknowledgments, retransmission and
+the host streams work as usual. Triggers accepted before it is cleared run to
+their outcome. ``SPEC_EN`` allows speculative orders. ``RAW_FWD_A`` and
+``RAW_FWD_B`` forward good feed frames that are not triggers. ``SENT_RPT_EN``
+turns on reports of sent orders and ``COMPACT_RPT`` makes them compact.
+
+``STATUS.CMD_BUSY`` is set from an accepted session command until it
+completes. ``GEN_TAG`` is the tag of the current generation.
+``STATUS.ERROR`` is the OR of ``IRQ_STATUS`` bits 3 to 7, whatever the mask.
+
+.. list-table:: Interrupt bits
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``INIT_DONE``
+     - the initialization sweep has ended
+   * - 1
+     - ``CMD_DONE``
+     - a session command has completed
+   * - 2
+     - ``SESSION_EVENT``
+     - a session event record has been made
+   * - 3
+     - ``HRX_DROP``
+     - a host receive record was dropped, or session payload refused
+   * - 4
+     - ``HTX_BAD``
+     - a host transmit record was refused
+   * - 5
+     - ``OVERLOAD``
+     - a copy found no free in-flight entry
+   * - 6
+     - ``EXACT_OVERFLOW``
+     - a commit found both exact-table buckets full
+   * - 7
+     - ``ABORT``
+     - an order frame was aborted
+
+``o_irq`` is high in every cycle after one in which ``IRQ_STATUS & ~IRQ_MASK``
+is not zero. When a write clears a bit in the cycle in which its event sets
+it again, the bit stays set.
+
+Feed and port settings
+~~~~~~~~~~~~~~~~~~~~~~
+
+Feed ``f`` (0 = A, 1 = B) has one register at 0x100 + 0x10 × ``f``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0
+     - ``FEED_VLAN``
+     - RW
+     - 0x00001000
+     - ``VLAN_ID`` (11:0), ``UNTAGGED_OK`` (12), ``TAG_REQUIRED`` (13)
+
+Order port ``p`` has nine registers at 0x180 + 0x40 × ``p``. A MAC address
+is a 48-bit value whose bits 47:40 are its first byte on the wire, and an IP
+address is a 32-bit value whose bits 31:24 are its first byte.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 8 14 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``LOCAL_MAC_LO``
+     - RW
+     - 0x00000000
+     - local MAC bits 31:0
+   * - 0x04
+     - ``LOCAL_MAC_HI``
+     - RW
+     - 0x00000000
+     - local MAC bits 47:32 in bits 15:0
+   * - 0x08
+     - ``LOCAL_IP``
+     - RW
+     - 0x00000000
+     - local IPv4 address
+   * - 0x0C
+     - ``NEXT_HOP_MAC_LO``
+     - RW
+     - 0x00000000
+     - next-hop MAC bits 31:0
+   * - 0x10
+     - ``NEXT_HOP_MAC_HI``
+     - RW
+     - 0x00000000
+     - next-hop MAC bits 47:32 in bits 15:0
+   * - 0x14
+     - ``PORT_VLAN``
+     - RW
+     - 0x00000000
+     - ``VLAN_ID`` (11:0), ``PCP`` (14:12), ``TAG_EN`` (15)
+   * - 0x18
+     - ``PORT_ENTRY_CAP``
+     - RW
+     - 0x00000040
+     - queued in-flight entries allowed to the port's sessions, bits 6:0
+   * - 0x1C
+     - ``QUANTUM_0``
+     - RW
+     - 0x06000600
+     - new-segment quantum (11:0), retransmit quantum (27:16)
+   * - 0x20
+     - ``QUANTUM_1``
+     - RW
+     - 0x06000600
+     - pure-ACK quantum (11:0), raw-frame quantum (27:16)
+
+Each order port's MAC picks the next frame at a frame boundary among four
+classes, in ``tx_class_e`` order: new segments (orders and host payload),
+retransmissions, pure ACKs (duplicate ACKs and persist probes included) and
+raw host frames. It uses deficit round robin. A class's deficit grows by its
+quantum in bytes at each visit and pays for each frame the frame's length
+with padding and FCS. A class with nothing to send loses its deficit. A
+class whose quantum is zero is never served.
+
+Statistics counters
+~~~~~~~~~~~~~~~~~~~
+
+Every counter is 32 bits, read only, zero after reset, and wraps. The counter
+for enum value ``i`` of a block is at the block's base plus 4 × ``i``, with
+the enums of ``gsk_pkg``. Addresses in a block past its last counter answer
+DECERR.
+
+.. list-table:: Counter blocks
+   :header-rows: 1
+   :widths: 14 26 60
+
+   * - Base
+     - Enum
+     - Block
+   * - 0x400
+     - ``feed_stat_e``
+     - feed A
+   * - 0x480
+     - ``feed_stat_e``
+     - feed B
+   * - 0x500
+     - ``dedup_stat_e``
+     - dedup front
+   * - 0x580
+     - ``exact_stat_e``
+     - exact table
+   * - 0x600
+     - ``sched_stat_e``
+     - trigger scheduler
+   * - 0x680
+     - ``build_stat_e``
+     - order builder
+   * - 0x700
+     - ``tcp_tx_stat_e``
+     - TCP transmit
+   * - 0x780
+     - ``retx_stat_e``
+     - retransmit manager
+   * - 0x800
+     - ``tcp_rx_stat_e``
+     - port 0 receive
+   * - 0x880
+     - ``tcp_rx_stat_e``
+     - port 1 receive
+   * - 0x900
+     - ``mac_stat_e``
+     - port 0 transmit
+   * - 0x980
+     - ``mac_stat_e``
+     - port 1 transmit
+   * - 0xA00
+     - host streams
+     - host streams, listed below
+
+.. list-table:: Feed counters
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Index
+     - Name
+     - Counts
+   * - 0
+     - ``FST_FRAMES``
+     - frames whose start character arrived after the sweep
+   * - 1
+     - ``FST_TRIGGERS``
+     - triggers (frames that passed every trigger frame check)
+   * - 2
+     - ``FST_NOT_TRIGGER``
+     - good frames that are not triggers
+   * - 3
+     - ``FST_FCS_ERR``
+     - frames with a wrong FCS
+   * - 4
+     - ``FST_ERR_CHAR``
+     - frames with an error or unexpected control character
+   * - 5
+     - ``FST_PREAMBLE_ERR``
+     - frames with a wrong preamble
+   * - 6
+     - ``FST_LONG``
+     - frames too long
+   * - 7
+     - ``FST_SHORT``
+     - frames shorter than 64 bytes or than their IPv4 total length needs
+   * - 8
+     - ``FST_VLAN_DROP``
+     - frames refused by the VLAN filter
+   * - 9
+     - ``FST_IP_HDR_ERR``
+     - IPv4 frames with a wrong version, header length, fragment or protocol
+   * - 10
+     - ``FST_IP_CSUM_ERR``
+     - IPv4 frames with a wrong header checksum
+   * - 11
+     - ``FST_UDP_LEN_ERR``
+     - UDP length below 20 or different from the IPv4 total length less 20
+   * - 12
+     - ``FST_UDP_CSUM_ERR``
+     - triggers with a wrong UDP checksum
+   * - 13
+     - ``FST_MAC_MISMATCH``
+     - destination MAC not matching the destination IP
+   * - 14
+     - ``FST_NO_GROUP``
+     - no enabled group entry for this feed
+   * - 15
+     - ``FST_MALFORMED``
+     - triggers flagged malformed by the payload rules
+   * - 16
+     - ``FST_RAW_FWD``
+     - frames forwarded raw to the host
+   * - 17
+     - ``FST_SEQ_OS``
+     - sequence ordered sets
+   * - 18
+     - ``FST_INIT_DROP``
+     - frames dropped during the sweep
+   * - 19
+     - ``FST_BAD_VERDICT``
+     - triggers with a bad verdict
+
+.. list-table:: Dedup front counters
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Index
+     - Name
+     - Counts
+   * - 0
+     - ``DST_HEADERS``
+     - copies received from both feeds
+   * - 1
+     - ``DST_NEW``
+     - entries allocated
+   * - 2
+     - ``DST_BLOOM_HIT``
+     - entries that waited for the exact table
+   * - 3
+     - ``DST_ATTACH``
+     - copies attached as standby
+   * - 4
+     - ``DST_SAME_FEED``
+     - copies dropped as a second copy from the active copy's feed
+   * - 5
+     - ``DST_DUP_COMPARE``
+     - copies dropped on an in-flight ID that has committed
+   * - 6
+     - ``DST_DUP_EXACT``
+     - copies dropped because the exact table found the ID
+   * - 7
+     - ``DST_OVERLOAD``
+     - ``OUT_OVERLOAD`` reports
+   * - 8
+     - ``DST_TAKEOVER``
+     - standby copies that became active
+   * - 9
+     - ``DST_COMMIT``
+     - IDs recorded
+   * - 10
+     - ``DST_RETIRE``
+     - unsent reports with the ID recorded
+   * - 11
+     - ``DST_DROP``
+     - entries freed without an outcome (no good copy left)
+   * - 12
+     - ``DST_SWAP``
+     - generation closes
+   * - 13
+     - ``DST_EXACT_FULL``
+     - ``OUT_EXACT_FULL`` reports
+   * - 14
+     - ``DST_POSSIBLE_DUP``
+     - ``OUT_POSSIBLE_DUP`` reports
+
+.. list-table:: Exact table counters
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Index
+     - Name
+     - Counts
+   * - 0
+     - ``XST_LOOKUP``
+     - lookups
+   * - 1
+     - ``XST_FOUND``
+     - lookups that found a live ID
+   * - 2
+     - ``XST_INSERT``
+     - inserts
+   * - 3
+     - ``XST_INSERT_FULL``
+     - inserts that found both buckets full
+   * - 4
+     - ``XST_SCRUB``
+     - scrubs of a dead generation completed
+
+With unique IDs, ``XST_LOOKUP`` less ``XST_FOUND`` over ``DST_NEW`` is the
+share of first copies that took the exact-table path.
+
+.. list-table:: Trigger scheduler counters
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Index
+     - Name
+     - Counts
+   * - 0
+     - ``SST_ENQ``
+     - entries queued on a session
+   * - 1
+     - ``SST_ISSUE``
+     - orders issued, speculative or not
+   * - 2
+     - ``SST_HSEG_ISSUE``
+     - host payload segments issued
+   * - 3
+     - ``SST_COMMIT``
+     - segments committed
+   * - 4
+     - ``SST_ROLLBACK``
+     - issues undone by a cancel or an abort
+   * - 5
+     - ``SST_BACKLOG``
+     - ``OUT_BACKLOG`` outcomes
+   * - 6
+     - ``SST_STALE``
+     - ``OUT_STALE`` outcomes
+   * - 7
+     - ``SST_MALFORMED``
+     - ``OUT_MALFORMED`` outcomes
+   * - 8
+     - ``SST_NO_SESSION``
+     - ``OUT_NO_SESSION`` outcomes
+   * - 9
+     - ``SST_TPL_DISABLED``
+     - ``OUT_TPL_DISABLED`` outcomes
+   * - 10
+     - ``SST_WND_BLOCK``
+     - cycles in which a ready session head waited for its send window
+
+.. list-table:: Order builder counters
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Index
+     - Name
+     - Counts
+   * - 0
+     - ``OST_ORDERS``
+     - order payloads built
+   * - 1
+     - ``OST_HSEGS``
+     - host payload segments streamed
+   * - 2
+     - ``OST_TPL_REFUSED``
+     - template writes and commands refused
+
+.. list-table:: TCP transmit counters
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Index
+     - Name
+     - Counts
+   * - 0
+     - ``CST_ACK_EVT``
+     - ACK events processed
+   * - 1
+     - ``CST_ACK_OLD``
+     - acknowledgments below ``snd_una``
+   * - 2
+     - ``CST_ACK_AHEAD``
+     - acknowledgments above ``snd_nxt``
+   * - 3
+     - ``CST_DUP_ACK``
+     - duplicate acknowledgments
+   * - 4
+     - ``CST_WND_UPD``
+     - send window updates
+   * - 5
+     - ``CST_WND_BACK``
+     - right edge of the peer's window moved back
+   * - 6
+     - ``CST_PURE_ACK``
+     - pure ACKs built
+
+.. list-table:: Retransmit manager counters
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Index
+     - Name
+     - Counts
+   * - 0
+     - ``BST_SEGMENTS``
+     - segments stored
+   * - 1
+     - ``BST_FREED``
+     - segments released by acknowledgment or removal
+   * - 2
+     - ``BST_ROLLBACK``
+     - segments given back after a cancel or an abort
+   * - 3
+     - ``BST_CAP_HIT``
+     - cycles in which a segment waited for blocks
+
+.. list-table:: Port receive counters
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Index
+     - Name
+     - Counts
+   * - 0
+     - ``RST_FRAMES``
+     - frames whose start character arrived after the sweep
+   * - 1
+     - ``RST_FCS_ERR``
+     - bad frames (FCS, control character, preamble or length)
+   * - 2
+     - ``RST_IP_CSUM_ERR``
+     - IPv4 header checksum errors
+   * - 3
+     - ``RST_TCP_CSUM_ERR``
+     - TCP checksum errors
+   * - 4
+     - ``RST_UNKNOWN``
+     - TCP segments for no installed session, forwarded raw
+   * - 5
+     - ``RST_NOT_TCP``
+     - other good frames, forwarded raw
+   * - 6
+     - ``RST_IN_ORDER``
+     - segments whose payload was passed to the host
+   * - 7
+     - ``RST_OUT_OF_ORDER``
+     - segments dropped out of order or as duplicates
+   * - 8
+     - ``RST_TRIMMED``
+     - segments trimmed at ``rcv_nxt``
+   * - 9
+     - ``RST_NO_ROOM``
+     - payloads refused for lack of FIFO room
+   * - 10
+     - ``RST_SYN``
+     - SYN segments
+   * - 11
+     - ``RST_FIN``
+     - FIN segments at ``rcv_nxt``
+   * - 12
+     - ``RST_RST``
+     - RST segments within the window
+   * - 13
+     - ``RST_INIT_DROP``
+     - frames dropped during the sweep
+   * - 14
+     - ``RST_NOT_OURS``
+     - frames for another MAC address or VLAN, dropped
+   * - 15
+     - ``RST_BUF_FULL``
+     - frames dropped because the receive buffer was full
+   * - 16
+     - ``RST_ACK_AHEAD``
+     - segments acknowledging data not yet sent, dropped and answered
+
+.. list-table:: Port transmit counters
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Index
+     - Name
+     - Counts
+   * - 0
+     - ``TST_FRAMES``
+     - frames started
+   * - 1
+     - ``TST_BYTES``
+     - frame bytes sent, padding and FCS included
+   * - 2
+     - ``TST_ORDERS``
+     - new segments completed without abort
+   * - 3
+     - ``TST_RETX``
+     - retransmissions sent
+   * - 4
+     - ``TST_ACKS``
+     - pure ACKs sent
+   * - 5
+     - ``TST_RAW``
+     - raw host frames sent
+   * - 6
+     - ``TST_ABORTS``
+     - frames aborted
+
+.. list-table:: Host stream counters
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Index
+     - Name
+     - Counts
+   * - 0
+     - ``HST_RX_RECORDS``
+     - records sent to the host
+   * - 1
+     - ``HST_RX_DROP_PRIO``
+     - full trigger reports and session events dropped
+   * - 2
+     - ``HST_RX_DROP_REPORT``
+     - sent and abort reports dropped
+   * - 3
+     - ``HST_RX_DROP_RAW``
+     - raw frames dropped
+   * - 4
+     - ``HST_TX_RECORDS``
+     - host transmit records accepted
+   * - 5
+     - ``HST_TX_BAD_TYPE``
+     - records refused for their type or port
+   * - 6
+     - ``HST_TX_BAD_LENGTH``
+     - records refused for their length
+   * - 7
+     - ``HST_TX_BAD_KEEP``
+     - records refused for their byte enables
+   * - 8
+     - ``HST_TX_BAD_SESSION``
+     - payload records refused because the session is not active
+
+Group table
+~~~~~~~~~~~
+
+Group ``g`` (0 to 63) has two words at 0x1000 + 8 × ``g``. Both are RW and
+reset to zero. Each word is written on its own, so to change an entry without
+a moment in which a mixed entry matches, clear its enables first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x0
+     - ``GROUP_IP``
+     - multicast IPv4 address
+   * - 0x4
+     - ``GROUP_PORT``
+     - UDP destination port (15:0), ``EN_A`` (16), ``EN_B`` (17)
+
+Templates
+~~~~~~~~~
+
+Template ``t`` (0 to 127) has 256 bytes at 0x10000 + 256 × ``t``. Byte ``b``
+is in bits ``8(b mod 4) + 7`` to ``8(b mod 4)`` of the word at
+0x10000 + 256 × ``t`` + ``b`` - (``b`` mod 4). Bytes at or above the
+template's length are not sent. Template bytes can be read at any time.
+
+Template ``t`` has a descriptor of four words at 0x18000 + 16 × ``t``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 66
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x0
+     - ``TPL_LEN``
+     - RW
+     - payload length in bits 8:0, 1 to 256
+   * - 0x4
+     - ``TPL_SLOT01``
+     - RW
+     - slot 0 offset (7:0), width (11:8), enable (15); slot 1 offset
+       (23:16), width (27:24), enable (31)
+   * - 0x8
+     - ``TPL_SLOT23``
+     - RW
+     - slots 2 and 3 in the same layout
+   * - 0xC
+     - ``TPL_CTRL``
+     - CMD
+     - write: bit 0 one to enable, zero to disable. Read: ``ENABLED`` (0),
+       ``IN_USE`` (1), base sum (31:16)
+
+A template is in use from the grant of an order built from it until the
+order's last payload byte has been read from the template store. A write to a template's bytes or to ``TPL_LEN``,
+``TPL_SLOT01`` or ``TPL_SLOT23`` while the template is enabled or in use
+answers SLVERR and changes nothing.
+
+Enabling computes the template's base sum, the one's-complement sum of its
+payload with the enabled slots' bytes taken as zero, and the write answers
+when the template is ready. The enable is refused with SLVERR when the
+template is already enabled, when the length is 0 or above 256, when an
+enabled slot has a width of 0 or above 8, ends past the length, or overlaps
+another enabled slot, or when the enabled slots are not slots 0 to ``n - 1``.
+Disabling takes effect at once. A trigger that reaches the head of its
+session's queue while its template is disabled is retired with
+``OUT_TPL_DISABLED``, and an order already granted keeps the template.
+Software that rewrites a template must therefore not re-enable it while
+triggers for the old contents may still be queued. Disabling a disabled template
+changes nothing and answers OKAY.
+
+Sessions
+~~~~~~~~
+
+A session is installed from the staging registers with ``SESS_CMD``. The
+staging registers are RW, reset to zero, and are copied when the install
+command is accepted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 62
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x2000
+     - ``SESS_CMD``
+     - CMD
+     - session (5:0), operation (9:8): 0 install, 1 remove. A read returns
+       the last accepted command.
+   * - 0x2010
+     - ``S_PORTS``
+     - RW
+     - local TCP port (15:0), remote TCP port (31:16)
+   * - 0x2014
+     - ``S_REMOTE_IP``
+     - RW
+     - remote IPv4 address
+   * - 0x2018
+     - ``S_SND_UNA``
+     - RW
+     - ``snd_una``
+   * - 0x201C
+     - ``S_SND_NXT``
+     - RW
+     - ``snd_nxt``
+   * - 0x2020
+     - ``S_SND_WND``
+     - RW
+     - peer's window field (15:0), ``SND_WSCALE`` (19:16)
+   * - 0x2024
+     - ``S_RCV_NXT``
+     - RW
+     - ``rcv_nxt``
+   * - 0x2028
+     - ``S_RCV_WND``
+     - RW
+     - window field to advertise (15:0), ``RCV_WSCALE`` (19:16)
+   * - 0x202C
+     - ``S_MSS``
+     - RW
+     - ``MSS`` (15:0), order port (16)
+   * - 0x2030
+     - ``S_TOKEN``
+     - RW
+     - ``TOKEN_RATE`` (7:0), ``TOKEN_BURST`` (15:8)
+   * - 0x2034
+     - ``S_DEADLINE``
+     - RW
+     - ``DEADLINE`` in cycles (23:0)
+   * - 0x2038
+     - ``S_RTO``
+     - RW
+     - ``RTO_INIT`` (15:0), ``RTO_MAX`` (31:16), in ticks
+   * - 0x203C
+     - ``S_LIMITS``
+     - RW
+     - ``RETRY_LIMIT`` (3:0), ``ENTRY_CAP`` (14:8), ``BLOCK_CAP`` (27:16)
+
+An install sets ``snd_una``, ``snd_nxt`` and ``rcv_nxt`` from the staging
+registers, ``snd_wnd`` to the window field shifted left by ``SND_WSCALE``,
+``snd_wl1`` to ``rcv_nxt - 1``, ``snd_wl2`` to ``snd_una``, and the
+acknowledgment last sent to ``rcv_nxt``, so no ACK is due. The session
+becomes active within 4 cycles of the write response.
+
+An install is refused with SLVERR when the session is installed or being
+removed, when ``SND_WSCALE`` or ``RCV_WSCALE`` is above 14, when ``MSS`` is
+below 256 or above 1,460, when ``TOKEN_BURST`` is zero, when ``RTO_INIT`` is
+zero or above ``RTO_MAX``, when ``RETRY_LIMIT`` is zero, when ``ENTRY_CAP``
+is zero or above 64, or when ``BLOCK_CAP`` is zero or above 2,048. A remove
+is refused with SLVERR when the session is not installed or is already being
+removed. An operation code of 2 or 3 is refused with SLVERR.
+
+A remove stops the session's issues, waits for its frame on the wire to
+commit or abort, retires its queue as ``OUT_REMOVED``, releases its
+retransmit blocks and timers and uninstalls it. Its unacknowledged data is
+dropped, and the final ``snd_una`` and ``snd_nxt`` tell the host what the
+peer has not acknowledged. The removal completes with a ``SEV_REMOVED`` event
+and ``IRQ_STATUS.CMD_DONE``. ``STATUS.CMD_BUSY`` is high meanwhile.
+
+Session ``s`` has eight read-only words at 0x3000 + 32 × ``s``. Each word is
+read from the session's current state, but two words are not read in the same
+cycle. After a removal the words keep the final state until the next install.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Offset
+     - Name
+     - Content
+   * - 0x00
+     - ``R_STATE``
+     - ``INSTALLED`` (0), reset to zero
+   * - 0x04
+     - ``R_SND_UNA``
+     - ``snd_una``
+   * - 0x08
+     - ``R_SND_NXT``
+     - ``snd_nxt``
+   * - 0x0C
+     - ``R_SND_WND``
+     - ``snd_wnd``, scaled
+   * - 0x10
+     - ``R_SND_WL1``
+     - ``snd_wl1``
+   * - 0x14
+     - ``R_SND_WL2``
+     - ``snd_wl2``
+   * - 0x18
+     - ``R_ACK_SENT``
+     - acknowledgment last sent
+   * - 0x1C
+     - ``R_RCV_NXT``
+     - ``rcv_nxt``
+
+Error responses
+~~~~~~~~~~~~~~~
+
+An access answered with an error has no side effect, and a read answered with
+an error returns zero data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Response
+     - Cases
+   * - DECERR
+     - address not listed in this map, including unused words inside a block
+   * - SLVERR
+     - write to an RO register or counter, a refused command, a command or
+       write to a busy resource (a command while ``CMD_BUSY`` is set or before
+       ``INIT_DONE``, a template write while the template is enabled or in
+       use), a command word written with a strobe clear
+   * - OKAY
+     - every other access
+
+Requests that meet
+------------------
+
+Where two requests meet on one address or resource, the outcome is as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Requests
+     - Outcome
+   * - copies of one ID from feeds A and B with byte 11 in the same cycle
+     - feed A's copy is first
+   * - a group table write and a frame being matched
+     - the frame uses the table as it stands when its UDP header is checked
+   * - a template write while the template is enabled or in use
+     - SLVERR, nothing written
+   * - a template disable while triggers naming it are in flight
+     - a trigger that reaches the head of its queue after the disable gets
+       ``OUT_TPL_DISABLED``, one already issued keeps the template
+   * - install of an installed session
+     - SLVERR
+   * - remove of a session that is not installed
+     - SLVERR
+   * - any command while another is busy
+     - SLVERR
+   * - a trigger and an install or remove of its session
+     - the session state when the trigger reaches the head of its queue
+       decides between ``OUT_NO_SESSION`` and an order
+   * - an ACK and a commit on one session in the same cycle
+     - commit first
+   * - two host records for one session
+     - stream order
+   * - a host payload record and a trigger joining one queue in the same
+       cycle
+     - the trigger first
+   * - a read and a write that complete in the same cycle
+     - the write first
+   * - an ``IRQ_STATUS`` clear and the event that sets the same bit
+     - the bit stays set
+   * - a generation close during a lookup
+     - the lookup uses the generation roles it sampled on entry
+   * - a session event and payload records of the same session
+     - the event may leave first
