@@ -762,8 +762,9 @@ A segment for a session is handled in this order:
 #. Payload whose first byte is at ``rcv_nxt``, after trimming any bytes below
    ``rcv_nxt``, is passed to the host and ``rcv_nxt`` advances past it. It is
    passed whole or not at all, and when the payload FIFO lacks room it is
-   refused and counted (``RST_NO_ROOM``), ``rcv_nxt`` stays and no ACK is
-   sent for it. The window advertised to the peer is not enforced.
+   refused and counted (``RST_NO_ROOM``), ``rcv_nxt`` stays and a pure ACK
+   with the unchanged ``rcv_nxt`` answers it, so the peer retransmits. The
+   window advertised to the peer is not enforced.
 #. A FIN at ``rcv_nxt`` advances ``rcv_nxt`` by one more and raises a
    ``SEV_FIN`` event. The session stops issuing new segments.
 #. A segment with payload or FIN that is not at ``rcv_nxt`` (out of order or

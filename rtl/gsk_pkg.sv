@@ -571,6 +571,9 @@ package gsk_pkg;
     RST_FIN,
     RST_RST,
     RST_INIT_DROP,
+    RST_NOT_OURS,
+    RST_BUF_FULL,
+    RST_ACK_AHEAD,
     RST_COUNT
   } tcp_rx_stat_e;
 

@@ -7,3 +7,6 @@ lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/gsk_dedup.sv" -match "*i_ns_time*"
 // the exact table counts its own overflowing inserts
 lint_off -rule UNUSEDSIGNAL -file "*/gsk_dedup.sv" -match "*i_xins_rsp*"
+
+// the report settings in cfg are read inside the host interface, which owns them
+lint_off -rule UNUSEDSIGNAL -file "*/top/gsk_toe.sv" -match "*'cfg'*"

@@ -15,6 +15,10 @@ module gsk_tcp_rx
     input logic      i_sess_cmd_valid,
     input sess_cmd_t i_sess_cmd,
 
+    // snd_nxt from tcp transmit, for acknowledgments of data not yet sent
+    input logic     i_wnd_upd_valid,
+    input wnd_upd_t i_wnd_upd,
+
     // to tcp transmit
     output logic                              o_ack_evt_valid,
     input  logic                              i_ack_evt_ready,
@@ -135,15 +139,16 @@ module gsk_tcp_rx
         .o_desc             (desc[p]),
         .o_stat_frame       (front_stat[p][RST_FRAMES]),
         .o_stat_init_drop   (front_stat[p][RST_INIT_DROP]),
-        .o_stat_no_room     (front_stat[p][RST_NO_ROOM]),
+        .o_stat_buf_full    (front_stat[p][RST_BUF_FULL]),
+        .o_stat_not_ours    (front_stat[p][RST_NOT_OURS]),
         .o_stat_fcs_err     (front_stat[p][RST_FCS_ERR]),
         .o_stat_ip_csum_err (front_stat[p][RST_IP_CSUM_ERR]),
         .o_stat_tcp_csum_err(front_stat[p][RST_TCP_CSUM_ERR])
     );
 
     for (genvar stat = 0; stat < RST_COUNT; stat++) begin : g_unused_stat
-      if (!(stat inside {RST_FRAMES, RST_INIT_DROP, RST_NO_ROOM, RST_FCS_ERR, RST_IP_CSUM_ERR,
-                         RST_TCP_CSUM_ERR})) begin : g_zero
+      if (!(stat inside {RST_FRAMES, RST_INIT_DROP, RST_BUF_FULL, RST_NOT_OURS, RST_FCS_ERR,
+                         RST_IP_CSUM_ERR, RST_TCP_CSUM_ERR})) begin : g_zero
         assign front_stat[p][stat] = 1'b0;
       end
     end
@@ -193,6 +198,8 @@ module gsk_tcp_rx
       .o_action          (action),
       .i_sess_cmd_valid  (i_sess_cmd_valid),
       .i_sess_cmd        (i_sess_cmd),
+      .i_wnd_upd_valid   (i_wnd_upd_valid),
+      .i_wnd_upd         (i_wnd_upd),
       .o_ack_evt_valid   (o_ack_evt_valid),
       .i_ack_evt_ready   (i_ack_evt_ready),
       .o_ack_evt         (o_ack_evt),

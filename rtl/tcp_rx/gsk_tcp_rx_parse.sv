@@ -32,7 +32,8 @@ module gsk_tcp_rx_parse
 
     output logic o_stat_frame,
     output logic o_stat_init_drop,
-    output logic o_stat_no_room,
+    output logic o_stat_buf_full,
+    output logic o_stat_not_ours,
     output logic o_stat_fcs_err,
     output logic o_stat_ip_csum_err,
     output logic o_stat_tcp_csum_err
@@ -170,7 +171,7 @@ module gsk_tcp_rx_parse
 
   assign o_stat_frame = i_valid && i_sof && i_init_done;
   assign o_stat_init_drop = i_valid && i_sof && !i_init_done;
-  assign o_stat_no_room = i_valid && i_sof && i_init_done && !start_admit;
+  assign o_stat_buf_full = i_valid && i_sof && i_init_done && !start_admit;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -310,6 +311,7 @@ module gsk_tcp_rx_parse
       !(ip_shape && !ip_sum_ok) && !(tcp_shape && !tcp_sum_ok);
 
   assign o_stat_fcs_err = final_r && final_admit_r && frame_bad;
+  assign o_stat_not_ours = final_r && final_admit_r && !frame_bad && not_ours;
   assign o_stat_ip_csum_err = final_r && final_admit_r && !frame_bad && !not_ours &&
       ip_shape && !ip_sum_ok;
   assign o_stat_tcp_csum_err = final_r && final_admit_r && !frame_bad && !not_ours &&
@@ -363,6 +365,11 @@ module gsk_tcp_rx_parse
 
   descriptor_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_push |-> desc_ready_in);
+
+  one_drop_reason_per_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_stat_fcs_err, o_stat_not_ours, o_stat_ip_csum_err, o_stat_tcp_csum_err}
+  ));
 
   check_ends_before_next_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) final_r |-> !(i_valid && i_sof));

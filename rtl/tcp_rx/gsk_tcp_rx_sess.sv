@@ -16,6 +16,9 @@ module gsk_tcp_rx_sess
     input logic      i_sess_cmd_valid,
     input sess_cmd_t i_sess_cmd,
 
+    input logic     i_wnd_upd_valid,
+    input wnd_upd_t i_wnd_upd,
+
     output logic                              o_ack_evt_valid,
     input  logic                              i_ack_evt_ready,
     output ack_evt_t                          o_ack_evt,
@@ -62,6 +65,7 @@ module gsk_tcp_rx_sess
   seq_t           [NUM_SESSIONS-1:0]       rcv_nxt_r;
   logic           [NUM_SESSIONS-1:0][15:0] rcv_wnd_r;
   logic           [NUM_SESSIONS-1:0][ 3:0] rcv_wscale_r;
+  seq_t           [NUM_SESSIONS-1:0]       snd_nxt_r;
 
   state_e                                  state_r;
   logic           [      PORT_W-1:0]       last_port_r;
@@ -89,6 +93,8 @@ module gsk_tcp_rx_sess
   seq_t                                    behind_r;
   logic                                    end_at_r;
   seq_t                                    wnd_scaled_r;
+  seq_t                                    snd_nxt_now;
+  logic                                    ack_ahead_r;
 
   // decision
   logic                                    at;
@@ -146,7 +152,7 @@ module gsk_tcp_rx_sess
       if (candidate >= NUM_PORTS) begin
         candidate = candidate - NUM_PORTS;
       end
-      if (i_desc_valid[candidate] && i_action_ready[candidate]) begin
+      if (i_desc_valid[candidate[PORT_W-1:0]] && i_action_ready[candidate[PORT_W-1:0]]) begin
         pick_port  = candidate[PORT_W-1:0];
         pick_valid = 1'b1;
       end
@@ -244,8 +250,19 @@ module gsk_tcp_rx_sess
     end
   end
 
+  // only snd_nxt of the send state is kept here
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_send_state;
+  assign unused_send_state = ^{i_wnd_upd.snd_una, i_wnd_upd.snd_wnd, i_wnd_upd.una_moved};
+  // verilator lint_on UNUSEDSIGNAL
+
+  // an update in the compare cycle itself is forwarded
+  assign snd_nxt_now = i_wnd_upd_valid && i_wnd_upd.session == sel_r ?
+      i_wnd_upd.snd_nxt : snd_nxt_r[sel_r];
+
   always_ff @(posedge i_clk) begin
     if (state_r == ST_COMPARE) begin
+      ack_ahead_r <= seq_lt(snd_nxt_now, seg_r.ack);
       diff_r <= seg_r.seq - sel_rcv_nxt_r;
       behind_r <= sel_rcv_nxt_r - seg_r.seq;
       end_at_r <= seq_end_r == sel_rcv_nxt_r;
@@ -296,6 +313,8 @@ module gsk_tcp_rx_sess
       dec_stat[RST_RST] = rst_ok;
     end else if (!sel_halted_r && flag_syn) begin
       dec_stat[RST_SYN] = 1'b1;
+    end else if (!sel_halted_r && flag_ack && ack_ahead_r) begin
+      dec_stat[RST_ACK_AHEAD] = 1'b1;
     end else if (!sel_halted_r && flag_ack) begin
       if (deliver) begin
         dec_action.kind = ACT_PAYLOAD;
@@ -398,12 +417,18 @@ module gsk_tcp_rx_sess
       rcv_nxt_r <= '0;
       rcv_wnd_r <= '0;
       rcv_wscale_r <= '0;
+      snd_nxt_r <= '0;
     end else begin
       if (act_first_r && dec_halt_r) begin
         halted_r[sel_r] <= 1'b1;
       end
       if (rcv_write) begin
         rcv_nxt_r[sel_r] <= dec_rcv_nxt_r;
+      end
+      // An install in the same cycle overrides the update, which was sent before
+      // tcp transmit saw the install.
+      if (i_wnd_upd_valid) begin
+        snd_nxt_r[i_wnd_upd.session] <= i_wnd_upd.snd_nxt;
       end
       if (i_sess_cmd_valid) begin
         halted_r[i_sess_cmd.session] <= 1'b0;
@@ -416,6 +441,7 @@ module gsk_tcp_rx_sess
           rcv_nxt_r[i_sess_cmd.session] <= i_sess_cmd.cfg.rcv_nxt;
           rcv_wnd_r[i_sess_cmd.session] <= i_sess_cmd.cfg.rcv_wnd_raw;
           rcv_wscale_r[i_sess_cmd.session] <= i_sess_cmd.cfg.rcv_wscale;
+          snd_nxt_r[i_sess_cmd.session] <= i_sess_cmd.cfg.snd_nxt;
         end else begin
           valid_r[i_sess_cmd.session] <= 1'b0;
         end
@@ -459,6 +485,17 @@ module gsk_tcp_rx_sess
 
   reservation_never_negative :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pay_push |-> reserved_r != '0);
+
+  snd_nxt_moves_only_by_update_or_install :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_wnd_upd_valid && !(i_sess_cmd_valid && i_sess_cmd.op == SCMD_INSTALL) |=> $stable(
+      snd_nxt_r
+  ));
+
+  ack_ahead_moves_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    act_first_r && dec_stat_r[RST_ACK_AHEAD] |->
+      dec_ack_r && !rcv_write && !dec_force_r && !dec_evt_r && dec_action_r.kind == ACT_FREE);
 
   action_port_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -5,9 +5,16 @@ module tb_gsk_tcp_rx;
   import gsk_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int DRAIN_CYCLES = 100_000;
   localparam int NUM_TB_SESSIONS = 8;
   localparam int BIG_SPACE = 60000;
   localparam logic [31:0] CRC_POLY = 32'hEDB8_8320;
+
+  // a frame is refused at its start while the port buffer holds more words
+  localparam int BUF_LIMIT_WORDS = 642;
+
+  // random snd_nxt updates stay this far above the model's value
+  localparam int SND_JITTER = 1000;
 
   typedef byte unsigned bytes_t[$];
 
@@ -53,6 +60,7 @@ module tb_gsk_tcp_rx;
     seq_t        rcv_nxt;
     logic [15:0] wnd;
     logic [3:0]  wscale;
+    seq_t        snd_nxt;
   } model_sess_t;
 
   typedef struct {
@@ -71,6 +79,8 @@ module tb_gsk_tcp_rx;
   port_vlan_t [NUM_PORTS-1:0] i_port_vlan;
   logic i_sess_cmd_valid;
   sess_cmd_t i_sess_cmd;
+  logic i_wnd_upd_valid;
+  wnd_upd_t i_wnd_upd;
   logic o_ack_evt_valid;
   logic i_ack_evt_ready;
   ack_evt_t o_ack_evt;
@@ -104,6 +114,8 @@ module tb_gsk_tcp_rx;
       .i_port_vlan       (i_port_vlan),
       .i_sess_cmd_valid  (i_sess_cmd_valid),
       .i_sess_cmd        (i_sess_cmd),
+      .i_wnd_upd_valid   (i_wnd_upd_valid),
+      .i_wnd_upd         (i_wnd_upd),
       .o_ack_evt_valid   (o_ack_evt_valid),
       .i_ack_evt_ready   (i_ack_evt_ready),
       .o_ack_evt         (o_ack_evt),
@@ -135,6 +147,9 @@ module tb_gsk_tcp_rx;
   int backpressure;
   int fixed_space;
   logic random_gaps;
+  logic host_stall;
+  logic jitter;
+  int held_words[NUM_PORTS];
   bytes_t tx_queue[NUM_PORTS][$];
   model_sess_t model[NUM_SESSIONS];
   ack_evt_t ack_expect[NUM_SESSIONS][$];
@@ -145,6 +160,9 @@ module tb_gsk_tcp_rx;
   bytes_t raw_expect[NUM_PORTS][$];
   int stat_expect[NUM_PORTS][RST_COUNT];
   int stat_seen[NUM_PORTS][RST_COUNT];
+  int stat_total[RST_COUNT];
+  int unsigned ack_cycle[NUM_SESSIONS];
+  int unsigned update_cycle;
   int pay_held;
 
   function automatic void fail(string message);
@@ -283,15 +301,23 @@ module tb_gsk_tcp_rx;
       return;
     end
     expect_stat(port, RST_FRAMES);
+    if (host_stall && held_words[port] > BUF_LIMIT_WORDS) begin
+      expect_stat(port, RST_BUF_FULL);
+      return;
+    end
     if (spec.fault == FAULT_FCS) begin
       expect_stat(port, RST_FCS_ERR);
       return;
     end
     if (i_port_vlan[port].tag_en ? !(spec.is_tagged && spec.vlan_id == i_port_vlan[port].vlan_id) :
         spec.is_tagged) begin
+      expect_stat(port, RST_NOT_OURS);
       return;
     end
-    if (spec.dst_mac != i_local_mac[port] && spec.dst_mac != 48'hFFFF_FFFF_FFFF) return;
+    if (spec.dst_mac != i_local_mac[port] && spec.dst_mac != 48'hFFFF_FFFF_FFFF) begin
+      expect_stat(port, RST_NOT_OURS);
+      return;
+    end
     if (spec.kind != KIND_ARP && spec.fault == FAULT_IP_CSUM) begin
       expect_stat(port, RST_IP_CSUM_ERR);
       return;
@@ -300,6 +326,7 @@ module tb_gsk_tcp_rx;
       expect_stat(port, RST_TCP_CSUM_ERR);
       return;
     end
+    if (host_stall) held_words[port] += (frame.size() + 4 + 3) / 4;
     if (spec.kind != KIND_TCP) begin
       expect_stat(port, RST_NOT_TCP);
       raw_expect[port].push_back(frame);
@@ -352,6 +379,10 @@ module tb_gsk_tcp_rx;
     ack_event.ack = spec.ack;
     ack_event.wnd_raw = spec.wnd;
     ack_expect[session].push_back(ack_event);
+    if (seq_lt(model[session].snd_nxt, spec.ack)) begin
+      expect_stat(port, RST_ACK_AHEAD);
+      return;
+    end
 
     offset   = int'(signed'(spec.seq - model[session].rcv_nxt));
     in_order = len > 0 && (offset == 0 || (offset < 0 && -offset < len));
@@ -448,7 +479,7 @@ module tb_gsk_tcp_rx;
     if (cycle > WATCHDOG_CYCLES) fail("watchdog expired");
     i_ack_evt_ready <= backpressure == 0 || $urandom_range(0, 99) >= backpressure;
     i_sess_evt_ready <= backpressure == 0 || $urandom_range(0, 99) >= backpressure;
-    i_pay_ready <= backpressure == 0 || $urandom_range(0, 99) >= backpressure;
+    i_pay_ready <= !host_stall && (backpressure == 0 || $urandom_range(0, 99) >= backpressure);
   end
 
   // the host fifo drains a word a cycle, so the space only runs out when fixed
@@ -471,7 +502,10 @@ module tb_gsk_tcp_rx;
     if (i_rst_n) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         for (int stat = 0; stat < RST_COUNT; stat++) begin
-          if (o_stat[port][stat]) stat_seen[port][stat]++;
+          if (o_stat[port][stat]) begin
+            stat_seen[port][stat]++;
+            stat_total[stat]++;
+          end
         end
         if (o_raw_valid[port]) begin
           for (int lane = 0; lane < 4; lane++) begin
@@ -509,6 +543,7 @@ module tb_gsk_tcp_rx;
                ));
         end
         void'(ack_expect[o_ack_evt.session].pop_front());
+        ack_cycle[o_ack_evt.session] = cycle;
         checks++;
       end
 
@@ -520,6 +555,8 @@ module tb_gsk_tcp_rx;
         void'(evt_expect[o_sess_evt.session].pop_front());
         checks++;
       end
+
+      if (i_wnd_upd_valid) update_cycle = cycle;
 
       if (o_ack_force_valid) begin
         if (force_expect[o_ack_force] == 0)
@@ -585,7 +622,7 @@ module tb_gsk_tcp_rx;
     spec.src_port = model[session].remote_port;
     spec.dst_port = model[session].local_port;
     spec.seq = model[session].rcv_nxt;
-    spec.ack = 32'h5000_0000 + 32'(session);
+    spec.ack = model[session].snd_nxt - 32'(session * 7);
     spec.flags = 8'h10;
     spec.wnd = 16'hFFF0;
     spec.option_words = 0;
@@ -600,7 +637,8 @@ module tb_gsk_tcp_rx;
     return data;
   endfunction
 
-  task automatic install(int session, int port, seq_t rcv_nxt);
+  task automatic install(int session, int port, seq_t rcv_nxt, seq_t snd_nxt,
+                         logic same_cycle_update = 1'b0, seq_t update_nxt = '0);
     sess_cmd_t command;
     command = '0;
     command.op = SCMD_INSTALL;
@@ -612,23 +650,74 @@ module tb_gsk_tcp_rx;
     command.cfg.rcv_nxt = rcv_nxt;
     command.cfg.rcv_wnd_raw = 16'(1000 + session);
     command.cfg.rcv_wscale = 4'(session % 3);
+    command.cfg.snd_una = snd_nxt - 32'd100;
+    command.cfg.snd_nxt = snd_nxt;
     @(negedge i_clk);
     i_sess_cmd_valid = 1'b1;
     i_sess_cmd = command;
+    if (same_cycle_update) begin
+      i_wnd_upd_valid = 1'b1;
+      i_wnd_upd = '{
+          session: sess_t'(session),
+          snd_una: update_nxt,
+          snd_wnd: '0,
+          snd_nxt: update_nxt,
+          una_moved: 1'b0
+      };
+    end
     @(negedge i_clk);
     i_sess_cmd_valid = 1'b0;
+    i_wnd_upd_valid = 1'b0;
     model[session] = '{
-        1'b1,
-        1'b0,
-        port,
-        command.cfg.local_port,
-        command.cfg.remote_ip,
-        command.cfg.remote_port,
-        rcv_nxt,
-        command.cfg.rcv_wnd_raw,
-        command.cfg.rcv_wscale
+        installed: 1'b1,
+        halted: 1'b0,
+        port: port,
+        local_port: command.cfg.local_port,
+        remote_ip: command.cfg.remote_ip,
+        remote_port: command.cfg.remote_port,
+        rcv_nxt: rcv_nxt,
+        wnd: command.cfg.rcv_wnd_raw,
+        wscale: command.cfg.rcv_wscale,
+        snd_nxt: snd_nxt
     };
   endtask
+
+  // snd_nxt announced by tcp transmit
+  task automatic announce(int session, seq_t snd_nxt);
+    @(negedge i_clk);
+    i_wnd_upd_valid = 1'b1;
+    i_wnd_upd = '{
+        session: sess_t'(session),
+        snd_una: snd_nxt - 32'd10,
+        snd_wnd: 32'd65535,
+        snd_nxt: snd_nxt,
+        una_moved: 1'b1
+    };
+    @(negedge i_clk);
+    i_wnd_upd_valid = 1'b0;
+    model[session].snd_nxt = snd_nxt;
+  endtask
+
+  // updates inside the jitter band change no decision of the model
+  initial begin
+    int session;
+    i_wnd_upd_valid = 1'b0;
+    i_wnd_upd = '0;
+    forever begin
+      @(negedge i_clk);
+      if (jitter && $urandom_range(0, 3) == 0) begin
+        session = $urandom_range(0, NUM_TB_SESSIONS - 1);
+        i_wnd_upd_valid = 1'b1;
+        i_wnd_upd.session = sess_t'(session);
+        i_wnd_upd.snd_nxt = model[session].snd_nxt + 32'($urandom_range(0, SND_JITTER));
+        i_wnd_upd.snd_una = i_wnd_upd.snd_nxt - 32'($urandom_range(0, 5000));
+        i_wnd_upd.snd_wnd = 32'($urandom);
+        i_wnd_upd.una_moved = 1'($urandom);
+      end else if (jitter) begin
+        i_wnd_upd_valid = 1'b0;
+      end
+    end
+  end
 
   task automatic remove(int session);
     @(negedge i_clk);
@@ -644,10 +733,14 @@ module tb_gsk_tcp_rx;
   // output bytes still owed by a port, which bounds what its buffer holds
   function automatic int pending_bytes(int port);
     int total = 0;
-    foreach (raw_expect[port][index]) total += raw_expect[port][index].size();
+    for (int index = 0; index < raw_expect[port].size(); index++) begin
+      total += raw_expect[port][index].size();
+    end
     for (int session = 0; session < NUM_SESSIONS; session++) begin
       if (model[session].port == port) begin
-        foreach (pay_expect[session][index]) total += pay_expect[session][index].data.size();
+        for (int index = 0; index < pay_expect[session].size(); index++) begin
+          total += pay_expect[session][index].data.size();
+        end
       end
     end
     return total;
@@ -669,10 +762,11 @@ module tb_gsk_tcp_rx;
 
   task automatic drain(string phase);
     int idle = 0;
+    int unsigned limit = cycle + DRAIN_CYCLES;
     while (idle < 400) begin
       @(posedge i_clk);
       idle = expectations_empty() ? idle + 1 : 0;
-      if (cycle > WATCHDOG_CYCLES) begin
+      if (cycle > WATCHDOG_CYCLES || cycle > limit) begin
         for (int session = 0; session < NUM_SESSIONS; session++) begin
           if (ack_expect[session].size() + evt_expect[session].size() +
               pay_expect[session].size() + force_expect[session] + close_expect[session] != 0) begin
@@ -728,6 +822,7 @@ module tb_gsk_tcp_rx;
       raw_expect[port].delete();
       tx_queue[port].delete();
       raw_got[port].delete();
+      held_words[port] = 0;
       for (int stat = 0; stat < RST_COUNT; stat++) begin
         stat_expect[port][stat] = 0;
         stat_seen[port][stat]   = 0;
@@ -756,9 +851,11 @@ module tb_gsk_tcp_rx;
     i_rst_n = 1'b1;
   endtask
 
+  // session 0 sends across the sequence wrap
   task automatic setup_sessions();
     for (int session = 0; session < NUM_TB_SESSIONS; session++) begin
-      install(session, session % NUM_PORTS, 32'hFFFF_F000 + 32'(session * 32'h1000_0000));
+      install(session, session % NUM_PORTS, 32'hFFFF_F000 + 32'(session * 32'h1000_0000),
+              32'hFFFF_FF00 + 32'(session * 32'h2000_0000));
     end
   endtask
 
@@ -817,6 +914,86 @@ module tb_gsk_tcp_rx;
     send(spec);
     drain("options");
 
+    // acknowledgment equal to snd_nxt, then above it
+    start = model[3].snd_nxt;
+    spec = base_spec(3);
+    spec.ack = start;
+    spec.payload = random_bytes(20);
+    send(spec);
+    spec = base_spec(3);
+    spec.ack = start + 1;
+    spec.payload = random_bytes(20);
+    send(spec);
+    spec = base_spec(3);
+    spec.ack = start + 1;
+    spec.flags = 8'h11;
+    send(spec);
+    spec = base_spec(3);
+    spec.ack = start + 32'h10_0000;
+    spec.seq = model[3].rcv_nxt + 50;
+    spec.payload = random_bytes(10);
+    send(spec);
+    spec = base_spec(3);
+    spec.ack = start - 1;
+    spec.payload = random_bytes(21);
+    spec.flags = 8'h19;
+    send(spec);
+    drain("ack ahead");
+
+    // the same across the sequence wrap
+    announce(3, 32'hFFFF_FFF0);
+    spec = base_spec(3);
+    spec.ack = 32'h0000_0010;
+    spec.payload = random_bytes(8);
+    send(spec);
+    spec = base_spec(3);
+    spec.ack = 32'hFFFF_FFF0;
+    spec.payload = random_bytes(8);
+    send(spec);
+    drain("ack ahead across the wrap");
+    announce(3, 32'h0000_0020);
+    spec = base_spec(3);
+    spec.ack = 32'h0000_0010;
+    spec.payload = random_bytes(8);
+    send(spec);
+    spec = base_spec(3);
+    spec.ack = 32'h0000_0021;
+    spec.payload = random_bytes(8);
+    send(spec);
+    drain("ack after the wrap");
+
+    // room refused only counts for an acceptable acknowledgment
+    fixed_space = 4;
+    spec = base_spec(3);
+    spec.ack = 32'h0000_0021;
+    spec.payload = random_bytes(40);
+    send(spec);
+    drain("ack ahead without room");
+    fixed_space = -1;
+
+    // an update in the install cycle belongs to the old session
+    start = 32'h8000_0000;
+    install(3, 1, model[3].rcv_nxt, start, 1'b1, start + 100);
+    spec = base_spec(3);
+    spec.ack = start + 50;
+    spec.payload = random_bytes(8);
+    send(spec);
+    drain("update during install");
+
+    // stalled host, the receive buffer fills and refuses frames
+    host_stall = 1'b1;
+    for (int index = 0; index < 6; index++) begin
+      spec = base_spec(0);
+      spec.seq = model[0].rcv_nxt;
+      spec.payload = random_bytes(1000);
+      send(spec);
+    end
+    while (tx_queue[0].size() > 0) @(posedge i_clk);
+    repeat (400) @(posedge i_clk);
+    host_stall = 1'b0;
+    held_words[0] = 0;
+    drain("buffer full");
+
     // unknown tuple, foreign ip, non-tcp, broadcast arp, foreign mac
     spec = base_spec(4);
     spec.src_port = 16'd1;
@@ -869,6 +1046,7 @@ module tb_gsk_tcp_rx;
     spec = base_spec(7);
     spec.flags = 8'h14;
     spec.seq = model[7].rcv_nxt + 3;
+    spec.ack = model[7].snd_nxt + 5;
     send(spec);
     spec = base_spec(7);
     spec.payload = random_bytes(12);
@@ -901,7 +1079,7 @@ module tb_gsk_tcp_rx;
     spec.payload = random_bytes(20);
     send(spec);
     drain("removed");
-    install(2, 0, 32'h7000_0000);
+    install(2, 0, 32'h7000_0000, 32'h1234_5678);
     spec = base_spec(2);
     spec.payload = random_bytes(20);
     send(spec);
@@ -921,6 +1099,57 @@ module tb_gsk_tcp_rx;
     send(spec);
     drain("vlan");
     i_port_vlan[1] = '0;
+
+    update_race();
+  endtask
+
+  // An update counts for a segment when it arrives no later than two cycles
+  // before the segment's ack event, so sweep it across that edge.
+  task automatic update_race();
+    seg_spec_t spec;
+    bytes_t frame;
+    model_sess_t saved;
+    seq_t base;
+    int port;
+    int outcomes[2];
+    logic accepted;
+    outcomes = '{0, 0};
+    for (int delay = 0; delay < 24; delay++) begin
+      base = 32'h6000_0000 + 32'(delay * 1000);
+      announce(4, base);
+      spec = base_spec(4);
+      spec.ack = base + 1;
+      spec.payload = random_bytes(16);
+      port = spec.port;
+      frame = build_frame(spec);
+      saved = model[4];
+      model[4].snd_nxt = base + 1;
+      model_frame(spec, frame);
+      tx_queue[port].push_back(with_fcs(frame, 1'b0));
+      while (tx_queue[port].size() > 0) @(posedge i_clk);
+      repeat (frame.size() / 4 + delay) @(negedge i_clk);
+      i_wnd_upd_valid = 1'b1;
+      i_wnd_upd = '{
+          session: sess_t'(4),
+          snd_una: base,
+          snd_wnd: 32'd1000,
+          snd_nxt: base + 1,
+          una_moved: 1'b0
+      };
+      @(negedge i_clk);
+      i_wnd_upd_valid = 1'b0;
+      while (ack_expect[4].size() > 0) @(posedge i_clk);
+      accepted = update_cycle + 2 <= ack_cycle[4];
+      outcomes[accepted]++;
+      if (!accepted) begin
+        void'(pay_expect[4].pop_back());
+        model[4].rcv_nxt = saved.rcv_nxt;
+        stat_expect[port][RST_IN_ORDER]--;
+        expect_stat(port, RST_ACK_AHEAD);
+      end
+      drain("update race");
+    end
+    if (outcomes[0] == 0 || outcomes[1] == 0) fail("update race did not cover both outcomes");
   endtask
 
   // both ports at line rate, minimum frames
@@ -956,7 +1185,15 @@ module tb_gsk_tcp_rx;
       else if (choice < 27) spec.kind = KIND_UDP;
       else if (choice < 29) spec.src_port = 16'($urandom);
       else if (choice < 30) spec.flags = 8'h11;
+      else if (choice < 32) spec.dst_mac = 48'h0200_5E00_2000;
+      else if (choice < 33) spec.is_tagged = !spec.is_tagged;
       if (spec.kind == KIND_UDP && len > 1400) spec.payload = random_bytes(100);
+      choice = $urandom_range(0, 99);
+      if (choice < 8)
+        spec.ack = model[session].snd_nxt + 32'(SND_JITTER + $urandom_range(1, 1 << 20));
+      else if (choice < 16) spec.ack = model[session].snd_nxt;
+      else if (choice < 20)
+        spec.ack = model[session].snd_nxt - 32'($urandom_range(0, 32'h7FFF_0000));
       send(spec);
       // keep the offered load below the host drain so no frame meets a full buffer
       while (tx_queue[spec.port].size() > 0 || pending_bytes(spec.port) > 600) @(posedge i_clk);
@@ -993,6 +1230,8 @@ module tb_gsk_tcp_rx;
     backpressure = 0;
     fixed_space = -1;
     random_gaps = 1'b0;
+    host_stall = 1'b0;
+    jitter = 1'b0;
     i_sess_cmd_valid = 1'b0;
     i_sess_cmd = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -1008,12 +1247,22 @@ module tb_gsk_tcp_rx;
     directed();
     line_rate(200);
     backpressure = 30;
-    random_gaps  = 1'b1;
+    random_gaps = 1'b1;
+    jitter = 1'b1;
     random_mix(frames);
+    jitter = 1'b0;
+    @(negedge i_clk);
+    i_wnd_upd_valid = 1'b0;
     backpressure = 0;
-    random_gaps  = 1'b0;
+    random_gaps = 1'b0;
     reset_under_traffic();
 
+    // every counter must have been exercised
+    for (int stat = 0; stat < RST_COUNT; stat++) begin
+      if (stat_total[stat] == 0) fail($sformatf("statistic %0d never counted", stat));
+      checks++;
+    end
+    $display("counted %p", stat_total);
     $display("PASS tb_gsk_tcp_rx: %0d checks, %0d cycles", checks, cycle);
     $finish;
   end
