@@ -1,0 +1,1267 @@
+`timescale 1ns / 1ps
+
+module gsk_tcp_tx_tb;
+  import gsk_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 600000;
+  localparam int TRAFFIC_SESSIONS = 12;
+  localparam int HISTORY = 8;
+  localparam int MAX_OUTSTANDING = 2;
+
+  // reference model of one session, as RFC 9293 and RFC 5681 describe it
+
+  typedef struct {
+    bit        installed;
+    bit        ever;
+    bit        port;
+    bit [15:0] local_port;
+    bit [15:0] remote_port;
+    bit [31:0] remote_ip;
+    bit [31:0] una;
+    bit [31:0] nxt;
+    bit [31:0] wnd;
+    bit [31:0] wl1;
+    bit [31:0] wl2;
+    bit [3:0]  wscale;
+    bit [31:0] ack_sent;
+    bit        forced;
+    bit        back;
+    bit [31:0] peer_seq;
+    int        last_due;
+    int        last_ahead;
+    int        quiet_until;
+  } session_t;
+
+  typedef struct {
+    bit        dup;
+    bit [31:0] una;
+    bit [31:0] wnd;
+    bit [31:0] nxt;
+    bit        moved;
+  } expect_t;
+
+  class frame_c;
+    tx_class_e        cls;
+    int               port;
+    int               session;
+    bit        [31:0] seq;
+    int               len;
+    bit        [15:0] psum;
+    bit        [31:0] ack;
+    bit        [15:0] wnd;
+    bit        [31:0] prev_ack;
+    bit               vlan;
+    int               fate;
+    int               psum_due;
+    bit               psum_sent;
+    int               beats_seen;
+    bit        [ 7:0] bytes       [60];
+    bit               hdr_done;
+    bit               ended;
+    int               done_due;
+    int               grant_cycle;
+  endclass
+
+  localparam int FATE_GOOD = 0;
+  localparam int FATE_ABORT = 1;
+  localparam int FATE_CANCEL = 2;
+
+  // dut
+
+  logic                                 clk = 1'b0;
+  logic                                 rst_n = 1'b0;
+  mac_addr_t   [   NUM_PORTS-1:0]       local_mac;
+  mac_addr_t   [   NUM_PORTS-1:0]       next_hop_mac;
+  ip_addr_t    [   NUM_PORTS-1:0]       local_ip;
+  port_vlan_t  [   NUM_PORTS-1:0]       port_vlan;
+  logic        [             7:0]       ip_ttl;
+  logic                                 sess_cmd_valid;
+  sess_cmd_t                            sess_cmd;
+  tx_req_t     [   NUM_PORTS-1:0]       tx_req;
+  rtx_req_t    [   NUM_PORTS-1:0]       rtx_req;
+  logic        [   NUM_PORTS-1:0]       grant_valid;
+  grant_t      [   NUM_PORTS-1:0]       grant;
+  logic        [   NUM_PORTS-1:0]       psum_valid;
+  csum_t       [   NUM_PORTS-1:0]       psum;
+  logic        [   NUM_PORTS-1:0]       ack_req_valid;
+  logic        [   NUM_PORTS-1:0]       hdr_valid;
+  logic        [   NUM_PORTS-1:0]       hdr_ready;
+  beat_t       [   NUM_PORTS-1:0]       hdr;
+  logic        [   NUM_PORTS-1:0]       tx_done_valid;
+  tx_done_t    [   NUM_PORTS-1:0]       tx_done;
+  logic                                 ack_evt_valid;
+  logic                                 ack_evt_ready;
+  ack_evt_t                             ack_evt;
+  seq_t        [NUM_SESSIONS-1:0]       rcv_nxt;
+  logic        [NUM_SESSIONS-1:0][15:0] rcv_wnd;
+  logic                                 ack_force_valid;
+  sess_t                                ack_force;
+  logic                                 wnd_upd_valid;
+  wnd_upd_t                             wnd_upd;
+  logic                                 dupack_valid;
+  sess_t                                dupack;
+  logic                                 rd_valid;
+  sess_t                                rd_session;
+  sess_state_t                          rd_state;
+  logic        [   CST_COUNT-1:0]       stat;
+
+  gsk_tcp_tx u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_local_mac      (local_mac),
+      .i_next_hop_mac   (next_hop_mac),
+      .i_local_ip       (local_ip),
+      .i_port_vlan      (port_vlan),
+      .i_ip_ttl         (ip_ttl),
+      .i_sess_cmd_valid (sess_cmd_valid),
+      .i_sess_cmd       (sess_cmd),
+      .i_tx_req         (tx_req),
+      .i_rtx_req        (rtx_req),
+      .i_grant_valid    (grant_valid),
+      .i_grant          (grant),
+      .i_psum_valid     (psum_valid),
+      .i_psum           (psum),
+      .o_ack_req_valid  (ack_req_valid),
+      .o_hdr_valid      (hdr_valid),
+      .i_hdr_ready      (hdr_ready),
+      .o_hdr            (hdr),
+      .i_tx_done_valid  (tx_done_valid),
+      .i_tx_done        (tx_done),
+      .i_ack_evt_valid  (ack_evt_valid),
+      .o_ack_evt_ready  (ack_evt_ready),
+      .i_ack_evt        (ack_evt),
+      .i_rcv_nxt        (rcv_nxt),
+      .i_rcv_wnd        (rcv_wnd),
+      .i_ack_force_valid(ack_force_valid),
+      .i_ack_force      (ack_force),
+      .o_wnd_upd_valid  (wnd_upd_valid),
+      .o_wnd_upd        (wnd_upd),
+      .o_dupack_valid   (dupack_valid),
+      .o_dupack         (dupack),
+      .i_rd_valid       (rd_valid),
+      .i_rd_session     (rd_session),
+      .o_rd_state       (rd_state),
+      .o_stat           (stat)
+  );
+
+  always #1.6 clk = ~clk;
+
+  // testbench state
+
+  session_t model                            [NUM_SESSIONS];
+  expect_t  expected                         [NUM_SESSIONS] [$];
+  frame_c   frames                           [   NUM_PORTS] [$];
+  ack_evt_t ack_queue                        [           $];
+  frame_c   grant_queue                      [   NUM_PORTS] [$];
+  bit       drain_acks = 1'b0;
+  int       cycle = 0;
+
+  // variable bounds keep the simulators from unrolling the session loops
+  int       session_count = NUM_SESSIONS;
+  int       traffic_count = TRAFFIC_SESSIONS;
+
+  // knobs of the running phase
+  int       traffic_on = 0;
+  int       grant_percent = 40;
+  int       ready_percent = 70;
+  int       abort_percent = 10;
+  int       cancel_percent = 5;
+  int       ack_percent = 20;
+  int       data_percent = 3;
+  int       force_percent = 1;
+  int       raw_percent = 5;
+  int       retx_percent = 10;
+  bit       early_abort = 1'b0;
+
+  // counts from the model
+  int       model_stat                       [   CST_COUNT];
+  int       dut_stat                         [   CST_COUNT];
+  int       offer_start                      [   NUM_PORTS];
+  int       due_run                          [   NUM_PORTS];
+  int       last_ack_grant                   [   NUM_PORTS];
+  bit       rd_pending = 1'b0;
+  int       rd_expect_session;
+  bit       rd_expect_zero;
+
+  // what was checked
+  int       headers_checked = 0;
+  int       pure_acks_checked = 0;
+  int       updates_checked = 0;
+  int       dupacks_checked = 0;
+  int       readbacks_checked = 0;
+  int       stats_checked = 0;
+  int       offers_checked = 0;
+  int       commits_seen = 0;
+  int       rollbacks_seen = 0;
+  int       resets_done = 0;
+  int       wraps_seen = 0;
+  int       odd_lengths = 0;
+  int       vlan_headers = 0;
+
+  // helpers
+
+  function automatic bit seq_before(bit [31:0] a, bit [31:0] b);
+    bit [31:0] diff = a - b;
+    return diff[31];
+  endfunction
+
+  function automatic bit seq_at_or_before(bit [31:0] a, bit [31:0] b);
+    return a == b || seq_before(a, b);
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom_range(0, high - low));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return int'($urandom_range(0, 99)) < percent;
+  endfunction
+
+  function automatic bit [31:0] fold(bit [31:0] sum);
+    while (sum > 32'hffff) sum = (sum & 32'hffff) + (sum >> 16);
+    return sum;
+  endfunction
+
+  // payload bytes invented here, summed as the order builder would
+  function automatic bit [15:0] payload_sum(int len);
+    bit [31:0] sum = 0;
+    bit [ 7:0] value;
+    bit [ 7:0] high;
+    for (int i = 0; i < len; i++) begin
+      value = 8'($urandom);
+      if (i % 2 == 0) high = value;
+      else sum += {16'd0, high, value};
+    end
+    if (len % 2 == 1) sum += {16'd0, high, 8'd0};
+    return 16'(fold(sum));
+  endfunction
+
+  function automatic bit [31:0] scaled(bit [15:0] raw, bit [3:0] shift);
+    return {16'd0, raw} << (shift > 14 ? 14 : shift);
+  endfunction
+
+  function automatic bit wire_busy(int s, int port, output bit [31:0] seq_end);
+    seq_end = model[s].nxt;
+    for (int i = 0; i < frames[port].size(); i++) begin
+      if (frames[port][i].session == s && frames[port][i].cls == CLS_NEW && !frames[port][i].ended) begin
+        seq_end = frames[port][i].seq + 32'(frames[port][i].len);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit covered(int s);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int i = 0; i < frames[p].size(); i++) begin
+        if (!frames[p][i].ended && frames[p][i].cls != CLS_RAW && frames[p][i].session == s &&
+            frames[p][i].ack == rcv_nxt[s])
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit is_due(int s);
+    return model[s].installed && !covered(s) &&
+        (model[s].ack_sent != rcv_nxt[s] || model[s].forced);
+  endfunction
+
+  function automatic int outstanding(int port);
+    int count = 0;
+    for (int i = 0; i < frames[port].size(); i++) if (!frames[port][i].ended) count++;
+    return count;
+  endfunction
+
+  function automatic bit session_busy(int s);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int i = 0; i < frames[p].size(); i++)
+      if (frames[p][i].session == s && !frames[p][i].ended) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // expected header, byte by byte
+
+  function automatic void build_header(frame_c f, int s, bit [31:0] seq, bit [31:0] ack,
+                                       bit [15:0] wnd, output bit [7:0] bytes[60],
+                                       output int count);
+    bit [7:0] tcp[20];
+    bit [7:0] ip[20];
+    bit [31:0] sum;
+    int n = 0;
+    int tcp_len = 20 + f.len;
+    bit [7:0] flags = f.cls == CLS_ACK ? 8'h10 : 8'h18;
+
+    foreach (bytes[i]) bytes[i] = 8'h00;
+    for (int i = 0; i < 6; i++) bytes[n++] = next_hop_mac[f.port][47-8*i-:8];
+    for (int i = 0; i < 6; i++) bytes[n++] = local_mac[f.port][47-8*i-:8];
+    if (f.vlan) begin
+      bytes[n++] = 8'h81;
+      bytes[n++] = 8'h00;
+      bytes[n++] = {port_vlan[f.port].pcp, 1'b0, port_vlan[f.port].vlan_id[11:8]};
+      bytes[n++] = port_vlan[f.port].vlan_id[7:0];
+    end
+    bytes[n++] = 8'h08;
+    bytes[n++] = 8'h00;
+
+    ip = '{
+        8'h45,
+        8'h00,
+        8'((40 + f.len) >> 8),
+        8'(40 + f.len),
+        8'h00,
+        8'h00,
+        8'h40,
+        8'h00,
+        ip_ttl,
+        8'd6,
+        8'h00,
+        8'h00,
+        local_ip[f.port][31:24],
+        local_ip[f.port][23:16],
+        local_ip[f.port][15:8],
+        local_ip[f.port][7:0],
+        model[s].remote_ip[31:24],
+        model[s].remote_ip[23:16],
+        model[s].remote_ip[15:8],
+        model[s].remote_ip[7:0]
+    };
+    sum = 0;
+    for (int i = 0; i < 20; i += 2) sum += {16'd0, ip[i], ip[i+1]};
+    sum = ~fold(sum);
+    ip[10] = sum[15:8];
+    ip[11] = sum[7:0];
+
+    tcp = '{
+        model[s].local_port[15:8],
+        model[s].local_port[7:0],
+        model[s].remote_port[15:8],
+        model[s].remote_port[7:0],
+        seq[31:24],
+        seq[23:16],
+        seq[15:8],
+        seq[7:0],
+        ack[31:24],
+        ack[23:16],
+        ack[15:8],
+        ack[7:0],
+        8'h50,
+        flags,
+        wnd[15:8],
+        wnd[7:0],
+        8'h00,
+        8'h00,
+        8'h00,
+        8'h00
+    };
+    sum = {16'd0, f.psum};
+    for (int i = 12; i < 20; i += 2) sum += {16'd0, ip[i], ip[i+1]};
+    sum += 32'd6 + 32'(tcp_len);
+    for (int i = 0; i < 20; i += 2) sum += {16'd0, tcp[i], tcp[i+1]};
+    sum = ~fold(sum);
+    tcp[16] = sum[15:8];
+    tcp[17] = sum[7:0];
+
+    foreach (ip[i]) bytes[n++] = ip[i];
+    foreach (tcp[i]) bytes[n++] = tcp[i];
+    count = n;
+  endfunction
+
+  task automatic check_header(frame_c f);
+    bit [7:0] want[60];
+    int count;
+    int s = f.session;
+    if (f.cls == CLS_ACK) pure_acks_checked++;
+    build_header(f, s, f.seq, f.ack, f.wnd, want, count);
+    if (f.beats_seen != (count + 3) / 4)
+      $fatal(
+          1, "port %0d header of %0d beats, expected %0d", f.port, f.beats_seen, (count + 3) / 4
+      );
+    for (int i = 0; i < count; i++) begin
+      if (f.bytes[i] !== want[i])
+        $fatal(
+            1,
+            "port %0d session %0d class %0d header byte %0d is %h, expected %h",
+            f.port,
+            s,
+            f.cls,
+            i,
+            f.bytes[i],
+            want[i]
+        );
+    end
+    if (f.vlan) vlan_headers++;
+    if (f.len % 2 == 1) odd_lengths++;
+    headers_checked++;
+  endtask
+
+  // model updates
+
+  task automatic push_update(int s, bit moved);
+    expected[s].push_back('{dup: 1'b0, una: model[s].una, wnd: model[s].wnd, nxt: model[s].nxt,
+                          moved: moved});
+  endtask
+
+  task automatic model_install(sess_cmd_t command);
+    int s = int'(command.session);
+    model[s].installed = 1'b1;
+    model[s].ever = 1'b1;
+    model[s].port = command.cfg.port;
+    model[s].local_port = command.cfg.local_port;
+    model[s].remote_port = command.cfg.remote_port;
+    model[s].remote_ip = command.cfg.remote_ip;
+    model[s].una = command.cfg.snd_una;
+    model[s].nxt = command.cfg.snd_nxt;
+    model[s].wscale = command.cfg.snd_wscale;
+    model[s].wnd = scaled(command.cfg.snd_wnd_raw, command.cfg.snd_wscale);
+    model[s].wl1 = command.cfg.rcv_nxt - 1;
+    model[s].wl2 = command.cfg.snd_una;
+    model[s].ack_sent = command.cfg.rcv_nxt;
+    model[s].forced = 1'b0;
+    model[s].back = 1'b0;
+    model[s].peer_seq = command.cfg.rcv_nxt;
+    push_update(s, 1'b0);
+  endtask
+
+  task automatic model_ack(ack_evt_t event_in);
+    int s = int'(event_in.session);
+    bit [31:0] window = scaled(event_in.wnd_raw, model[s].wscale);
+    bit take_window;
+    bit moved;
+    bit changed;
+    model_stat[CST_ACK_EVT]++;
+    if (!model[s].installed) return;
+    if (seq_before(event_in.ack, model[s].una)) begin
+      model_stat[CST_ACK_OLD]++;
+      return;
+    end
+    if (seq_before(model[s].nxt, event_in.ack)) begin
+      model_stat[CST_ACK_AHEAD]++;
+      model[s].forced = 1'b1;
+      model[s].last_ahead = cycle;
+      return;
+    end
+    if (event_in.len == 0 && !event_in.flags[TCP_SYN] && !event_in.flags[TCP_FIN] &&
+        event_in.ack == model[s].una && window == model[s].wnd && model[s].nxt != model[s].una) begin
+      model_stat[CST_DUP_ACK]++;
+      expected[s].push_back('{dup: 1'b1, una: 0, wnd: 0, nxt: 0, moved: 0});
+    end
+    moved = event_in.ack != model[s].una;
+    take_window = seq_before(model[s].wl1, event_in.seq) ||
+        (model[s].wl1 == event_in.seq && seq_at_or_before(model[s].wl2, event_in.ack));
+    changed = moved || (take_window && window != model[s].wnd);
+    if (take_window) begin
+      model_stat[CST_WND_UPD]++;
+      if (seq_before(event_in.ack + window, model[s].una + model[s].wnd)) begin
+        model_stat[CST_WND_BACK]++;
+        model[s].back = 1'b1;
+      end
+      model[s].wnd = window;
+      model[s].wl1 = event_in.seq;
+      model[s].wl2 = event_in.ack;
+    end
+    if (moved && event_in.ack < model[s].una) wraps_seen++;
+    model[s].una = event_in.ack;
+    if (changed) push_update(s, moved);
+  endtask
+
+  // frame end as the mac reports it
+  task automatic model_done(frame_c f);
+    bit younger = 1'b0;
+    int s = f.session;
+    f.ended = 1'b1;
+    if (f.cls == CLS_RAW) return;
+    for (int i = 0; i < frames[f.port].size(); i++) begin
+      if (!frames[f.port][i].ended && frames[f.port][i].session == s && frames[f.port][i].cls != CLS_RAW)
+        younger = 1'b1;
+    end
+    if (f.fate == FATE_GOOD) begin
+      if (f.ack == rcv_nxt[s]) model[s].forced = 1'b0;
+      if (f.cls == CLS_NEW) begin
+        if (f.seq + 32'(f.len) < model[s].nxt) wraps_seen++;
+        model[s].nxt = f.seq + 32'(f.len);
+        commits_seen++;
+        push_update(s, 1'b0);
+      end
+    end else begin
+      model[s].forced = 1'b1;
+      if (!younger) model[s].ack_sent = f.prev_ack;
+      if (f.cls == CLS_NEW) rollbacks_seen++;
+    end
+  endtask
+
+  // monitor, at the clock edge
+
+  bit [NUM_PORTS-1:0][NUM_SESSIONS-1:0] due_now;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+    if (rst_n) begin
+      monitor_cycle();
+    end
+  end
+
+  task automatic monitor_cycle();
+    frame_c granted[NUM_PORTS];
+
+    // ack due ahead of this edge
+    for (int s = 0; s < session_count; s++) begin
+      due_now[model[s].port][s]  = is_due(s);
+      due_now[!model[s].port][s] = 1'b0;
+      if (due_now[model[s].port][s]) model[s].last_due = cycle;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (ack_req_valid[p] && offer_start[p] < 0) offer_start[p] = cycle;
+      if (due_now[p] != '0) due_run[p]++;
+      else due_run[p] = 0;
+      if (due_run[p] > HISTORY && !ack_req_valid[p] && cycle > last_ack_grant[p] + 2)
+        $fatal(1, "port %0d has had an ACK due for %0d cycles but offers none", p, due_run[p]);
+      if (due_run[p] > HISTORY) offers_checked++;
+    end
+
+    // grants sample the state ahead of this edge
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      granted[p] = null;
+      if (grant_valid[p]) begin
+        granted[p] = frames[p][$];
+        if (granted[p].cls == CLS_ACK) begin
+          // the choice among due sessions is the design's own, checked here
+          int s = int'(u_dut.u_ack.o_pick[p]);
+          bit [31:0] seq_end;
+          if (!ack_req_valid[p]) $fatal(1, "test granted an ACK that was not offered");
+          if (!model[s].installed || model[s].port != p[0])
+            $fatal(1, "pure ACK on port %0d for session %0d of another port", p, s);
+          if (model[s].last_due < offer_start[p] - HISTORY &&
+              model[s].last_ahead < offer_start[p] - HISTORY)
+            $fatal(1, "pure ACK for session %0d, which had no ACK due", s);
+          void'(wire_busy(s, p, seq_end));
+          granted[p].session = s;
+          granted[p].seq = seq_end;
+          model_stat[CST_PURE_ACK]++;
+          last_ack_grant[p] = cycle;
+        end
+        if (granted[p].cls != CLS_RAW) begin
+          granted[p].prev_ack = model[granted[p].session].ack_sent;
+          granted[p].ack = rcv_nxt[granted[p].session];
+          granted[p].wnd = rcv_wnd[granted[p].session];
+        end
+      end
+    end
+
+    // frame ends, then the grants, then the ack event
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (tx_done_valid[p]) begin
+        frame_c f;
+        f = null;
+        for (int i = 0; i < frames[p].size(); i++) begin
+          if (!frames[p][i].ended && frames[p][i] != granted[p]) begin
+            f = frames[p][i];
+            break;
+          end
+        end
+        if (f == null) $fatal(1, "done with no frame");
+        model_done(f);
+      end
+    end
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (granted[p] != null && granted[p].cls != CLS_RAW) begin
+        model[granted[p].session].ack_sent = granted[p].ack;
+      end
+    end
+
+    if (ack_evt_valid && ack_evt_ready) model_ack(ack_evt);
+    if (sess_cmd_valid) begin
+      if (sess_cmd.op == SCMD_INSTALL) model_install(sess_cmd);
+      else model[sess_cmd.session].installed = 1'b0;
+    end
+    if (ack_force_valid) model[ack_force].forced = 1'b1;
+
+    // header beats
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (hdr_valid[p] && hdr_ready[p]) begin
+        frame_c f;
+        f = null;
+        for (int i = 0; i < frames[p].size(); i++) begin
+          if (frames[p][i].cls != CLS_RAW && !frames[p][i].hdr_done) begin
+            f = frames[p][i];
+            break;
+          end
+        end
+        if (f == null) $fatal(1, "port %0d header beat with no frame granted", p);
+        if (f.beats_seen >= 15) $fatal(1, "port %0d header too long", p);
+        for (int lane = 0; lane < 4; lane++) f.bytes[4*f.beats_seen+lane] = hdr[p].data[8*lane+:8];
+        f.beats_seen++;
+        if (hdr[p].last) begin
+          if (hdr[p].keep !== 4'b0011) $fatal(1, "last header beat keep %b", hdr[p].keep);
+          f.hdr_done = 1'b1;
+          f.done_due = cycle + f.len / 4 + rand_range(1, 6);
+          check_header(f);
+        end else if (hdr[p].keep !== 4'b1111) begin
+          $fatal(1, "header beat keep %b", hdr[p].keep);
+        end
+      end
+      if (ack_req_valid[p] == 1'b0) offer_start[p] = -1;
+    end
+
+    // outputs
+    if (wnd_upd_valid) begin
+      int s = int'(wnd_upd.session);
+      expect_t want;
+      if (expected[s].size() == 0) $fatal(1, "session %0d: window update not expected", s);
+      want = expected[s].pop_front();
+      if (want.dup || wnd_upd.snd_una !== want.una || wnd_upd.snd_wnd !== want.wnd ||
+          wnd_upd.snd_nxt !== want.nxt || wnd_upd.una_moved !== want.moved)
+        $fatal(
+            1,
+            "session %0d: update una %h wnd %h nxt %h moved %b, expected dup %b %h %h %h %b",
+            s,
+            wnd_upd.snd_una,
+            wnd_upd.snd_wnd,
+            wnd_upd.snd_nxt,
+            wnd_upd.una_moved,
+            want.dup,
+            want.una,
+            want.wnd,
+            want.nxt,
+            want.moved
+        );
+      updates_checked++;
+    end
+    if (dupack_valid) begin
+      int s = int'(dupack);
+      expect_t want;
+      if (expected[s].size() == 0) $fatal(1, "session %0d: duplicate ACK not expected", s);
+      want = expected[s].pop_front();
+      if (!want.dup) $fatal(1, "session %0d: duplicate ACK where an update was expected", s);
+      dupacks_checked++;
+    end
+    for (int i = 0; i < CST_COUNT; i++) if (stat[i]) dut_stat[i]++;
+
+    if (rd_pending) begin
+      check_readback();
+      rd_pending = 1'b0;
+    end
+    if (rd_valid) begin
+      rd_pending = 1'b1;
+      rd_expect_session = int'(rd_session);
+    end
+  endtask
+
+  task automatic check_readback();
+    int s = rd_expect_session;
+    sess_state_t want;
+    want = '0;
+    if (model[s].ever && !rd_expect_zero) begin
+      want.snd_una   = model[s].una;
+      want.snd_nxt   = model[s].nxt;
+      want.snd_wnd   = model[s].wnd;
+      want.snd_wl1   = model[s].wl1;
+      want.snd_wl2   = model[s].wl2;
+      want.ack_sent  = model[s].ack_sent;
+      want.installed = model[s].installed;
+    end
+    if (rd_state !== want) $fatal(1, "session %0d readback %h, expected %h", s, rd_state, want);
+    readbacks_checked++;
+  endtask
+
+  // stimulus, between clock edges
+
+  always @(negedge clk) begin
+    grant_valid <= '0;
+    psum_valid <= '0;
+    tx_done_valid <= '0;
+    ack_force_valid <= 1'b0;
+    if (rst_n) begin
+      drive_cycle();
+    end else begin
+      ack_evt_valid <= 1'b0;
+    end
+  end
+
+  task automatic drive_cycle();
+    // ack events
+    if (!(ack_evt_valid && !ack_evt_ready)) begin
+      ack_evt_valid <= 1'b0;
+      if (ack_queue.size() > 0) begin
+        ack_evt <= ack_queue.pop_front();
+        ack_evt_valid <= 1'b1;
+      end else if (traffic_on != 0 && chance(ack_percent)) begin
+        make_ack();
+      end
+    end
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      hdr_ready[p] <= chance(ready_percent);
+      drive_psum(p);
+      drive_done(p);
+      drive_grant(p);
+    end
+
+    if (traffic_on != 0) begin
+      for (int s = 0; s < traffic_count; s++) begin
+        if (model[s].installed && cycle > model[s].quiet_until && chance(data_percent)) begin
+          rcv_nxt[s] <= rcv_nxt[s] + 32'(rand_range(1, 1460));
+        end
+      end
+      if (chance(force_percent)) begin
+        int s = rand_range(0, TRAFFIC_SESSIONS - 1);
+        if (cycle > model[s].quiet_until) begin
+          ack_force <= sess_t'(s);
+          ack_force_valid <= 1'b1;
+        end
+      end
+    end
+  endtask
+
+  task automatic drive_psum(int p);
+    for (int i = 0; i < frames[p].size(); i++) begin
+      if (frames[p][i].cls == CLS_NEW && !frames[p][i].psum_sent) begin
+        if (cycle >= frames[p][i].psum_due) begin
+          psum_valid[p] <= 1'b1;
+          psum[p] <= frames[p][i].psum;
+          frames[p][i].psum_sent = 1'b1;
+        end
+        break;
+      end
+    end
+  endtask
+
+  task automatic drive_done(int p);
+    for (int i = 0; i < frames[p].size(); i++) begin
+      frame_c f = frames[p][i];
+      if (!f.ended) begin
+        bit ready;
+        if (f.cls == CLS_RAW) ready = cycle >= f.done_due;
+        else if (f.hdr_done) ready = cycle >= f.done_due;
+        else ready = early_abort && f.fate == FATE_ABORT && f.beats_seen > 2 && chance(20);
+        if (ready) begin
+          tx_done_valid[p] <= 1'b1;
+          tx_done[p] <= '{
+              class_id: f.cls,
+              aborted: f.fate == FATE_ABORT,
+              cancelled: f.fate == FATE_CANCEL,
+              reason: ABORT_VERDICT
+          };
+        end
+        break;
+      end
+    end
+    // drop frames that are over
+    while (frames[p].size() > 0 && frames[p][0].ended &&
+           (frames[p][0].hdr_done || frames[p][0].cls == CLS_RAW))
+      void'(frames[p].pop_front());
+  endtask
+
+  function automatic frame_c new_frame(int p, tx_class_e cls);
+    frame_c f = new();
+    f.cls = cls;
+    f.port = p;
+    f.vlan = port_vlan[p].tag_en;
+    f.grant_cycle = cycle;
+    f.fate = chance(abort_percent) ?
+        FATE_ABORT : (chance(cancel_percent) ? FATE_CANCEL : FATE_GOOD);
+    f.done_due = cycle + rand_range(20, 60);
+    f.psum_sent = 1'b1;
+    return f;
+  endfunction
+
+  task automatic issue(int p, frame_c f);
+    if (f.cls == CLS_NEW) begin
+      f.psum_sent = 1'b0;
+      f.psum_due  = cycle + rand_range(1, 8);
+      for (int i = 0; i < frames[p].size(); i++) begin
+        if (frames[p][i].cls == CLS_NEW && !frames[p][i].psum_sent && frames[p][i].psum_due >= f.psum_due)
+          f.psum_due = frames[p][i].psum_due + 1;
+      end
+      tx_req[p] <= '{
+          is_hseg: 1'b0,
+          session: sess_t'(f.session),
+          entry: entry_t'($urandom),
+          copy: 1'($urandom),
+          tpl: tpl_t'($urandom),
+          patch_cnt: '0,
+          seq: f.seq,
+          len: seg_len_t'(f.len),
+          hslot: '0,
+          hsum: csum_t'($urandom)
+      };
+    end
+    if (f.cls == CLS_RETX) begin
+      rtx_req[p] <= '{
+          session: sess_t'(f.session),
+          seq: f.seq,
+          len: seg_len_t'(f.len),
+          psum: f.psum,
+          first_block: block_t'($urandom)
+      };
+    end
+    f.grant_cycle = cycle;
+    frames[p].push_back(f);
+    grant_valid[p] <= 1'b1;
+    grant[p] <= '{class_id: f.cls};
+  endtask
+
+  task automatic drive_grant(int p);
+    int candidates[$];
+    int s;
+    frame_c f;
+    if (outstanding(p) >= MAX_OUTSTANDING) return;
+    if (grant_queue[p].size() > 0) begin
+      issue(p, grant_queue[p].pop_front());
+      return;
+    end
+    if (drain_acks && ack_req_valid[p]) begin
+      f = new_frame(p, CLS_ACK);
+      f.fate = FATE_GOOD;
+      issue(p, f);
+      return;
+    end
+    if (traffic_on == 0 || !chance(grant_percent)) return;
+
+    if (ack_req_valid[p] && chance(60)) begin
+      f = new_frame(p, CLS_ACK);
+      f.session = -1;
+      f.len = 0;
+      f.psum = 0;
+    end else if (chance(raw_percent)) begin
+      f = new_frame(p, CLS_RAW);
+      f.session = -1;
+    end else begin
+      for (int i = 0; i < traffic_count; i++) begin
+        if (model[i].installed && model[i].port == p[0] && !session_busy(
+                i
+            ) && cycle > model[i].quiet_until)
+          candidates.push_back(i);
+      end
+      if (candidates.size() == 0) return;
+      s = candidates[rand_range(0, candidates.size()-1)];
+      if (chance(retx_percent)) begin
+        bit [31:0] flight = model[s].nxt - model[s].una;
+        f = new_frame(p, CLS_RETX);
+        f.session = s;
+        if (flight == 0) begin
+          f.seq = model[s].una - 1;
+          f.len = 0;
+        end else begin
+          f.seq = model[s].una;
+          f.len = rand_range(1, flight > 1460 ? 1460 : int'(flight));
+        end
+        f.psum = payload_sum(f.len);
+      end else begin
+        bit [31:0] room = model[s].una + model[s].wnd - model[s].nxt;
+        if (model[s].back || seq_before(model[s].una + model[s].wnd, model[s].nxt) || room == 0)
+          return;
+        f = new_frame(p, CLS_NEW);
+        f.session = s;
+        f.seq = model[s].nxt;
+        f.len = rand_range(1, room > 1460 ? 1460 : int'(room));
+        f.psum = payload_sum(f.len);
+      end
+      f.ack = rcv_nxt[s];
+      f.wnd = rcv_wnd[s];
+    end
+    issue(p, f);
+  endtask
+
+  // peer behaviour: one acknowledgment for a random session
+  task automatic make_ack();
+    int s = rand_range(0, TRAFFIC_SESSIONS - 1);
+    int kind = rand_range(0, 9);
+    ack_evt_t event_out;
+    bit [31:0] flight;
+    bit [31:0] right;
+    bit [31:0] needed;
+    if (!model[s].installed || cycle <= model[s].quiet_until) return;
+    flight = model[s].nxt - model[s].una;
+    right = model[s].una + model[s].wnd;
+    event_out = '{
+        session: sess_t'(s),
+        seq: model[s].peer_seq,
+        len: '0,
+        flags: 8'h10,
+        ack: model[s].una,
+        wnd_raw: 16'(model[s].wnd >> model[s].wscale)
+    };
+    case (kind)
+      0, 1, 2: begin
+        // advance, keeping the right edge
+        if (flight != 0)
+          event_out.ack = model[s].una + 32'(rand_range(1, flight > 3000 ? 3000 : int'(flight)));
+        needed = right - event_out.ack;
+        event_out.wnd_raw =
+            16'((needed >> model[s].wscale) + 32'(rand_range(1, 3000) >> model[s].wscale) + 1);
+        if (scaled(event_out.wnd_raw, model[s].wscale) < needed) event_out.wnd_raw = 16'hffff;
+      end
+      3: begin
+        // data that repeats the acknowledgment
+        event_out.len   = seg_len_t'(rand_range(1, 200));
+        event_out.flags = 8'h18;
+      end
+      4: ;
+      5: event_out.ack = model[s].una - 32'(rand_range(1, 5000));
+      6: begin
+        if (session_busy(s)) return;
+        event_out.ack = model[s].nxt + 32'(rand_range(1, 5000));
+      end
+      7: begin
+        // older segment with a larger window
+        event_out.seq = model[s].wl1 - 32'(rand_range(1, 100));
+        event_out.wnd_raw = 16'hffff;
+      end
+      8: begin
+        // right edge moved back, on rare sessions
+        if (s % 4 != 3 || !chance(10)) return;
+        event_out.wnd_raw = 16'((model[s].wnd >> model[s].wscale) >> 1);
+      end
+      default: begin
+        event_out.flags = chance(50) ? 8'h11 : 8'h12;
+      end
+    endcase
+    if (event_out.len != 0) model[s].peer_seq = model[s].peer_seq + 32'(event_out.len);
+    ack_evt <= event_out;
+    ack_evt_valid <= 1'b1;
+  endtask
+
+  // sequences
+
+  task automatic install(int s, bit port, bit [31:0] una, bit [31:0] nxt, bit [15:0] wnd_raw,
+                         bit [3:0] wscale, bit [31:0] peer);
+    sess_cmd_t command;
+    command = '0;
+    command.op = SCMD_INSTALL;
+    command.session = sess_t'(s);
+    command.cfg.port = port;
+    command.cfg.local_port = 16'(30000 + s);
+    command.cfg.remote_port = 16'(20000 + s);
+    command.cfg.remote_ip = {8'd10, 8'd1, 8'(s), 8'(rand_range(1, 254))};
+    command.cfg.snd_una = una;
+    command.cfg.snd_nxt = nxt;
+    command.cfg.snd_wnd_raw = wnd_raw;
+    command.cfg.snd_wscale = wscale;
+    command.cfg.rcv_nxt = peer;
+    command.cfg.rcv_wnd_raw = 16'(rand_range(1000, 65535));
+    @(negedge clk);
+    sess_cmd_valid <= 1'b1;
+    sess_cmd <= command;
+    rcv_nxt[s] <= peer;
+    rcv_wnd[s] <= command.cfg.rcv_wnd_raw;
+    model[s].quiet_until = cycle + 8;
+    @(negedge clk);
+    sess_cmd_valid <= 1'b0;
+  endtask
+
+  task automatic remove(int s);
+    @(negedge clk);
+    sess_cmd_valid <= 1'b1;
+    sess_cmd <= '0;
+    sess_cmd.op <= SCMD_REMOVE;
+    sess_cmd.session <= sess_t'(s);
+    @(negedge clk);
+    sess_cmd_valid <= 1'b0;
+  endtask
+
+  task automatic install_traffic();
+    for (int s = 0; s < session_count; s++) begin
+      bit [31:0] start = (s == 5) ? 32'hffff_f000 : $urandom;
+      bit [ 3:0] shift = s < TRAFFIC_SESSIONS ? 4'(s % 8) : 4'(rand_range(0, 14));
+      if (s == 2) shift = 4'd14;
+      install(s, 1'(s % 2), start, start, 16'(rand_range(20000, 65535)), shift, $urandom);
+    end
+  endtask
+
+  task automatic send_ack(int s, bit [31:0] seq, seg_len_t len, bit [7:0] flags, bit [31:0] ack,
+                          bit [15:0] wnd_raw);
+    ack_queue.push_back('{session: sess_t'(s), seq: seq, len: len, flags: flags, ack: ack,
+                        wnd_raw: wnd_raw});
+  endtask
+
+  // every frame ended, every event applied, no ack left due
+  task automatic drain();
+    int waited = 0;
+    traffic_on = 0;
+    drain_acks = 1'b1;
+    while (outstanding(
+        0
+    ) + outstanding(
+        1
+    ) != 0 || ack_queue.size() != 0 || ack_evt_valid || ack_req_valid != '0 ||
+        frames[0].size() + frames[1].size() != 0 || waited < 10) begin
+      @(negedge clk);
+      if (outstanding(0) + outstanding(1) == 0 && !ack_evt_valid) waited++;
+      else waited = 0;
+    end
+    drain_acks = 1'b0;
+    repeat (6) @(negedge clk);
+    for (int s = 0; s < session_count; s++) begin
+      if (expected[s].size() != 0)
+        $fatal(1, "session %0d: %0d expected outputs never came", s, expected[s].size());
+      if (is_due(s)) $fatal(1, "session %0d still has an ACK due after the drain", s);
+    end
+  endtask
+
+  task automatic check_all_readback();
+    for (int s = 0; s < session_count; s++) begin
+      @(negedge clk);
+      rd_valid   <= 1'b1;
+      rd_session <= sess_t'(s);
+    end
+    @(negedge clk);
+    rd_valid <= 1'b0;
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic check_stats();
+    for (int i = 0; i < CST_COUNT; i++) begin
+      if (model_stat[i] != dut_stat[i])
+        $fatal(1, "statistic %0d counted %0d, expected %0d", i, dut_stat[i], model_stat[i]);
+    end
+    stats_checked++;
+  endtask
+
+  task automatic clear_test_state();
+    for (int s = 0; s < session_count; s++) begin
+      model[s] = '{default: 0};
+      model[s].last_due = -1000;
+      model[s].last_ahead = -1000;
+      expected[s].delete();
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      frames[p].delete();
+      offer_start[p] = -1;
+      due_run[p] = 0;
+    end
+    ack_queue.delete();
+    grant_queue[0].delete();
+    grant_queue[1].delete();
+    for (int i = 0; i < CST_COUNT; i++) begin
+      model_stat[i] = 0;
+      dut_stat[i]   = 0;
+    end
+    rd_pending = 1'b0;
+  endtask
+
+  task automatic apply_reset(int cycles);
+    rst_n <= 1'b0;
+    sess_cmd_valid <= 1'b0;
+    rd_valid <= 1'b0;
+    repeat (cycles) @(negedge clk);
+    clear_test_state();
+    rst_n <= 1'b1;
+  endtask
+
+  // one NEW segment on session s, granted and ended as told
+  task automatic send_segment(int s, int len, int fate);
+    frame_c f;
+    int p = int'(model[s].port);
+    f = new_frame(p, CLS_NEW);
+    f.fate = fate;
+    f.session = s;
+    f.seq = model[s].nxt;
+    f.len = len;
+    f.psum = payload_sum(len);
+    f.ack = rcv_nxt[s];
+    f.wnd = rcv_wnd[s];
+    grant_queue[p].push_back(f);
+    wait (f.ended);
+  endtask
+
+  task automatic expect_count(int index, int earlier, string what);
+    if (model_stat[index] <= earlier) $fatal(1, "directed case did not reach %s", what);
+  endtask
+
+  task automatic directed();
+    int s = 0;
+    int earlier;
+    bit [31:0] una;
+    bit [31:0] wnd_raw;
+
+    // commit, then rollback that forces an ack
+    send_segment(s, 100, FATE_GOOD);
+    send_segment(s, 37, FATE_ABORT);
+    repeat (4) @(negedge clk);
+    if (!model[s].forced) $fatal(1, "abort did not force an ACK in the model");
+    drain();
+    if (rollbacks_seen == 0 || commits_seen == 0) $fatal(1, "directed commit and rollback missing");
+    send_segment(s, 101, FATE_GOOD);
+    send_segment(s, 1460, FATE_CANCEL);
+    drain();
+
+    // ack cases on session 0, two segments outstanding in sequence space
+    send_segment(s, 200, FATE_GOOD);
+    send_segment(s, 300, FATE_GOOD);
+    una = model[s].una;
+    wnd_raw = model[s].wnd >> model[s].wscale;
+
+    earlier = model_stat[CST_ACK_OLD];
+    send_ack(s, model[s].peer_seq, '0, 8'h10, una - 10, 16'(wnd_raw));
+    drain();
+    expect_count(CST_ACK_OLD, earlier, "an old ACK");
+
+    earlier = model_stat[CST_DUP_ACK];
+    send_ack(s, model[s].peer_seq, '0, 8'h10, una, 16'(wnd_raw));
+    send_ack(s, model[s].peer_seq, '0, 8'h10, una, 16'(wnd_raw));
+    send_ack(s, model[s].peer_seq, '0, 8'h10, una, 16'(wnd_raw));
+    drain();
+    if (model_stat[CST_DUP_ACK] != earlier + 3) $fatal(1, "three duplicates not counted");
+
+    earlier = model_stat[CST_DUP_ACK];
+    send_ack(s, model[s].peer_seq, 11'd50, 8'h18, una, 16'(wnd_raw));
+    model[s].peer_seq += 50;
+    send_ack(s, model[s].peer_seq, '0, 8'h11, una, 16'(wnd_raw));
+    drain();
+    if (model_stat[CST_DUP_ACK] != earlier) $fatal(1, "data or FIN counted as a duplicate");
+
+    send_ack(s, model[s].peer_seq, '0, 8'h10, una + 200, 16'(wnd_raw + 1));
+    drain();
+    if (model[s].una != una + 200) $fatal(1, "in-range ACK did not advance");
+
+    earlier = model_stat[CST_ACK_AHEAD];
+    send_ack(s, model[s].peer_seq, '0, 8'h10, model[s].nxt + 1, 16'(wnd_raw));
+    drain();
+    expect_count(CST_ACK_AHEAD, earlier, "an ACK above snd_nxt");
+
+    // a reordered old segment must not reopen the window
+    earlier = model_stat[CST_WND_UPD];
+    send_ack(s, model[s].peer_seq - 500, '0, 8'h10, model[s].una, 16'hffff);
+    drain();
+    if (model_stat[CST_WND_UPD] != earlier) $fatal(1, "old segment updated the window");
+
+    earlier = model_stat[CST_WND_BACK];
+    send_segment(3, 500, FATE_GOOD);
+    send_ack(3, model[3].peer_seq, '0, 8'h10, model[3].una,
+             16'((model[3].wnd >> model[3].wscale) / 4));
+    drain();
+    expect_count(CST_WND_BACK, earlier, "a right edge moved back");
+
+    // window scale 14 on session 2, sequence wrap on session 5
+    earlier = model_stat[CST_WND_UPD];
+    send_ack(2, model[2].peer_seq, '0, 8'h10, model[2].una, 16'hffff);
+    drain();
+    if (model[2].wnd != 32'hffff << 14) $fatal(1, "window scale not applied in the model");
+    for (int i = 0; i < 6; i++) begin
+      send_segment(5, 1460, FATE_GOOD);
+      send_ack(5, model[5].peer_seq, '0, 8'h10, model[5].nxt, 16'hffff);
+      drain();
+    end
+    if (wraps_seen == 0) $fatal(1, "sequence wrap not reached");
+
+    // pure ack on peer data, then one cancelled pure ack
+    rcv_nxt[1] <= rcv_nxt[1] + 32'd77;
+    repeat (3) @(negedge clk);
+    if (!is_due(1)) $fatal(1, "peer data did not make an ACK due");
+    drain();
+    check_all_readback();
+    check_stats();
+  endtask
+
+  task automatic random_phase(int cycles, bit with_reset);
+    int reset_at = with_reset ? rand_range(cycles / 4, cycles / 2) : -1;
+    traffic_on = 1;
+    for (int i = 0; i < cycles; i++) begin
+      @(negedge clk);
+      if (i == reset_at) begin
+        traffic_on = 0;
+        apply_reset(3);
+        resets_done++;
+        // the first cycle out of reset carries a readback and an install
+        rd_valid   <= 1'b1;
+        rd_session <= sess_t'(TRAFFIC_SESSIONS - 1);
+        rd_expect_zero = 1'b1;
+        @(negedge clk);
+        rd_valid <= 1'b0;
+        @(negedge clk);
+        rd_expect_zero = 1'b0;
+        install_traffic();
+        traffic_on = 1;
+      end
+    end
+    drain();
+    check_all_readback();
+    check_stats();
+  endtask
+
+  initial begin
+    sess_cmd_valid = 1'b0;
+    sess_cmd = '0;
+    tx_req = '0;
+    rtx_req = '0;
+    grant_valid = '0;
+    grant = '0;
+    psum_valid = '0;
+    psum = '0;
+    hdr_ready = '0;
+    tx_done_valid = '0;
+    tx_done = '0;
+    ack_evt_valid = 1'b0;
+    ack_evt = '0;
+    ack_force_valid = 1'b0;
+    ack_force = '0;
+    rd_valid = 1'b0;
+    rd_session = '0;
+    rd_expect_zero = 1'b0;
+    rcv_nxt = '0;
+    rcv_wnd = '0;
+    local_mac = {48'h02_00_00_00_01_01, 48'h02_00_00_00_00_01};
+    next_hop_mac = {48'h02_aa_00_00_00_02, 48'h02_aa_00_00_00_01};
+    local_ip = {32'hc0a8_0102, 32'hc0a8_0101};
+    port_vlan[0] = '{tag_en: 1'b0, pcp: 3'd0, vlan_id: 12'd0};
+    port_vlan[1] = '{tag_en: 1'b1, pcp: 3'd5, vlan_id: 12'h123};
+    ip_ttl = 8'd64;
+
+    @(negedge clk);
+    apply_reset(4);
+    @(negedge clk);
+    install_traffic();
+    repeat (10) @(negedge clk);
+    check_all_readback();
+
+    directed();
+
+    random_phase(20000, 1'b0);
+    early_abort   = 1'b1;
+    ready_percent = 95;
+    grant_percent = 80;
+    random_phase(20000, 1'b1);
+    ready_percent = 30;
+    ack_percent   = 60;
+    abort_percent = 30;
+    random_phase(20000, 1'b0);
+
+    // remove every traffic session and read the final state
+    for (int s = 0; s < traffic_count; s++) remove(s);
+    repeat (8) @(negedge clk);
+    check_all_readback();
+
+    if (headers_checked < 1000 || pure_acks_checked < 20 || updates_checked < 500 ||
+        dupacks_checked < 3 || readbacks_checked < 4 * NUM_SESSIONS || stats_checked < 4 ||
+        offers_checked == 0 || commits_seen < 100 || rollbacks_seen < 10 || resets_done == 0 ||
+        wraps_seen == 0 || odd_lengths < 10 || vlan_headers < 10)
+      $fatal(
+          1,
+          "coverage short: headers %0d pure %0d updates %0d dups %0d reads %0d stats %0d offers %0d commits %0d rollbacks %0d resets %0d wraps %0d odd %0d vlan %0d",
+          headers_checked,
+          pure_acks_checked,
+          updates_checked,
+          dupacks_checked,
+          readbacks_checked,
+          stats_checked,
+          offers_checked,
+          commits_seen,
+          rollbacks_seen,
+          resets_done,
+          wraps_seen,
+          odd_lengths,
+          vlan_headers
+      );
+    $display(
+        "headers %0d pure ACKs %0d updates %0d duplicates %0d readbacks %0d commits %0d rollbacks %0d",
+        headers_checked, pure_acks_checked, updates_checked, dupacks_checked, readbacks_checked,
+        commits_seen, rollbacks_seen);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

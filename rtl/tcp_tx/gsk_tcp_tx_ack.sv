@@ -1,0 +1,175 @@
+module gsk_tcp_tx_ack
+  import gsk_pkg::*;
+  import gsk_tcp_tx_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic [NUM_SESSIONS-1:0] i_installed,
+    input logic [NUM_SESSIONS-1:0] i_port,
+    input seq_t [NUM_SESSIONS-1:0] i_rcv_nxt,
+
+    input logic     i_install_valid,
+    input install_t i_install,
+    input logic     i_force_valid,
+    input sess_t    i_force,
+    input logic     i_ack_force_valid,
+    input sess_t    i_ack_force,
+
+    input logic       [NUM_PORTS-1:0]                   i_grant_valid,
+    input grant_evt_t [NUM_PORTS-1:0]                   i_grant,
+    input logic       [NUM_PORTS-1:0]                   i_done_valid,
+    input done_evt_t  [NUM_PORTS-1:0]                   i_done,
+    input logic       [NUM_PORTS-1:0][NUM_SESSIONS-1:0] i_covered,
+    input logic       [NUM_PORTS-1:0]                   i_ack_grant,
+
+    output seq_t  [NUM_SESSIONS-1:0] o_ack_sent,
+    output seq_t  [NUM_SESSIONS-1:0] o_wire_nxt,
+    output sess_t [   NUM_PORTS-1:0] o_pick,
+    output logic  [   NUM_PORTS-1:0] o_ack_req_valid
+);
+
+  localparam int SESS_IDX_W = $clog2(NUM_SESSIONS);
+
+  seq_t  [NUM_SESSIONS-1:0]                   ack_sent_r;
+  seq_t  [NUM_SESSIONS-1:0]                   wire_nxt_r;
+  logic  [NUM_SESSIONS-1:0]                   forced_r;
+  logic  [NUM_SESSIONS-1:0]                   force_set;
+  logic  [NUM_SESSIONS-1:0]                   force_clear;
+  logic  [NUM_SESSIONS-1:0]                   covered;
+  logic  [NUM_SESSIONS-1:0]                   due;
+  logic  [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_due;
+  logic  [   NUM_PORTS-1:0]                   pick_valid;
+  logic  [   NUM_PORTS-1:0][  SESS_IDX_W-1:0] pick_idx;
+  logic  [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] pick_one_hot;
+  sess_t [   NUM_PORTS-1:0]                   pick_r;
+  logic  [   NUM_PORTS-1:0]                   offer_r;
+
+  // forced flag
+
+  always_comb begin
+    force_set   = '0;
+    force_clear = '0;
+    if (i_force_valid) begin
+      force_set[i_force] = 1'b1;
+    end
+    if (i_ack_force_valid) begin
+      force_set[i_ack_force] = 1'b1;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (i_done_valid[p] && !i_done[p].good) begin
+        force_set[i_done[p].session] = 1'b1;
+      end
+      if (i_done_valid[p] && i_done[p].good && i_done[p].ack == i_rcv_nxt[i_done[p].session]) begin
+        force_clear[i_done[p].session] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      forced_r <= '0;
+    end else begin
+      forced_r <= (forced_r & ~force_clear) | force_set;
+      if (i_install_valid) begin
+        forced_r[i_install.session] <= 1'b0;
+      end
+    end
+  end
+
+  // acknowledgment sent and sequence after the data on the wire
+
+  // Port 1 is applied after port 0, but a session belongs to one port, so
+  // the two never write the same row in one cycle.
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (i_done_valid[p] && i_done[p].revert_ack) begin
+        ack_sent_r[i_done[p].session] <= i_done[p].prev_ack;
+      end
+      if (i_done_valid[p] && i_done[p].rollback) begin
+        wire_nxt_r[i_done[p].session] <= i_done[p].seq;
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (i_grant_valid[p]) begin
+        ack_sent_r[i_grant[p].session] <= i_grant[p].ack;
+        if (i_grant[p].new_seg) begin
+          wire_nxt_r[i_grant[p].session] <= i_grant[p].seq_end;
+        end
+      end
+    end
+    if (i_install_valid) begin
+      ack_sent_r[i_install.session] <= i_install.rcv_nxt;
+      wire_nxt_r[i_install.session] <= i_install.snd_nxt;
+    end
+  end
+
+  assign o_ack_sent = ack_sent_r;
+  assign o_wire_nxt = wire_nxt_r;
+
+  // due sessions and the pick per port
+
+  assign covered = i_covered[0] | i_covered[1];
+
+  always_comb begin
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      due[s] = i_installed[s] && !covered[s] && (ack_sent_r[s] != i_rcv_nxt[s] || forced_r[s]);
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    assign port_due[p] = due & (p == 0 ? ~i_port : i_port);
+
+    gsk_rr_arb #(
+        .N(NUM_SESSIONS)
+    ) u_pick_arb (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (port_due[p]),
+        .i_accept   (i_ack_grant[p]),
+        .o_valid    (pick_valid[p]),
+        .o_grant    (pick_one_hot[p]),
+        .o_grant_idx(pick_idx[p])
+    );
+
+    // once offered the class stays valid until granted
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        offer_r[p] <= 1'b0;
+        pick_r[p]  <= '0;
+      end else begin
+        offer_r[p] <= (offer_r[p] || pick_valid[p]) && !i_ack_grant[p];
+        if (pick_valid[p]) begin
+          pick_r[p] <= sess_t'(pick_idx[p]);
+        end
+      end
+    end
+  end
+
+  assign o_pick = pick_r;
+  assign o_ack_req_valid = offer_r;
+
+`ifndef SYNTHESIS
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check
+    offer_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      offer_r[p] && !i_ack_grant[p] |=> offer_r[p]);
+
+    ack_grant_offered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ack_grant[p] |-> offer_r[p]);
+
+    pick_index_matches :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_valid[p] |-> pick_one_hot[p] == NUM_SESSIONS'(1) << pick_idx[p]);
+
+    pick_on_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_valid[p] |-> i_port[pick_idx[p]] == 1'(p));
+  end
+
+  grants_on_own_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_grant_valid[0] && i_grant_valid[1] |-> i_grant[0].session != i_grant[1].session);
+`endif
+
+endmodule

@@ -1,0 +1,580 @@
+module gsk_tcp_tx_event
+  import gsk_pkg::*;
+  import gsk_tcp_tx_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input ip_addr_t [NUM_PORTS-1:0] i_local_ip,
+    input logic     [          7:0] i_ip_ttl,
+
+    input logic      i_sess_cmd_valid,
+    input sess_cmd_t i_sess_cmd,
+
+    input logic    [NUM_PORTS-1:0] i_commit_valid,
+    input commit_t [NUM_PORTS-1:0] i_commit,
+
+    input  logic     i_ack_evt_valid,
+    output logic     o_ack_evt_ready,
+    input  ack_evt_t i_ack_evt,
+
+    output logic     o_wnd_upd_valid,
+    output wnd_upd_t o_wnd_upd,
+    output logic     o_dupack_valid,
+    output sess_t    o_dupack,
+
+    // session fields for the header and ack-due logic
+    output logic                          o_install_valid,
+    output install_t                      o_install,
+    output logic                          o_force_valid,
+    output sess_t                         o_force,
+    output logic       [NUM_SESSIONS-1:0] o_installed,
+    output logic       [NUM_SESSIONS-1:0] o_port,
+    output tuple_t     [NUM_SESSIONS-1:0] o_tuple,
+    output base_sums_t [NUM_SESSIONS-1:0] o_base,
+
+    input  logic                           i_rd_valid,
+    input  sess_t                          i_rd_session,
+    input  seq_t        [NUM_SESSIONS-1:0] i_ack_sent,
+    output sess_state_t                    o_rd_state,
+
+    output logic [CST_COUNT-1:0] o_stat
+);
+
+  typedef enum logic [1:0] {
+    EV_ACK     = 2'd0,
+    EV_COMMIT  = 2'd1,
+    EV_INSTALL = 2'd2,
+    EV_REMOVE  = 2'd3
+  } event_kind_e;
+
+  typedef struct packed {
+    sess_op_e    op;
+    sess_t       session;
+    logic        port;
+    tuple_t      tuple;
+    seq_t        snd_una;
+    seq_t        snd_nxt;
+    logic [15:0] snd_wnd_raw;
+    logic [3:0]  snd_wscale;
+    seq_t        rcv_nxt;
+  } cmd_t;
+
+  // fields are shared between kinds, see the s0 mux
+  typedef struct packed {
+    event_kind_e kind;
+    sess_t       session;
+    logic        installed;
+    logic        bare;
+    seq_t        seq;
+    seq_t        ack;
+    seq_t        wnd;
+    seq_t        right;
+  } event_t;
+
+  typedef struct packed {
+    logic        port;
+    tuple_t      tuple;
+    logic [3:0]  wscale;
+    seq_t        snd_nxt;
+    seq_t        rcv_nxt;
+    logic [18:0] ip_sum;
+    logic [18:0] tcp_sum;
+  } install_fields_t;
+
+  localparam int CMD_W = $bits(cmd_t);
+  localparam int STATE_W = $bits(snd_state_t);
+
+  // per-session flops
+  logic            [NUM_SESSIONS-1:0]      installed_r;
+  logic            [NUM_SESSIONS-1:0]      written_r;
+  logic            [NUM_SESSIONS-1:0]      back_r;
+  logic            [NUM_SESSIONS-1:0]      port_r;
+  logic            [NUM_SESSIONS-1:0][3:0] wscale_r;
+  seq_t            [NUM_SESSIONS-1:0]      snd_nxt_r;
+  tuple_t          [NUM_SESSIONS-1:0]      tuple_r;
+  base_sums_t      [NUM_SESSIONS-1:0]      base_r;
+
+  // input holding
+  cmd_t                                    cmd_in;
+  cmd_t                                    cmd_head;
+  logic                                    cmd_in_ready;
+  logic                                    cmd_valid;
+  logic                                    cmd_pop;
+  logic            [             1:0]      cmd_count;
+  logic                                    ack_valid_r;
+  ack_evt_t                                ack_r;
+  logic            [   NUM_PORTS-1:0]      commit_valid_r;
+  logic            [   NUM_PORTS-1:0]      commit_young_r;
+  commit_t         [   NUM_PORTS-1:0]      commit_r;
+
+  // s0 select
+  logic            [   NUM_PORTS-1:0]      commit_ready;
+  logic            [   NUM_PORTS-1:0]      select_commit;
+  logic                                    select_ack;
+  logic                                    select_cmd;
+  logic                                    s0_valid;
+  event_t                                  s0_event;
+  install_fields_t                         s0_install;
+  logic                                    s0_installed;
+  logic            [             3:0]      s0_wscale;
+  ip_addr_t                                s0_local_ip;
+
+  // s1 compute
+  logic                                    s1_valid;
+  event_t                                  s1_event;
+  install_fields_t                         s1_install;
+  snd_state_t                              ram_rdata;
+  snd_state_t                              state;
+  snd_state_t                              state_new;
+  seq_t                                    snd_nxt;
+  seq_t                                    snd_nxt_new;
+  logic                                    fwd_valid_r;
+  sess_t                                   fwd_session_r;
+  snd_state_t                              fwd_state_r;
+  logic                                    is_ack;
+  logic                                    ack_old;
+  logic                                    ack_ahead;
+  logic                                    ack_in_range;
+  logic                                    una_advance;
+  logic                                    wnd_take;
+  logic                                    wnd_back;
+  logic                                    dup_ack;
+  logic                                    state_write;
+  logic                                    changed;
+  seq_t                                    old_right_gap;
+
+  // readback
+  seq_t                                    rd_snd_nxt_r;
+  seq_t                                    rd_ack_sent_r;
+  logic                                    rd_installed_r;
+  logic                                    rd_written_r;
+  snd_state_t                              rd_ram;
+
+  // input holding
+
+  always_comb begin
+    cmd_in.op = i_sess_cmd.op;
+    cmd_in.session = i_sess_cmd.session;
+    cmd_in.port = i_sess_cmd.cfg.port;
+    cmd_in.tuple = '{
+        local_port: i_sess_cmd.cfg.local_port,
+        remote_ip: i_sess_cmd.cfg.remote_ip,
+        remote_port: i_sess_cmd.cfg.remote_port
+    };
+    cmd_in.snd_una = i_sess_cmd.cfg.snd_una;
+    cmd_in.snd_nxt = i_sess_cmd.cfg.snd_nxt;
+    cmd_in.snd_wnd_raw = i_sess_cmd.cfg.snd_wnd_raw;
+    cmd_in.snd_wscale = i_sess_cmd.cfg.snd_wscale;
+    cmd_in.rcv_nxt = i_sess_cmd.cfg.rcv_nxt;
+  end
+
+  gsk_fifo #(
+      .WIDTH(CMD_W),
+      .DEPTH(2)
+  ) u_cmd_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_sess_cmd_valid),
+      .o_ready(cmd_in_ready),
+      .i_data (cmd_in),
+      .o_valid(cmd_valid),
+      .i_ready(cmd_pop),
+      .o_data (cmd_head),
+      .o_count(cmd_count)
+  );
+
+  // An ACK event that waits in ack_r is older than any commit queued after
+  // it, so such a commit is held back until the ACK has gone.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      commit_ready[p] = commit_valid_r[p] && !(commit_young_r[p] && ack_valid_r);
+    end
+    select_commit[0] = commit_ready[0];
+    select_commit[1] = commit_ready[1] && !commit_ready[0];
+    select_ack = ack_valid_r && !(|commit_ready);
+    select_cmd = cmd_valid && !ack_valid_r && !(|commit_ready);
+  end
+
+  assign cmd_pop = select_cmd;
+  assign o_ack_evt_ready = (!ack_valid_r || select_ack) && !cmd_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_valid_r <= 1'b0;
+      commit_valid_r <= '0;
+      commit_young_r <= '0;
+    end else begin
+      if (o_ack_evt_ready) begin
+        ack_valid_r <= i_ack_evt_valid;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (i_commit_valid[p]) begin
+          commit_valid_r[p] <= 1'b1;
+          commit_young_r[p] <= ack_valid_r && !select_ack;
+        end else begin
+          if (select_commit[p]) begin
+            commit_valid_r[p] <= 1'b0;
+          end
+          if (select_ack) begin
+            commit_young_r[p] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_ack_evt_ready && i_ack_evt_valid) begin
+      ack_r <= i_ack_evt;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (i_commit_valid[p]) begin
+        commit_r[p] <= i_commit[p];
+      end
+    end
+  end
+
+  // s0: pick one event, read its state
+
+  assign s0_valid = (|select_commit) || select_ack || select_cmd;
+
+  // an install or remove in s1 has not reached the flops yet
+  always_comb begin
+    s0_installed = installed_r[ack_r.session];
+    s0_wscale = wscale_r[ack_r.session];
+    if (s1_valid && s1_event.session == ack_r.session) begin
+      if (s1_event.kind == EV_INSTALL) begin
+        s0_installed = 1'b1;
+        s0_wscale = s1_install.wscale;
+      end else if (s1_event.kind == EV_REMOVE) begin
+        s0_installed = 1'b0;
+      end
+    end
+  end
+
+  assign s0_local_ip = i_local_ip[cmd_head.port];
+
+  always_comb begin
+    s0_event   = '0;
+    s0_install = '0;
+    if (select_commit[0] || select_commit[1]) begin
+      s0_event.kind = EV_COMMIT;
+      s0_event.session = select_commit[0] ? commit_r[0].session : commit_r[1].session;
+      s0_event.seq = select_commit[0] ? commit_r[0].seq : commit_r[1].seq;
+      s0_event.ack = select_commit[0] ? commit_r[0].seq_end : commit_r[1].seq_end;
+    end else if (select_ack) begin
+      s0_event.kind = EV_ACK;
+      s0_event.session = ack_r.session;
+      s0_event.installed = s0_installed;
+      s0_event.bare = ack_r.len == '0 && !ack_r.flags[TCP_SYN] && !ack_r.flags[TCP_FIN];
+      s0_event.seq = ack_r.seq;
+      s0_event.ack = ack_r.ack;
+      s0_event.wnd = scale_window(ack_r.wnd_raw, s0_wscale);
+      s0_event.right = ack_r.ack + scale_window(ack_r.wnd_raw, s0_wscale);
+    end else begin
+      s0_event.kind = cmd_head.op == SCMD_INSTALL ? EV_INSTALL : EV_REMOVE;
+      s0_event.session = cmd_head.session;
+      s0_event.seq = cmd_head.rcv_nxt - 1'b1;
+      s0_event.ack = cmd_head.snd_una;
+      s0_event.wnd = scale_window(cmd_head.snd_wnd_raw, cmd_head.snd_wscale);
+      s0_install.port = cmd_head.port;
+      s0_install.tuple = cmd_head.tuple;
+      s0_install.wscale = cmd_head.snd_wscale;
+      s0_install.snd_nxt = cmd_head.snd_nxt;
+      s0_install.rcv_nxt = cmd_head.rcv_nxt;
+      s0_install.ip_sum = 19'h04500 + 19'h04000 + {3'd0, i_ip_ttl, 8'd6} +
+          {3'd0, s0_local_ip[31:16]} + {3'd0, s0_local_ip[15:0]} +
+          {3'd0, cmd_head.tuple.remote_ip[31:16]} + {3'd0, cmd_head.tuple.remote_ip[15:0]};
+      s0_install.tcp_sum = {3'd0, s0_local_ip[31:16]} + {3'd0, s0_local_ip[15:0]} +
+          {3'd0, cmd_head.tuple.remote_ip[31:16]} + {3'd0, cmd_head.tuple.remote_ip[15:0]} +
+          19'd6 + {3'd0, cmd_head.tuple.local_port} + {3'd0, cmd_head.tuple.remote_port};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= s0_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s0_valid) begin
+      s1_event   <= s0_event;
+      s1_install <= s0_install;
+    end
+  end
+
+  gsk_ram_1r1w #(
+      .DEPTH(NUM_SESSIONS),
+      .WIDTH(STATE_W)
+  ) u_state_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (state_write),
+      .i_wr_addr(s1_event.session),
+      .i_wr_data(state_new),
+      .i_rd_en  (s0_valid),
+      .i_rd_addr(s0_event.session),
+      .o_rd_data(ram_rdata)
+  );
+
+  // s1: apply the event
+
+  // the previous cycle's write is not in the ram yet
+  assign state = (fwd_valid_r && fwd_session_r == s1_event.session) ? fwd_state_r : ram_rdata;
+  assign snd_nxt = snd_nxt_r[s1_event.session];
+
+  assign is_ack = s1_valid && s1_event.kind == EV_ACK && s1_event.installed;
+  assign ack_old = seq_lt(s1_event.ack, state.una);
+  assign ack_ahead = seq_lt(snd_nxt, s1_event.ack);
+  assign ack_in_range = is_ack && !ack_old && !ack_ahead;
+  assign una_advance = ack_in_range && s1_event.ack != state.una;
+  assign wnd_take = ack_in_range && (seq_lt(
+      state.wl1, s1_event.seq
+  ) || (state.wl1 == s1_event.seq && seq_le(
+      state.wl2, s1_event.ack
+  )));
+  assign old_right_gap = s1_event.right - state.una - state.wnd;
+  assign wnd_back = wnd_take && old_right_gap[SEQ_W-1];
+  assign dup_ack = ack_in_range && s1_event.bare && s1_event.ack == state.una &&
+      s1_event.wnd == state.wnd && snd_nxt != state.una;
+
+  always_comb begin
+    state_new = state;
+    snd_nxt_new = snd_nxt;
+    state_write = 1'b0;
+    changed = 1'b0;
+    if (s1_valid) begin
+      case (s1_event.kind)
+        EV_ACK: begin
+          if (una_advance) begin
+            state_new.una = s1_event.ack;
+          end
+          if (wnd_take) begin
+            state_new.wnd = s1_event.wnd;
+            state_new.wl1 = s1_event.seq;
+            state_new.wl2 = s1_event.ack;
+          end
+          state_write = una_advance || wnd_take;
+          changed = una_advance || (wnd_take && s1_event.wnd != state.wnd);
+        end
+        EV_COMMIT: begin
+          snd_nxt_new = s1_event.ack;
+          changed = s1_event.ack != snd_nxt;
+        end
+        EV_INSTALL: begin
+          state_new.una = s1_event.ack;
+          state_new.wnd = s1_event.wnd;
+          state_new.wl1 = s1_event.seq;
+          state_new.wl2 = s1_event.ack;
+          snd_nxt_new = s1_install.snd_nxt;
+          state_write = 1'b1;
+          changed = 1'b1;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwd_valid_r <= 1'b0;
+    end else begin
+      fwd_valid_r <= state_write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_write) begin
+      fwd_session_r <= s1_event.session;
+      fwd_state_r   <= state_new;
+    end
+  end
+
+  // session flops
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      installed_r <= '0;
+      written_r <= '0;
+      back_r <= '0;
+    end else if (s1_valid) begin
+      case (s1_event.kind)
+        EV_INSTALL: begin
+          installed_r[s1_event.session] <= 1'b1;
+          written_r[s1_event.session] <= 1'b1;
+          back_r[s1_event.session] <= 1'b0;
+        end
+        EV_REMOVE: installed_r[s1_event.session] <= 1'b0;
+        EV_ACK: begin
+          if (wnd_back) begin
+            back_r[s1_event.session] <= 1'b1;
+          end
+        end
+        default:   ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid && (s1_event.kind == EV_COMMIT || s1_event.kind == EV_INSTALL)) begin
+      snd_nxt_r[s1_event.session] <= snd_nxt_new;
+    end
+    if (s1_valid && s1_event.kind == EV_INSTALL) begin
+      port_r[s1_event.session] <= s1_install.port;
+      wscale_r[s1_event.session] <= s1_install.wscale;
+      tuple_r[s1_event.session] <= s1_install.tuple;
+      base_r[s1_event.session] <= '{
+          ip: csum_fold19(s1_install.ip_sum),
+          tcp: csum_fold19(s1_install.tcp_sum)
+      };
+    end
+  end
+
+  assign o_installed = installed_r;
+  assign o_port = port_r;
+  assign o_tuple = tuple_r;
+  assign o_base = base_r;
+
+  assign o_install_valid = s1_valid && s1_event.kind == EV_INSTALL;
+  assign o_install = '{
+          session: s1_event.session,
+          snd_nxt: s1_install.snd_nxt,
+          rcv_nxt: s1_install.rcv_nxt
+      };
+
+  // s2: outputs
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_wnd_upd_valid <= 1'b0;
+      o_dupack_valid <= 1'b0;
+      o_force_valid <= 1'b0;
+      o_stat <= '0;
+    end else begin
+      o_wnd_upd_valid <= changed;
+      o_dupack_valid <= dup_ack;
+      o_force_valid <= is_ack && ack_ahead;
+      o_stat <= '0;
+      o_stat[CST_ACK_EVT] <= s1_valid && s1_event.kind == EV_ACK;
+      o_stat[CST_ACK_OLD] <= is_ack && ack_old;
+      o_stat[CST_ACK_AHEAD] <= is_ack && !ack_old && ack_ahead;
+      o_stat[CST_DUP_ACK] <= dup_ack;
+      o_stat[CST_WND_UPD] <= wnd_take;
+      o_stat[CST_WND_BACK] <= wnd_back;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (changed) begin
+      o_wnd_upd <= '{
+          session: s1_event.session,
+          snd_una: state_new.una,
+          snd_wnd: state_new.wnd,
+          snd_nxt: snd_nxt_new,
+          una_moved: una_advance
+      };
+    end
+    if (dup_ack) begin
+      o_dupack <= s1_event.session;
+    end
+    if (is_ack) begin
+      o_force <= s1_event.session;
+    end
+  end
+
+  // readback
+
+  gsk_ram_1r1w #(
+      .DEPTH(NUM_SESSIONS),
+      .WIDTH(STATE_W)
+  ) u_readback_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (state_write),
+      .i_wr_addr(s1_event.session),
+      .i_wr_data(state_new),
+      .i_rd_en  (i_rd_valid),
+      .i_rd_addr(i_rd_session),
+      .o_rd_data(rd_ram)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_installed_r <= 1'b0;
+      rd_written_r   <= 1'b0;
+    end else if (i_rd_valid) begin
+      rd_installed_r <= installed_r[i_rd_session];
+      rd_written_r   <= written_r[i_rd_session];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_valid) begin
+      rd_snd_nxt_r  <= snd_nxt_r[i_rd_session];
+      rd_ack_sent_r <= i_ack_sent[i_rd_session];
+    end
+  end
+
+  // a session never installed reads as zero
+  always_comb begin
+    o_rd_state = '0;
+    o_rd_state.installed = rd_installed_r;
+    if (rd_written_r) begin
+      o_rd_state.snd_una  = rd_ram.una;
+      o_rd_state.snd_nxt  = rd_snd_nxt_r;
+      o_rd_state.snd_wnd  = rd_ram.wnd;
+      o_rd_state.snd_wl1  = rd_ram.wl1;
+      o_rd_state.snd_wl2  = rd_ram.wl2;
+      o_rd_state.ack_sent = rd_ack_sent_r;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [2:0] selected_count;
+
+  assign selected_count = 3'(select_commit[0]) + 3'(select_commit[1]) + 3'(select_ack) +
+      3'(select_cmd);
+
+  one_event_per_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) selected_count <= 3'd1);
+
+  cmd_never_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sess_cmd_valid |-> cmd_in_ready);
+
+  cmd_count_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_valid == (cmd_count != '0));
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_commit_check
+    commit_never_overwritten :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_commit_valid[p] |-> !commit_valid_r[p] || select_commit[p]);
+  end
+
+  ack_evt_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ack_valid_r && !select_ack |=> ack_valid_r && $stable(
+      ack_r
+  ));
+
+  commit_starts_at_snd_nxt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_valid && s1_event.kind == EV_COMMIT |-> s1_event.seq == snd_nxt);
+
+  una_not_above_nxt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wnd_upd_valid |-> seq_le(
+      o_wnd_upd.snd_una, o_wnd_upd.snd_nxt
+  ));
+
+  nxt_within_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wnd_upd_valid && !back_r[o_wnd_upd.session] |->
+      seq_le(
+      o_wnd_upd.snd_nxt, o_wnd_upd.snd_una + o_wnd_upd.snd_wnd
+  ));
+
+  dupack_changes_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dup_ack |-> !changed);
+`endif
+
+endmodule

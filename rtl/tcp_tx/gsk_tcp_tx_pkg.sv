@@ -1,0 +1,102 @@
+package gsk_tcp_tx_pkg;
+
+  import gsk_pkg::*;
+
+  localparam int MAX_WSCALE = 14;
+  localparam int BEAT_W = 4;
+
+  // header beats without and with the 802.1Q tag
+  localparam logic [BEAT_W-1:0] HDR_LAST_BEAT = 4'd13;
+  localparam logic [BEAT_W-1:0] HDR_LAST_BEAT_VLAN = 4'd14;
+  localparam logic [BEAT_W-1:0] CSUM_BEAT = 4'd12;
+  localparam logic [BEAT_W-1:0] CSUM_BEAT_VLAN = 4'd13;
+  // the beat mux reads a power-of-two vector, zero past the header
+  localparam int HDR_VECTOR_BYTES = 64;
+  localparam logic [5:0] HDR_TOP_BYTE = 6'(HDR_VECTOR_BYTES - 1);
+
+  // beats from here on need the prepared sums
+  localparam logic [BEAT_W-1:0] FIRST_SUM_BEAT = 4'd3;
+
+  localparam int FRAMES = 4;
+  localparam int FRAME_W = 2;
+
+  localparam logic [7:0] TCP_FLAGS_DATA = 8'h18;
+  localparam logic [7:0] TCP_FLAGS_ACK = 8'h10;
+  localparam logic [7:0] TCP_OFFSET_5 = 8'h50;
+
+  typedef struct packed {
+    logic [15:0] local_port;
+    ip_addr_t    remote_ip;
+    logic [15:0] remote_port;
+  } tuple_t;
+
+  // one's-complement sums fixed at install
+  typedef struct packed {
+    csum_t ip;
+    csum_t tcp;
+  } base_sums_t;
+
+  typedef struct packed {
+    seq_t una;
+    seq_t wnd;
+    seq_t wl1;
+    seq_t wl2;
+  } snd_state_t;
+
+  typedef struct packed {
+    sess_t session;
+    seq_t  seq;
+    seq_t  seq_end;
+  } commit_t;
+
+  typedef struct packed {
+    sess_t session;
+    seq_t  snd_nxt;
+    seq_t  rcv_nxt;
+  } install_t;
+
+  // header written on a port, for the ack-due state
+  typedef struct packed {
+    sess_t session;
+    logic  new_seg;
+    seq_t  ack;
+    seq_t  seq_end;
+  } grant_evt_t;
+
+  // frame ended on a port
+  typedef struct packed {
+    sess_t session;
+    logic  good;
+    seq_t  ack;
+    logic  revert_ack;
+    seq_t  prev_ack;
+    logic  rollback;
+    seq_t  seq;
+  } done_evt_t;
+
+  typedef struct packed {
+    tx_class_e   class_id;
+    sess_t       session;
+    seq_t        seq;
+    seg_len_t    len;
+    seq_t        ack;
+    logic [15:0] wnd;
+    seq_t        prev_ack;
+    logic        vlan;
+    csum_t       psum;
+  } frame_t;
+
+  function automatic seq_t scale_window(input logic [15:0] raw, input logic [3:0] shift);
+    logic [3:0] limited;
+    limited = (shift > 4'(MAX_WSCALE)) ? 4'(MAX_WSCALE) : shift;
+    return seq_t'(raw) << limited;
+  endfunction
+
+  // end-around fold of a sum of up to eight 16-bit words
+  function automatic csum_t csum_fold19(input logic [18:0] sum);
+    logic [16:0] partial;
+    partial = {1'b0, sum[15:0]} + {14'd0, sum[18:16]};
+    return partial[15:0] + {15'd0, partial[16]};
+  endfunction
+
+endpackage
