@@ -34,6 +34,9 @@ module gsk_build_cfg
 
   localparam int SUMS = NUM_SLOTS + 1;
   localparam int BASE = NUM_SLOTS;
+  localparam int ROW_WORDS = ROW_BYTES / 2;
+  localparam int ROW_SUM_W = 16 + $clog2(ROW_WORDS);
+  localparam int ACC_W = 16 + $clog2(ROW_WORDS * TPL_ROWS);
 
   typedef enum logic [3:0] {
     CFG_IDLE,
@@ -54,37 +57,37 @@ module gsk_build_cfg
     AREA_NONE
   } area_e;
 
-  cfg_state_e                                            state_r;
-  cfg_req_t                                              req_r;
-  area_e                                                 area;
-  tpl_t                                                  tpl;
-  logic       [              1:0]                        field;
-  logic                                                  locked;
-  logic       [        ROW_W-1:0]                        row;
-  logic       [              1:0]                        word;
-  logic                                                  enable_cmd_r;
+  cfg_state_e                                      state_r;
+  cfg_req_t                                        req_r;
+  area_e                                           area;
+  tpl_t                                            tpl;
+  logic       [              1:0]                  field;
+  logic                                            locked;
+  logic       [        ROW_W-1:0]                  row;
+  logic       [              1:0]                  word;
+  logic                                            enable_cmd_r;
 
-  logic       [NUM_TEMPLATES-1:0]                        enabled_r;
-  logic       [NUM_TEMPLATES-1:0][  TPL_LEN_W-1:0]       len_r;
-  logic       [NUM_TEMPLATES-1:0][PATCH_CNT_W-1:0]       slots_r;
+  logic       [NUM_TEMPLATES-1:0]                  enabled_r;
+  logic       [NUM_TEMPLATES-1:0][  TPL_LEN_W-1:0] len_r;
+  logic       [NUM_TEMPLATES-1:0][PATCH_CNT_W-1:0] slots_r;
 
-  row_t                                                  row_r;
-  desc_t                                                 desc_r;
-  desc_t                                                 desc_merged;
-  logic                                                  layout_ok;
-  logic                                                  layout_ok_r;
+  row_t                                            row_r;
+  desc_t                                           desc_r;
+  desc_t                                           desc_merged;
+  logic                                            layout_ok;
+  logic                                            layout_ok_r;
 
   // walk of the template rows at enable
-  logic       [          ROW_W:0]                        walk_issue_r;
-  logic       [          ROW_W:0]                        walk_done_r;
-  logic                                                  walk_ret_r;
-  logic       [        ROW_W-1:0]                        walk_ret_row_r;
-  logic                                                  fold_valid_r;
-  logic                                                  pair_valid_r;
-  row_t       [         SUMS-1:0]                        masked;
-  row_t       [         SUMS-1:0]                        masked_r;
-  logic       [         SUMS-1:0][            1:0][15:0] pair_r;
-  csum_t      [         SUMS-1:0]                        acc_r;
+  logic       [          ROW_W:0]                  walk_issue_r;
+  logic       [          ROW_W:0]                  walk_done_r;
+  logic                                            walk_ret_r;
+  logic       [        ROW_W-1:0]                  walk_ret_row_r;
+  logic                                            fold_valid_r;
+  logic                                            row_sum_valid_r;
+  row_t       [         SUMS-1:0]                  masked;
+  row_t       [         SUMS-1:0]                  masked_r;
+  logic       [         SUMS-1:0][  ROW_SUM_W-1:0] row_sum_r;
+  logic       [         SUMS-1:0][      ACC_W-1:0] acc_r;
 
   // request decode
   always_comb begin
@@ -296,9 +299,9 @@ module gsk_build_cfg
       layout_ok_r <= layout_ok;
     end
     if (state_r == CFG_WALK && walk_done_r == (ROW_W + 1)'(TPL_ROWS)) begin
-      desc_r.base_sum <= acc_r[BASE];
+      desc_r.base_sum <= gsk_crc_pkg::csum_fold32(32'(acc_r[BASE]));
       for (int k = 0; k < NUM_SLOTS; k++) begin
-        desc_r.default_sum[k] <= acc_r[k];
+        desc_r.default_sum[k] <= gsk_crc_pkg::csum_fold32(32'(acc_r[k]));
       end
     end
   end
@@ -352,17 +355,17 @@ module gsk_build_cfg
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      walk_ret_r   <= 1'b0;
+      walk_ret_r <= 1'b0;
       fold_valid_r <= 1'b0;
-      pair_valid_r <= 1'b0;
-      walk_done_r  <= '0;
+      row_sum_valid_r <= 1'b0;
+      walk_done_r <= '0;
     end else begin
-      walk_ret_r   <= state_r == CFG_WALK && o_tpl_req && i_tpl_grant;
+      walk_ret_r <= state_r == CFG_WALK && o_tpl_req && i_tpl_grant;
       fold_valid_r <= walk_ret_r;
-      pair_valid_r <= fold_valid_r;
+      row_sum_valid_r <= fold_valid_r;
       if (state_r != CFG_WALK) begin
         walk_done_r <= '0;
-      end else if (pair_valid_r) begin
+      end else if (row_sum_valid_r) begin
         walk_done_r <= walk_done_r + 1'b1;
       end
     end
@@ -375,25 +378,23 @@ module gsk_build_cfg
     if (walk_ret_r) begin
       masked_r <= masked;
     end
+    // row and template sums carry no end-around carry and are folded once
+    // when the walk ends, which gives the same sums as one's-complement adds
     if (fold_valid_r) begin
       for (int s = 0; s < SUMS; s++) begin
-        for (int half = 0; half < 2; half++) begin
-          pair_r[s][half] <= gsk_crc_pkg::csum_add16(
-              gsk_crc_pkg::csum_add16(
-                  masked_r[s][64*half+48+:16], masked_r[s][64*half+32+:16]
-              ),
-              gsk_crc_pkg::csum_add16(
-                  masked_r[s][64*half+16+:16], masked_r[s][64*half+:16])
-          );
+        logic [ROW_SUM_W-1:0] row_sum;
+        row_sum = '0;
+        for (int w = 0; w < ROW_WORDS; w++) begin
+          row_sum = row_sum + ROW_SUM_W'(masked_r[s][16*w+:16]);
         end
+        row_sum_r[s] <= row_sum;
       end
     end
     if (state_r != CFG_WALK) begin
       acc_r <= '0;
-    end else if (pair_valid_r) begin
+    end else if (row_sum_valid_r) begin
       for (int s = 0; s < SUMS; s++) begin
-        acc_r[s] <=
-            gsk_crc_pkg::csum_add16(acc_r[s], gsk_crc_pkg::csum_add16(pair_r[s][0], pair_r[s][1]));
+        acc_r[s] <= acc_r[s] + ACC_W'(row_sum_r[s]);
       end
     end
   end

@@ -55,17 +55,6 @@ package gsk_build_pkg;
     patches_t                           aligned;
   } patch_job_t;
 
-  // ones-complement sum of 16-bit words, first word high
-  function automatic csum_t sum_words64(input logic [63:0] value);
-    return gsk_crc_pkg::csum_add16(
-        gsk_crc_pkg::csum_add16(
-            value[63:48], value[47:32]
-        ),
-        gsk_crc_pkg::csum_add16(
-            value[31:16], value[15:0])
-    );
-  endfunction
-
   function automatic csum_t swap_bytes(input csum_t value);
     return {value[7:0], value[15:8]};
   endfunction

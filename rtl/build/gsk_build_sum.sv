@@ -23,25 +23,34 @@ module gsk_build_sum
 );
 
   localparam int REQ_BITS = $bits(tx_req_t);
+  localparam int SLOT_WORDS = MAX_SLOT_BYTES / 2;
+  localparam int TERM_W = 16 + $clog2(SLOT_WORDS);
+  localparam int SUM_W = 16 + $clog2(NUM_SLOTS + 1) + $clog2(SLOT_WORDS);
 
-  logic                          queue_ready;
-  logic     [$clog2(JOBS+1)-1:0] queue_count;
+  logic                                      queue_ready;
+  logic     [$clog2(JOBS+1)-1:0]             queue_count;
 
-  logic                          read_valid_r;
-  logic                          read_hseg_r;
-  logic     [   PATCH_CNT_W-1:0] read_count_r;
-  seg_len_t                      read_len_r;
-  csum_t                         read_hsum_r;
+  logic                                      read_valid_r;
+  logic                                      read_hseg_r;
+  logic     [   PATCH_CNT_W-1:0]             read_count_r;
+  seg_len_t                                  read_len_r;
+  csum_t                                     read_hsum_r;
 
-  csum_t                         base_r;
-  csum_t    [     NUM_SLOTS-1:0] term_r;
-  logic                          term_valid_r;
-  logic                          term_hseg_r;
-  csum_t                         hsum_r;
+  logic     [     NUM_SLOTS-1:0]             active;
+  patches_t                                  aligned;
+  logic     [     NUM_SLOTS-1:0][TERM_W-1:0] term;
 
-  logic     [     NUM_SLOTS-1:0] active;
-  patches_t                      aligned;
-  csum_t    [     NUM_SLOTS-1:0] term;
+  logic                                      term_valid_r;
+  logic                                      term_hseg_r;
+  csum_t                                     term_hsum_r;
+  csum_t                                     base_r;
+  logic     [     NUM_SLOTS-1:0][TERM_W-1:0] term_r;
+
+  logic                                      sum_valid_r;
+  logic                                      sum_hseg_r;
+  csum_t                                     sum_hsum_r;
+  logic     [         SUM_W-1:0]             sum_r;
+  logic     [         SUM_W-1:0]             total;
 
   // grants waiting for the shared read ports
   gsk_fifo #(
@@ -76,20 +85,27 @@ module gsk_build_sum
     end
   end
 
-  // slot terms
+  // Slot terms and the payload sum leave out the end-around carry, and the
+  // total is folded once in the last stage. The fold gives the same sum as a
+  // chain of one's-complement adds.
   always_comb begin
     for (int k = 0; k < NUM_SLOTS; k++) begin
-      csum_t patch_sum;
+      logic [TERM_W-1:0] patch_sum;
       active[k]  = i_desc.slot[k].enable && PATCH_CNT_W'(k) < read_count_r;
       aligned[k] = align_patch(i_patches[k], i_desc.slot[k].width);
-      patch_sum  = sum_words64(aligned[k]);
-      if (i_desc.slot[k].offset[0]) begin
-        patch_sum = swap_bytes(patch_sum);
+      patch_sum  = '0;
+      for (int w = 0; w < SLOT_WORDS; w++) begin
+        csum_t word;
+        word = aligned[k][16*w+:16];
+        if (i_desc.slot[k].offset[0]) begin
+          word = swap_bytes(word);
+        end
+        patch_sum = patch_sum + TERM_W'(word);
       end
       if (active[k]) begin
         term[k] = patch_sum;
       end else if (i_desc.slot[k].enable) begin
-        term[k] = i_desc.default_sum[k];
+        term[k] = TERM_W'(i_desc.default_sum[k]);
       end else begin
         term[k] = '0;
       end
@@ -111,7 +127,7 @@ module gsk_build_sum
       base_r        <= i_desc.base_sum;
       term_r        <= term;
       term_hseg_r   <= read_hseg_r;
-      hsum_r        <= read_hsum_r;
+      term_hsum_r   <= read_hsum_r;
       o_job.is_hseg <= read_hseg_r;
       o_job.len     <= read_len_r;
       o_job.active  <= read_hseg_r ? '0 : active;
@@ -123,30 +139,35 @@ module gsk_build_sum
     end
   end
 
-  // payload sum
+  always_comb begin
+    total = SUM_W'(base_r);
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      total = total + SUM_W'(term_r[k]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      sum_valid_r  <= 1'b0;
       o_psum_valid <= 1'b0;
     end else begin
-      o_psum_valid <= term_valid_r;
+      sum_valid_r  <= term_valid_r;
+      o_psum_valid <= sum_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (term_valid_r) begin
-      if (term_hseg_r) begin
-        o_psum <= hsum_r;
-      end else begin
-        o_psum <= gsk_crc_pkg::csum_add16(
-            base_r,
-            gsk_crc_pkg::csum_add16(
-                gsk_crc_pkg::csum_add16(
-                    term_r[0], term_r[1]
-                ),
-                gsk_crc_pkg::csum_add16(
-                    term_r[2], term_r[3]))
-        );
-      end
+      sum_r      <= total;
+      sum_hseg_r <= term_hseg_r;
+      sum_hsum_r <= term_hsum_r;
+    end
+  end
+
+  // payload sum
+  always_ff @(posedge i_clk) begin
+    if (sum_valid_r) begin
+      o_psum <= sum_hseg_r ? sum_hsum_r : gsk_crc_pkg::csum_fold32(32'(sum_r));
     end
   end
 
@@ -158,10 +179,10 @@ module gsk_build_sum
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lookup_accept |-> o_lookup_valid);
 
   one_psum_per_lookup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lookup_accept |-> ##3 o_psum_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lookup_accept |-> ##4 o_psum_valid);
 
   job_with_psum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid |=> o_psum_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid |-> ##2 o_psum_valid);
 
   queue_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(queue_count) <= JOBS);

@@ -129,13 +129,14 @@ module gsk_feed_rx_hdr
     end
   end
 
-  // ipv4 header checksum
+  // ipv4 header checksum, decoded from the registered position because the
+  // header words never carry the start of a frame
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       if (i_sof) begin
         ip_sum_r <= '0;
       end else if (!tag_word) begin
-        case (pos)
+        case (pos_nxt_r)
           pos_t'(3): ip_sum_r <= ip_sum_r + 20'(half_b);
           pos_t'(4), pos_t'(5), pos_t'(6), pos_t'(7):
           ip_sum_r <= ip_sum_r + 20'(half_a) + 20'(half_b);

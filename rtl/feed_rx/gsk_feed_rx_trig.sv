@@ -80,6 +80,7 @@ module gsk_feed_rx_trig
   logic        [            2:0]       udp_last_lanes_r;
   word_t                               end_word;
   cyc_t                                promise_offset_r;
+  cyc_t                                promise_r;
   word_t                               countdown_start_r;
   word_t                               countdown_r;
   logic                                trig_pend_r;
@@ -102,9 +103,13 @@ module gsk_feed_rx_trig
   logic        [            3:0]       sum_lanes;
   logic        [           15:0]       sum_a;
   logic        [           16:0]       sum_b;
+  logic                                sum_valid_r;
+  logic                                sum_sof_r;
+  logic        [           15:0]       sum_a_r;
+  logic        [           16:0]       sum_b_r;
   logic        [           31:0]       udp_sum_r;
-  logic        [           16:0]       udp_fold_r;
-  logic        [           15:0]       udp_total;
+  logic        [           16:0]       udp_fold;
+  logic                                udp_sum_ok;
 
   // verdict stages
   logic                                end1_valid_r;
@@ -206,7 +211,7 @@ module gsk_feed_rx_trig
     o_hdr.patch_cnt   = count_byte[PATCH_CNT_W-1:0];
     o_hdr.malformed   = malformed;
     o_hdr.ts_arrival  = start_ts;
-    o_hdr.verdict_cyc = i_cycle + promise_offset_r;
+    o_hdr.verdict_cyc = promise_r;
   end
 
   // lengths, settled long before the header word
@@ -227,6 +232,13 @@ module gsk_feed_rx_trig
     udp_last_lanes_r <= 3'(udp_end_r[1:0]) + 3'd1;
     countdown_start_r <= end_word - word_t'(HDR_WORD) - word_t'(i_tagged) - word_t'(1);
     promise_offset_r <= cyc_t'(end_word) - cyc_t'(HDR_WORD) - cyc_t'(i_tagged) + cyc_t'(VRD_LATENCY);
+  end
+
+  // The promised cycle is formed a cycle ahead from the cycle count plus one,
+  // which keeps the cycle input off the header event outputs. The offset is
+  // settled several words before the header word.
+  always_ff @(posedge i_clk) begin
+    promise_r <= i_cycle + promise_offset_r + cyc_t'(1);
   end
 
   // verdict deadline
@@ -343,14 +355,34 @@ module gsk_feed_rx_trig
     end
   end
 
+  // lane selection is registered ahead of the accumulator
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      udp_sum_r <= (i_sof ? 32'd0 : udp_sum_r) + 32'(sum_a) + 32'(sum_b);
+    if (!i_rst_n) begin
+      sum_valid_r <= 1'b0;
+    end else begin
+      sum_valid_r <= i_valid;
     end
-    udp_fold_r <= 17'(udp_sum_r[31:16]) + 17'(udp_sum_r[15:0]);
   end
 
-  assign udp_total = udp_fold_r[15:0] + 16'(udp_fold_r[16]);
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      sum_sof_r <= i_sof;
+      sum_a_r   <= sum_a;
+      sum_b_r   <= sum_b;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sum_valid_r) begin
+      udp_sum_r <= (sum_sof_r ? 32'd0 : udp_sum_r) + 32'(sum_a_r) + 32'(sum_b_r);
+    end
+  end
+
+  // The sum is complete in the cycle that decides the verdict. Its fold is
+  // compared without the end-around increment, because a fold of 0xFFFF or
+  // 0x1FFFE is exactly a one's-complement sum of 0xFFFF.
+  assign udp_fold   = 17'(udp_sum_r[31:16]) + 17'(udp_sum_r[15:0]);
+  assign udp_sum_ok = udp_fold == 17'h0_FFFF || udp_fold == 17'h1_FFFE;
 
   // verdict pipeline
   always_ff @(posedge i_clk) begin
@@ -393,7 +425,7 @@ module gsk_feed_rx_trig
       reason = VRD_FCS;
     end else if (end2_len_r) begin
       reason = VRD_LEN;
-    end else if (end2_csum_chk_r && udp_total != 16'hFFFF) begin
+    end else if (end2_csum_chk_r && !udp_sum_ok) begin
       reason = VRD_UDP_CSUM;
     end else begin
       reason = VRD_GOOD;

@@ -1,6 +1,5 @@
 module gsk_tcp_rx_parse
   import gsk_pkg::*;
-  import gsk_crc_pkg::*;
   import gsk_tcp_rx_pkg::*;
 (
     input logic i_clk,
@@ -47,9 +46,22 @@ module gsk_tcp_rx_parse
   localparam int PSEUDO_START = ETH_HDR_BYTES + 12;
   localparam logic [15:0] PSEUDO_BIAS = 16'(IP_HDR_BYTES) - 16'(IP_PROTO_TCP);
   localparam int DESC_COUNT_W = $clog2(DESC_DEPTH + 1);
+  localparam int CARRY_W = 2;
+  localparam int ACC_W = 16 + CARRY_W;
 
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [POS_W-1:0] pos_t;
+
+  // checksum lanes of one word
+  typedef struct packed {
+    logic ip_a;
+    logic ip_b;
+    logic tcp_a;
+    logic tcp_a_full;
+    logic tcp_b;
+    logic tcp_b_full;
+    logic pseudo;
+  } lanes_t;
 
   // frame state
   logic                            in_frame_r;
@@ -66,6 +78,7 @@ module gsk_tcp_rx_parse
   logic         [            15:0] ethertype_r;
   logic         [             7:0] ver_ihl_r;
   logic         [            15:0] total_len_r;
+  logic         [            15:0] pseudo_len_r;
   logic         [       END_W-1:0] ip_end_r;
   logic         [            13:0] frag_r;
   logic         [             7:0] proto_r;
@@ -78,8 +91,10 @@ module gsk_tcp_rx_parse
   logic         [             3:0] data_off_r;
   logic         [             7:0] flags_r;
   logic         [            15:0] wnd_r;
-  logic         [            31:0] ip_sum_r;
-  logic         [            31:0] tcp_sum_r;
+  csum_t                           ip_sum_r;
+  logic         [     CARRY_W-1:0] ip_carry_r;
+  csum_t                           tcp_sum_r;
+  logic         [     CARRY_W-1:0] tcp_carry_r;
 
   // word decode
   logic         [            15:0] half_a;
@@ -89,13 +104,15 @@ module gsk_tcp_rx_parse
   logic                            tag_word;
   logic                            eff_valid;
   index_t                          eff_index;
-  pos_t                            pos_a;
-  pos_t                            pos_b;
-  logic                            ip_a;
-  logic                            ip_b;
+  index_t                          next_index;
+  logic                            next_tagged;
+  index_t                          next_eff_index;
+  lanes_t                          lanes_r;
+  logic         [            15:0] ip_a;
+  logic         [            15:0] ip_b;
   logic         [            15:0] tcp_a;
   logic         [            15:0] tcp_b;
-  logic         [            31:0] tcp_extra;
+  logic         [            15:0] tcp_pseudo;
   logic                            word_admit;
   logic                            start_admit;
   buf_ptr_t                        used_words;
@@ -110,8 +127,6 @@ module gsk_tcp_rx_parse
   logic                            final_err_r;
   frame_bytes_t                    final_bytes_r;
   logic         [            15:0] frame_bytes_wide_r;
-  logic         [            15:0] ip_fold;
-  logic         [            15:0] tcp_fold;
   logic                            frame_bad;
   logic                            not_ours;
   logic                            vlan_ok;
@@ -137,26 +152,45 @@ module gsk_tcp_rx_parse
   assign tag_word = word_index == index_t'(3) && half_a == ETHERTYPE_VLAN && !word_tagged;
   assign eff_valid = !tag_word;
   assign eff_index = (word_tagged && word_index >= index_t'(4)) ? word_index - 1'b1 : word_index;
-  assign pos_a = pos_t'(eff_index) << 2;
-  assign pos_b = pos_a + pos_t'(2);
 
-  // checksum lanes
-  assign ip_a = pos_a >= pos_t'(IP_START) && pos_a < pos_t'(IP_END);
-  assign ip_b = pos_b >= pos_t'(IP_START) && pos_b < pos_t'(IP_END);
+  // Checksum lanes are decoded one word ahead from the index the next word
+  // will have, which keeps the start-of-frame decode off the accumulators.
+  // A start word and the tag word add nothing, so the decode may ignore them.
+  function automatic lanes_t lanes_at(input index_t index, input logic [END_W-1:0] ip_end);
+    lanes_t lanes;
+    pos_t   pos_a;
+    pos_t   pos_b;
+    pos_a = pos_t'(index) << 2;
+    pos_b = pos_a + pos_t'(2);
+    lanes.ip_a = pos_a >= pos_t'(IP_START) && pos_a < pos_t'(IP_END);
+    lanes.ip_b = pos_b >= pos_t'(IP_START) && pos_b < pos_t'(IP_END);
+    lanes.tcp_a = pos_a >= pos_t'(PSEUDO_START) && END_W'(pos_a) < ip_end;
+    lanes.tcp_a_full = END_W'(pos_a) + 1'b1 < ip_end;
+    lanes.tcp_b = pos_b >= pos_t'(PSEUDO_START) && END_W'(pos_b) < ip_end;
+    lanes.tcp_b_full = END_W'(pos_b) + 1'b1 < ip_end;
+    lanes.pseudo = index == index_t'(5);
+    return lanes;
+  endfunction
 
-  always_comb begin
-    tcp_a = '0;
-    tcp_b = '0;
-    if (pos_a >= pos_t'(PSEUDO_START) && END_W'(pos_a) < ip_end_r) begin
-      tcp_a = (END_W'(pos_a) + 1'b1 < ip_end_r) ? half_a : {half_a[15:8], 8'h00};
-    end
-    if (pos_b >= pos_t'(PSEUDO_START) && END_W'(pos_b) < ip_end_r) begin
-      tcp_b = (END_W'(pos_b) + 1'b1 < ip_end_r) ? half_b : {half_b[15:8], 8'h00};
+  assign next_index = i_sof ? index_t'(1) : index_r != '1 ? index_r + 1'b1 : index_r;
+  assign next_tagged = word_tagged || tag_word;
+  assign next_eff_index = (next_tagged && next_index >= index_t'(4)) ? next_index - 1'b1 : next_index;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lanes_r <= '0;
+    end else if (i_valid) begin
+      lanes_r <= lanes_at(next_eff_index, ip_end_r);
     end
   end
 
+  assign ip_a = lanes_r.ip_a ? half_a : '0;
+  assign ip_b = lanes_r.ip_b ? half_b : '0;
+  assign tcp_a = !lanes_r.tcp_a ? '0 : lanes_r.tcp_a_full ? half_a : {half_a[15:8], 8'h00};
+  assign tcp_b = !lanes_r.tcp_b ? '0 : lanes_r.tcp_b_full ? half_b : {half_b[15:8], 8'h00};
+
   // pseudo-header protocol and tcp length, added once the length is known
-  assign tcp_extra = (eff_index == index_t'(5)) ? 32'(total_len_r - PSEUDO_BIAS) : '0;
+  assign tcp_pseudo = lanes_r.pseudo ? pseudo_len_r : '0;
 
   // admission at the start of a frame
   assign used_words = wr_ptr_r - i_rd_ptr;
@@ -217,11 +251,14 @@ module gsk_tcp_rx_parse
     if (i_valid && i_sof) begin
       dst_mac_r[47:16] <= {half_a, half_b};
       ip_sum_r <= '0;
+      ip_carry_r <= '0;
       tcp_sum_r <= '0;
+      tcp_carry_r <= '0;
       ip_end_r <= '0;
     end else if (i_valid && eff_valid) begin
-      ip_sum_r  <= ip_sum_r + 32'(ip_a ? half_a : 16'h0) + 32'(ip_b ? half_b : 16'h0);
-      tcp_sum_r <= tcp_sum_r + 32'(tcp_a) + 32'(tcp_b) + tcp_extra;
+      {ip_carry_r, ip_sum_r} <= ACC_W'(ip_sum_r) + ACC_W'(ip_carry_r) + ACC_W'(ip_a) + ACC_W'(ip_b);
+      {tcp_carry_r, tcp_sum_r} <= ACC_W'(tcp_sum_r) + ACC_W'(tcp_carry_r) + ACC_W'(tcp_a) +
+          ACC_W'(tcp_b) + ACC_W'(tcp_pseudo);
       case (eff_index)
         index_t'(1):  dst_mac_r[15:0] <= half_a;
         index_t'(3): begin
@@ -229,8 +266,9 @@ module gsk_tcp_rx_parse
           ver_ihl_r   <= half_b[15:8];
         end
         index_t'(4): begin
-          total_len_r <= half_a;
-          ip_end_r    <= END_W'(half_a) + END_W'(ETH_HDR_BYTES);
+          total_len_r  <= half_a;
+          pseudo_len_r <= half_a - PSEUDO_BIAS;
+          ip_end_r     <= END_W'(half_a) + END_W'(ETH_HDR_BYTES);
         end
         index_t'(5): begin
           frag_r  <= half_a[13:0];
@@ -287,11 +325,12 @@ module gsk_tcp_rx_parse
     end
   end
 
-  // checks
-  assign ip_fold = csum_add16(csum_fold32(ip_sum_r), 16'h0);
-  assign tcp_fold = csum_add16(csum_fold32(tcp_sum_r), 16'h0);
-  assign ip_sum_ok = ip_fold == 16'hFFFF;
-  assign tcp_sum_ok = tcp_fold == 16'hFFFF;
+  // The one's-complement sums hold their carries out of bit 15 in a register
+  // and add them with the next word, which keeps every add at 18 bits. A sum
+  // is complete when its pending carry is counted, and it is 0xFFFF exactly
+  // when the 16 bits equal 0xFFFF minus that carry.
+  assign ip_sum_ok = ip_sum_r == ~16'(ip_carry_r);
+  assign tcp_sum_ok = tcp_sum_r == ~16'(tcp_carry_r);
 
   assign frame_bad = !final_fcs_ok_r || final_err_r ||
       frame_bytes_wide_r < 16'(MIN_FRAME_BYTES) || frame_bytes_wide_r > 16'(MAX_FRAME_BYTES);

@@ -76,8 +76,9 @@ module gsk_tcp_rx_sess
   logic                                    restart;
 
   // lookup
+  logic           [NUM_SESSIONS-1:0]       match;
+  logic           [NUM_SESSIONS-1:0]       below;
   logic           [NUM_SESSIONS-1:0]       match_r;
-  logic           [NUM_SESSIONS-1:0]       match_one;
   logic                                    hit_r;
   sess_t                                   sel_r;
   sess_t                                   sel_index;
@@ -93,8 +94,10 @@ module gsk_tcp_rx_sess
   seq_t                                    behind_r;
   logic                                    end_at_r;
   seq_t                                    wnd_scaled_r;
-  seq_t                                    snd_nxt_now;
-  logic                                    ack_ahead_r;
+  logic                                    table_ahead_r;
+  logic                                    update_hit_r;
+  logic                                    update_ahead_r;
+  logic                                    ack_ahead;
 
   // decision
   logic                                    at;
@@ -205,26 +208,35 @@ module gsk_tcp_rx_sess
   end
 
   // parallel compare over every session
+  always_comb begin
+    for (int session = 0; session < NUM_SESSIONS; session++) begin
+      match[session] = valid_r[session] && seg_r.kind == FRAME_SEGMENT &&
+          port_r[session] == seg_port_r &&
+          local_port_r[session] == seg_r.local_port &&
+          remote_ip_r[session] == seg_r.remote_ip &&
+          remote_port_r[session] == seg_r.remote_port;
+    end
+  end
+
+  // the lowest matching index receives, found with a prefix tree
+  always_comb begin
+    below = match << 1;
+    for (int span = 1; span < NUM_SESSIONS; span = span * 2) begin
+      below = below | (below << span);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (state_r == ST_MATCH) begin
-      for (int session = 0; session < NUM_SESSIONS; session++) begin
-        match_r[session] <= valid_r[session] && seg_r.kind == FRAME_SEGMENT &&
-            port_r[session] == seg_port_r &&
-            local_port_r[session] == seg_r.local_port &&
-            remote_ip_r[session] == seg_r.remote_ip &&
-            remote_port_r[session] == seg_r.remote_port;
-      end
+      match_r   <= match & ~below;
       seq_end_r <= seg_r.seq + seq_t'(seg_r.pay_len);
     end
   end
 
-  // the lowest matching index receives
-  assign match_one = match_r & ~(match_r - 1'b1);
-
   always_comb begin
     sel_index = '0;
     for (int session = 0; session < NUM_SESSIONS; session++) begin
-      if (match_one[session]) begin
+      if (match_r[session]) begin
         sel_index = sel_index | sess_t'(session);
       end
     end
@@ -239,7 +251,7 @@ module gsk_tcp_rx_sess
       sel_wscale_r <= '0;
       sel_halted_r <= 1'b0;
       for (int session = 0; session < NUM_SESSIONS; session++) begin
-        if (match_one[session]) begin
+        if (match_r[session]) begin
           sel_rcv_nxt_r <= rcv_nxt_r[session];
           sel_wnd_r <= rcv_wnd_r[session];
           sel_wscale_r <= rcv_wscale_r[session];
@@ -256,19 +268,22 @@ module gsk_tcp_rx_sess
   assign unused_send_state = ^{i_wnd_upd.snd_una, i_wnd_upd.snd_wnd, i_wnd_upd.una_moved};
   // verilator lint_on UNUSEDSIGNAL
 
-  // an update in the compare cycle itself is forwarded
-  assign snd_nxt_now = i_wnd_upd_valid && i_wnd_upd.session == sel_r ?
-      i_wnd_upd.snd_nxt : snd_nxt_r[sel_r];
-
   always_ff @(posedge i_clk) begin
     if (state_r == ST_COMPARE) begin
-      ack_ahead_r <= seq_lt(snd_nxt_now, seg_r.ack);
+      table_ahead_r <= seq_lt(snd_nxt_r[sel_r], seg_r.ack);
+      update_hit_r <= i_wnd_upd_valid && i_wnd_upd.session == sel_r;
+      update_ahead_r <= seq_lt(i_wnd_upd.snd_nxt, seg_r.ack);
       diff_r <= seg_r.seq - sel_rcv_nxt_r;
       behind_r <= sel_rcv_nxt_r - seg_r.seq;
       end_at_r <= seq_end_r == sel_rcv_nxt_r;
       wnd_scaled_r <= seq_t'(sel_wnd_r) << sel_wscale_r;
     end
   end
+
+  // An update in the compare cycle itself is forwarded. Both compares are
+  // registered and the choice is made after them, so the update input does
+  // not reach a subtractor through the forwarding mux.
+  assign ack_ahead = update_hit_r ? update_ahead_r : table_ahead_r;
 
   // segment classification
   assign flag_syn = seg_r.flags[TCP_SYN];
@@ -313,7 +328,7 @@ module gsk_tcp_rx_sess
       dec_stat[RST_RST] = rst_ok;
     end else if (!sel_halted_r && flag_syn) begin
       dec_stat[RST_SYN] = 1'b1;
-    end else if (!sel_halted_r && flag_ack && ack_ahead_r) begin
+    end else if (!sel_halted_r && flag_ack && ack_ahead) begin
       dec_stat[RST_ACK_AHEAD] = 1'b1;
     end else if (!sel_halted_r && flag_ack) begin
       if (deliver) begin
