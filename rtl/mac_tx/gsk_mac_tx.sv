@@ -92,6 +92,8 @@ module gsk_mac_tx
   logic          [           15:0] carry_r;
   logic          [            1:0] gap_r;
   logic          [            1:0] dic_r;
+  logic          [            1:0] dic_pend_r;
+  logic                            dic_pend_valid_r;
   logic                            hdr_done_r;
   logic                            pay_done_r;
   logic                            ended_r;
@@ -334,17 +336,19 @@ module gsk_mac_tx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r     <= A_IDLE;
-      pos_r       <= '0;
-      gap_r       <= '0;
-      dic_r       <= '0;
-      started_r   <= 1'b0;
-      ended_r     <= 1'b0;
-      aborted_r   <= 1'b0;
-      cancelled_r <= 1'b0;
-      reason_r    <= ABORT_VERDICT;
-      hdr_done_r  <= 1'b0;
-      pay_done_r  <= 1'b0;
+      state_r          <= A_IDLE;
+      pos_r            <= '0;
+      gap_r            <= '0;
+      dic_r            <= '0;
+      dic_pend_r       <= '0;
+      dic_pend_valid_r <= 1'b0;
+      started_r        <= 1'b0;
+      ended_r          <= 1'b0;
+      aborted_r        <= 1'b0;
+      cancelled_r      <= 1'b0;
+      reason_r         <= ABORT_VERDICT;
+      hdr_done_r       <= 1'b0;
+      pay_done_r       <= 1'b0;
     end else begin
       if (gap_r != '0 && state_r == A_IDLE) begin
         gap_r <= gap_r - 1'b1;
@@ -354,6 +358,14 @@ module gsk_mac_tx
       end
       if (pay_take && pay.last) begin
         pay_done_r <= 1'b1;
+      end
+
+      // the count moves only when the next frame follows at the shortest gap
+      if (state_r == A_IDLE && gap_r == '0 && dic_pend_valid_r) begin
+        dic_pend_valid_r <= 1'b0;
+        if (begin_frame && !(can_start && vrd_bad)) begin
+          dic_r <= dic_pend_r;
+        end
       end
 
       case (state_r)
@@ -381,23 +393,23 @@ module gsk_mac_tx
           end
           pos_r <= pos_r + frame_len_t'(4);
         end
-        A_FCS: state_r <= abort_now ? A_BADFCS : A_TERM;
+        A_FCS:    state_r <= abort_now ? A_BADFCS : A_TERM;
         A_BADFCS: state_r <= A_TERM;
         A_TAIL, A_TERM: begin
-          state_r <= A_IDLE;
-          ended_r <= 1'b1;
+          state_r          <= A_IDLE;
+          ended_r          <= 1'b1;
+          dic_pend_r       <= dic_r + term_lane;
+          dic_pend_valid_r <= 1'b1;
           if (term_lane == '0) begin
             gap_r <= 2'd2;
           end else if (int'(dic_r) + int'(term_lane) <= 3) begin
             gap_r <= 2'd2;
-            dic_r <= dic_r + term_lane;
           end else begin
             // the count drops by 4 - term_lane, which is the same sum modulo 4
             gap_r <= 2'd3;
-            dic_r <= dic_r + term_lane;
           end
         end
-        default: state_r <= A_IDLE;
+        default:  state_r <= A_IDLE;
       endcase
 
       if (abort_now) begin
