@@ -1,0 +1,385 @@
+task automatic set_defaults();
+  spec_en <= 1'b0;
+  port_entry_cap <= '{default: (ENTRY_W + 1)'(NUM_ENTRIES)};
+  entry_reserve <= '0;
+  grant_pct = 100;
+  abort_pct = 0;
+  other_pct = 0;
+  done_ready_pct = 100;
+  ack_pct = 20;
+  ack_enable = 1'b1;
+  window_bytes = 8000;
+endtask
+
+task automatic expect_fate(input int e, input fate_e fate, input outcome_e outcome);
+  check(e >= 0, "no free entry");
+  plan[e].fate = fate;
+  plan[e].outcome = outcome;
+endtask
+
+task automatic bad_trigger(input int session, output int e);
+  plan_t p;
+  p = simple_plan(session, 1);
+  p.good0 = 1'b0;
+  e = add_trigger(p);
+endtask
+
+// orders and host segments of one session leave in arrival order
+task automatic test_basic();
+  int e;
+  do_reset();
+  set_defaults();
+  install(3, 1'b0, 4000, 64, 0, 0, 0);
+  for (int i = 0; i < 6; i++) begin
+    e = add_trigger(simple_plan(3, 10 + i));
+    if (i % 2 == 1) begin
+      add_hseg(3, 100 + i * 200);
+    end
+    repeat (2) @(posedge clk);
+  end
+  wait_quiet(4000);
+  check(sent_count == 6 && hseg_sent == 3, $sformatf(
+        "basic: %0d sent, %0d host", sent_count, hseg_sent));
+  check_all_final();
+endtask
+
+// four always-ready sessions on one port take turns
+task automatic test_fairness();
+  int e;
+  int seen[NUM_SESSIONS];
+  do_reset();
+  set_defaults();
+  window_bytes = 60000;
+  for (int s = 0; s < 4; s++) begin
+    install(s, 1'b0, 0, 64, 0, 0, 0);
+  end
+  for (int i = 0; i < 8; i++) begin
+    for (int s = 0; s < 4; s++) begin
+      e = add_trigger(simple_plan(s, 16));
+    end
+  end
+  repeat (80) @(posedge clk);
+  for (int s = 0; s < 4; s++) begin
+    open_window(s, 60000);
+  end
+  wait_quiet(20000);
+  check(sent_count == 32, "fairness: all sent");
+  for (int s = 0; s < 4; s++) begin
+    seen[s] = 0;
+  end
+  for (int i = 0; i < 16; i++) begin
+    seen[grant_log[i]]++;
+  end
+  for (int s = 0; s < 4; s++) begin
+    check(seen[s] >= 3 && seen[s] <= 5, $sformatf(
+          "fairness: session %0d has %0d of the first 16 grants", s, seen[s]));
+  end
+  check(max_new_outstanding[0] == 2, "fairness: two frames never outstanding");
+  check_all_final();
+endtask
+
+// session, port and reserve caps send the excess to the backlog
+task automatic test_caps();
+  int e;
+  do_reset();
+  set_defaults();
+  install(5, 1'b1, 0, 2, 0, 0, 0);
+  install(7, 1'b0, 4000, 64, 0, 0, 0);
+  for (int i = 0; i < 5; i++) begin
+    e = add_trigger(simple_plan(5, 2));
+    if (i >= 2) begin
+      expect_fate(e, FATE_RETIRE, OUT_BACKLOG);
+    end
+    repeat (6) @(posedge clk);
+  end
+  bad_trigger(5, e);
+  repeat (6) @(posedge clk);
+  for (int i = 0; i < 4; i++) begin
+    e = add_trigger(simple_plan(7, 3));
+    repeat (6) @(posedge clk);
+  end
+  wait_quiet(4000);
+  check(retire_count[OUT_BACKLOG] == 3 && unlink_count == 1 && sent_count == 4,
+        "caps: session cap backlog");
+  open_window(5, 4000);
+  wait_quiet(4000);
+  check(sent_count == 6, "caps: capped session sends after the window opens");
+
+  // port share
+  port_entry_cap[0] <= (ENTRY_W + 1)'(3);
+  install(8, 1'b0, 0, 64, 0, 0, 0);
+  for (int i = 0; i < 5; i++) begin
+    e = add_trigger(simple_plan(8, 2));
+    if (i >= 3) begin
+      expect_fate(e, FATE_RETIRE, OUT_BACKLOG);
+    end
+    repeat (6) @(posedge clk);
+  end
+  wait_quiet(4000);
+  check(retire_count[OUT_BACKLOG] == 5, "caps: port cap backlog");
+
+  // reserve: three linked entries already, 62 reserved leaves room for none
+  entry_reserve <= ENTRY_W'(62);
+  install(9, 1'b1, 0, 64, 0, 0, 0);
+  e = add_trigger(simple_plan(9, 2));
+  expect_fate(e, FATE_RETIRE, OUT_BACKLOG);
+  wait_quiet(4000);
+  check(retire_count[OUT_BACKLOG] == 6, "caps: reserve backlog");
+  entry_reserve <= '0;
+  port_entry_cap[0] <= (ENTRY_W + 1)'(NUM_ENTRIES);
+  open_window(8, 4000);
+  wait_quiet(4000);
+  check(sent_count == 9, "caps: port-capped session drains");
+  check_all_final();
+endtask
+
+// retire reasons that depend on the trigger or the session
+task automatic test_retire();
+  int e;
+  plan_t p;
+  do_reset();
+  set_defaults();
+  install(9, 1'b0, 4000, 64, 0, 0, 0);
+  p = simple_plan(9, 2);
+  p.malformed = 1'b1;
+  e = add_trigger(p);
+  p = simple_plan(9, 2);
+  p.patch_cnt = int'(tpl_info[2].slots) + 1;
+  e = add_trigger(p);
+  e = add_trigger(simple_plan(9, 5));
+  e = add_trigger(simple_plan(40, 2));
+  e = add_trigger(simple_plan(9, 7));
+  bad_trigger(9, e);
+  wait_quiet(4000);
+  check(
+      retire_count[OUT_MALFORMED] == 2 && retire_count[OUT_TPL_DISABLED] == 1
+          && retire_count[OUT_NO_SESSION] == 1 && sent_count == 1 && unlink_count == 1,
+      "retire: reasons");
+
+  // stale
+  install(10, 1'b1, 0, 64, 50, 0, 0);
+  for (int i = 0; i < 2; i++) begin
+    e = add_trigger(simple_plan(10, 2));
+    expect_fate(e, FATE_RETIRE, OUT_STALE);
+  end
+  repeat (120) @(posedge clk);
+  open_window(10, 4000);
+  wait_quiet(4000);
+  check(retire_count[OUT_STALE] == 2, "retire: stale");
+  check_all_final();
+endtask
+
+// remove and close retire the queue once each verdict is good
+task automatic test_remove_close();
+  int e;
+  int removed[$];
+  do_reset();
+  set_defaults();
+  install(12, 1'b0, 0, 64, 0, 0, 0);
+  for (int i = 0; i < 3; i++) begin
+    e = add_trigger(simple_plan(12, 2));
+    removed.push_back(e);
+  end
+  bad_trigger(12, e);
+  add_hseg(12, 300);
+  repeat (30) @(posedge clk);
+  remove(12);
+  foreach (removed[i]) begin
+    expect_fate(removed[i], FATE_RETIRE, OUT_REMOVED);
+  end
+  order_list[12].delete();
+  repeat (10) @(posedge clk);
+  e = add_trigger(simple_plan(12, 2));
+  wait_quiet(4000);
+  check(retire_count[OUT_REMOVED] == 3 && retire_count[OUT_NO_SESSION] == 1 && unlink_count == 1,
+        "remove: queue retired");
+  for (int k = 0; k < HSEG_SLOTS; k++) begin
+    check(!hslot_busy[0][k], "remove: host segment not released");
+  end
+
+  install(13, 1'b1, 0, 64, 0, 0, 0);
+  for (int i = 0; i < 2; i++) begin
+    e = add_trigger(simple_plan(13, 2));
+    expect_fate(e, FATE_RETIRE, OUT_CLOSING);
+  end
+  repeat (20) @(posedge clk);
+  close_session(13);
+  wait_quiet(4000);
+  check(retire_count[OUT_CLOSING] == 2, "close: queue retired");
+  check_all_final();
+endtask
+
+// a takeover copy for another session moves the entry to that queue
+task automatic test_switch();
+  int e;
+  plan_t p;
+  do_reset();
+  set_defaults();
+  install(20, 1'b0, 4000, 64, 0, 0, 0);
+  install(21, 1'b1, 4000, 64, 0, 0, 0);
+  p = simple_plan(20, 2);
+  p.good0 = 1'b0;
+  p.verdict0 = cycle + 12;
+  p.has_copy1 = 1'b1;
+  p.session1 = 21;
+  p.present1 = cycle + 2;
+  p.fields1 = cycle + 4;
+  p.verdict1 = cycle + 20;
+  p.good1 = 1'b1;
+  p.unordered = 1'b1;
+  e = add_trigger(p);
+  e = add_trigger(simple_plan(21, 3));
+  wait_quiet(4000);
+  check(session_sends[21] == 2 && session_sends[20] == 0, "switch: sent on the new session");
+  check_all_final();
+endtask
+
+// aborted frames roll issue_nxt back and go again
+task automatic test_rollback();
+  int e;
+  do_reset();
+  set_defaults();
+  abort_pct = 35;
+  install(25, 1'b1, 8000, 64, 0, 0, 0);
+  install(26, 1'b1, 8000, 64, 0, 0, 0);
+  for (int i = 0; i < 12; i++) begin
+    e = add_trigger(simple_plan(25 + i % 2, 10 + i));
+    if (i % 4 == 0) begin
+      add_hseg(26, 64 + i);
+    end
+    repeat (3) @(posedge clk);
+  end
+  wait_quiet(8000);
+  check(sent_count == 12 && hseg_sent == 3 && abort_count > 0, "rollback: all sent after aborts");
+  check_all_final();
+endtask
+
+// speculation: early issue, abort on a bad verdict, takeover resend
+task automatic test_speculation();
+  int early;
+  int late;
+  plan_t p;
+  do_reset();
+  set_defaults();
+  spec_en <= 1'b1;
+  tpl_info[40].len <= TPL_LEN_W'(256);
+  tpl_info[40].enabled <= 1'b1;
+  @(posedge clk);
+  install(30, 1'b0, 8000, 64, 0, 0, 0);
+  p = simple_plan(30, 40);
+  p.fields0 = cycle + 2;
+  p.verdict0 = cycle + 40;
+  p.promise = p.verdict0;
+  p.good0 = 1'b0;
+  p.has_copy1 = 1'b1;
+  p.present1 = cycle + 1;
+  p.fields1 = cycle + 3;
+  p.verdict1 = cycle + 50;
+  p.good1 = 1'b1;
+  early = add_trigger(p);
+  p = simple_plan(30, 40);
+  p.verdict0 = cycle + 400;
+  p.promise = p.verdict0;
+  late = add_trigger(p);
+  repeat (450) @(posedge clk);
+  wait_quiet(4000);
+  check(abort_count >= 1 && sent_count == 2, "speculation: abort and resend");
+  check(first_grant[early] < plan[early].verdict0, "speculation: no early issue");
+  check(first_grant[late] > plan[early].verdict1 + 100, "speculation: late verdict issued at once");
+  check_all_final();
+endtask
+
+// token bucket: rate 1 every 64 cycles after a burst of 2
+task automatic test_throttle();
+  int e;
+  int start;
+  do_reset();
+  set_defaults();
+  install(33, 1'b0, 30000, 64, 0, 1, 2);
+  window_bytes = 30000;
+  start = cycle;
+  for (int i = 0; i < 8; i++) begin
+    e = add_trigger(simple_plan(33, 2));
+  end
+  wait_quiet(8000);
+  check(sent_count == 8, "throttle: all sent");
+  check(grant_log.size() == 8, "throttle: grants");
+  check(cycle - start >= (8 - 2 - 1) * NUM_SESSIONS, "throttle: faster than the token rate");
+  check_all_final();
+endtask
+
+task automatic random_traffic(input int cycles, input int sessions[$]);
+  for (int t = 0; t < cycles; t++) begin
+    @(posedge clk);
+    if ($urandom_range(99, 0) < 12) begin
+      int s;
+      int e;
+      s = sessions[$urandom_range(sessions.size()-1, 0)];
+      if ($urandom_range(99, 0) < 8) begin
+        s = 50 + $urandom_range(3, 0);
+      end
+      e = add_trigger(random_plan(s));
+    end
+    if ($urandom_range(999, 0) < 8) begin
+      int s;
+      s = sessions[$urandom_range(sessions.size()-1, 0)];
+      if (hseg_fifo.size() < 2) begin
+        add_hseg(s, $urandom_range(1460, 1));
+      end
+    end
+  end
+endtask
+
+// random traffic with backpressure, aborts and a reset in the middle
+task automatic test_random();
+  int sessions[$];
+  for (int round = 0; round < 2; round++) begin
+    do_reset();
+    set_defaults();
+    grant_pct = 60;
+    abort_pct = 5;
+    other_pct = 20;
+    done_ready_pct = 70;
+    window_bytes = 6000;
+    sessions.delete();
+    for (int s = 0; s < 12; s++) begin
+      install(s * 3, 1'($urandom_range(1, 0)), $urandom_range(6000, 2000), 64, 0, 0, 0);
+      sessions.push_back(s * 3);
+    end
+    random_traffic(round == 0 ? 1500 : 3000, sessions);
+    if (round == 0) begin
+      continue;
+    end
+    wait_quiet(20000);
+    check(sent_count > 50 && abort_count > 0 && unlink_count > 0, "random: coverage of outcomes");
+    check_all_final();
+  end
+endtask
+
+initial begin
+  void'($value$plusargs("seed=%d", seed));
+  void'($urandom(seed));
+  rst_n = 1'b0;
+  cycle = 0;
+  cyc = '0;
+  ns_time = '0;
+  checks = 0;
+  errors = 0;
+  set_templates();
+  set_defaults();
+  test_basic();
+  test_fairness();
+  test_caps();
+  test_retire();
+  test_remove_close();
+  test_switch();
+  test_rollback();
+  test_speculation();
+  test_throttle();
+  test_random();
+  $display("checks %0d, errors %0d", checks, errors);
+  if (errors == 0 && checks > 1000) begin
+    $display("PASS");
+  end
+  $finish;
+end

@@ -1,0 +1,82 @@
+module gsk_sched_done_fifo
+  import gsk_pkg::*;
+  import gsk_sched_pkg::*;
+#(
+    parameter int NUM_IN = NUM_DONE_SOURCES,
+    parameter int DEPTH  = DONE_FIFO_DEPTH
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic  [NUM_IN-1:0] i_valid,
+    input done_t [NUM_IN-1:0] i_data,
+
+    output logic                        o_valid,
+    input  logic                        i_ready,
+    output done_t                       o_data,
+    output logic  [$clog2(DEPTH+1)-1:0] o_count
+);
+
+  localparam int PTR_W = $clog2(DEPTH);
+  localparam int COUNT_W = $clog2(DEPTH + 1);
+
+  done_t               mem        [DEPTH];
+  logic  [  PTR_W-1:0] wr_ptr_r;
+  logic  [  PTR_W-1:0] rd_ptr_r;
+  logic  [COUNT_W-1:0] count_r;
+  logic  [COUNT_W-1:0] push_count;
+  logic                pop;
+
+  // inputs are written in index order into consecutive places
+  always_comb begin
+    push_count = '0;
+    for (int i = 0; i < NUM_IN; i++) begin
+      push_count = push_count + COUNT_W'(i_valid[i]);
+    end
+  end
+
+  assign pop = o_valid && i_ready;
+  assign o_valid = count_r != '0;
+  assign o_data = mem[rd_ptr_r];
+  assign o_count = count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r <= '0;
+      rd_ptr_r <= '0;
+      count_r  <= '0;
+    end else begin
+      wr_ptr_r <= wr_ptr_r + PTR_W'(push_count);
+      rd_ptr_r <= rd_ptr_r + PTR_W'(pop);
+      count_r  <= count_r + push_count - COUNT_W'(pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic [PTR_W-1:0] place;
+    place = wr_ptr_r;
+    for (int i = 0; i < NUM_IN; i++) begin
+      if (i_valid[i]) begin
+        mem[place] <= i_data[i];
+        place = place + 1'b1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  if (DEPTH != 2 ** PTR_W) begin : g_bad_depth
+    $error("gsk_sched_done_fifo: DEPTH must be a power of two");
+  end
+
+  no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(count_r) + int'(push_count) - int'(pop) <= DEPTH);
+
+  head_stable_while_stalled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && !i_ready |=> o_valid && $stable(
+      o_data
+  ));
+`endif
+
+endmodule

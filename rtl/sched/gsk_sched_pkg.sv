@@ -1,0 +1,105 @@
+package gsk_sched_pkg;
+  import gsk_pkg::*;
+
+  // queue nodes: entries first, then the host-segment slots of each port
+  localparam int NUM_HSEG_NODES = NUM_PORTS * HSEG_SLOTS;
+  localparam int NUM_NODES = NUM_ENTRIES + NUM_HSEG_NODES;
+  localparam int NODE_W = $clog2(NUM_NODES);
+  localparam int HSEG_NODE_W = $clog2(NUM_HSEG_NODES);
+
+  // one queue per session, then the backlog of over-cap entries
+  localparam int NUM_QUEUES = NUM_SESSIONS + 1;
+  localparam int BACKLOG_QUEUE = NUM_SESSIONS;
+  localparam int QUEUE_W = $clog2(NUM_QUEUES);
+  localparam int QLEN_W = $clog2(NUM_NODES + 1);
+  localparam int ENT_CNT_W = ENTRY_W + 1;
+
+  localparam int SEG_BLOCKS_W = 5;
+  localparam int BLOCK_SHIFT = $clog2(BLOCK_BYTES);
+  localparam int ISSUE_SLOTS = 2;
+
+  // done events: one source per port, then the head actions
+  localparam int NUM_DONE_SOURCES = NUM_PORTS + 1;
+  localparam int DONE_FIFO_DEPTH = 8;
+  localparam int DONE_FIFO_SPARE = 2 * ISSUE_SLOTS + 1;
+
+  localparam int STAT_PEND_W = 3;
+  localparam int TOKEN_W = 8;
+
+  // The speculation test is three register stages ahead of the earliest
+  // pick, and a frame starts no sooner than SPEC_START_CYCLES after its pick.
+  localparam int SPEC_ABORT_CYCLES = 4;
+  localparam int SPEC_START_CYCLES = 3;
+  localparam int SPEC_LAG_CYCLES = 3;
+  localparam int PREAMBLE_BYTES = 8;
+  localparam int FRAME_FIXED_BYTES = PREAMBLE_BYTES + ETH_HDR_BYTES + IP_HDR_BYTES + TCP_HDR_BYTES;
+  localparam int MIN_PAYLOAD_BYTES = 6;
+
+  typedef logic [NODE_W-1:0] node_t;
+  typedef logic [QUEUE_W-1:0] queue_t;
+  typedef logic [QLEN_W-1:0] qlen_t;
+  typedef logic [ENT_CNT_W-1:0] ent_cnt_t;
+  typedef logic [SEG_BLOCKS_W-1:0] seg_blocks_t;
+  typedef logic [TOKEN_W-1:0] token_t;
+
+  typedef enum logic [2:0] {
+    HEAD_NONE   = 3'd0,
+    HEAD_WAIT   = 3'd1,
+    HEAD_SEND   = 3'd2,
+    HEAD_RETIRE = 3'd3,
+    HEAD_UNLINK = 3'd4,
+    HEAD_MOVE   = 3'd5,
+    HEAD_DROP   = 3'd6
+  } head_kind_e;
+
+  // what a queue node looks like this cycle, before session state is applied
+  typedef struct packed {
+    logic     is_hseg;
+    logic     dead;
+    logic     move;
+    logic     wait_state;
+    logic     good;
+    logic     malformed;
+    logic     tpl_off;
+    logic     stale;
+    logic     send_ok;
+    logic     hseg_port;
+    logic     copy;
+    seg_len_t len;
+  } node_sum_t;
+
+  typedef struct packed {
+    head_kind_e  kind;
+    outcome_e    outcome;
+    logic        is_hseg;
+    logic        copy;
+    seg_len_t    len;
+    seg_blocks_t blocks;
+  } head_info_t;
+
+  // every granted frame of a port, any class, in grant order
+  typedef struct packed {
+    tx_class_e class_id;
+    tx_req_t   req;
+    logic      started;
+    ts_t       ts_order;
+  } issue_slot_t;
+
+  function automatic node_t hseg_node(input logic port, input logic [HSEG_SLOT_W-1:0] slot);
+    return node_t'(NUM_ENTRIES + int'(port) * HSEG_SLOTS + int'(slot));
+  endfunction
+
+  function automatic seg_blocks_t seg_blocks(input seg_len_t len);
+    logic [SEG_LEN_W:0] bytes;
+    bytes = (SEG_LEN_W + 1)'(len) + (SEG_LEN_W + 1)'(SEG_DESC_BYTES + BLOCK_BYTES - 1);
+    return seg_blocks_t'(bytes >> BLOCK_SHIFT);
+  endfunction
+
+  // cycles from the start character to the first fcs byte
+  function automatic cyc_t fcs_cycles(input seg_len_t len);
+    seg_len_t payload;
+    payload = (len < seg_len_t'(MIN_PAYLOAD_BYTES)) ? seg_len_t'(MIN_PAYLOAD_BYTES) : len;
+    return cyc_t'((32'(payload) + FRAME_FIXED_BYTES + 32'd3) >> 2);
+  endfunction
+
+endpackage

@@ -1,0 +1,206 @@
+module gsk_sched_port
+  import gsk_pkg::*;
+  import gsk_sched_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic    i_pick_valid,
+    input tx_req_t i_pick,
+
+    output logic    o_tx_req_valid,
+    output tx_req_t o_tx_req,
+
+    input logic     i_grant_valid,
+    input grant_t   i_grant,
+    input logic     i_tx_start,
+    input logic     i_tx_done_valid,
+    input tx_done_t i_tx_done,
+    input ts_t      i_ns_time,
+
+    input ent_status_t [NUM_ENTRIES-1:0] i_ent_status,
+
+    output logic                                      o_issue_valid,
+    output logic          [$clog2(ISSUE_SLOTS+1)-1:0] o_new_count,
+    output logic                                      o_end_valid,
+    output issue_slot_t                               o_end,
+    output logic                                      o_end_failed,
+    output abort_reason_e                             o_end_reason,
+    output wire_vrd_t                                 o_wire_vrd
+);
+
+  localparam int COUNT_W = $clog2(ISSUE_SLOTS + 1);
+
+  logic                          offer_valid_r;
+  tx_req_t                       offer_r;
+  issue_slot_t [ISSUE_SLOTS-1:0] slot_r;
+  issue_slot_t [ISSUE_SLOTS-1:0] slot_nxt;
+  logic        [    COUNT_W-1:0] count_r;
+  logic        [    COUNT_W-1:0] count_nxt;
+  logic                          grant_new;
+  logic                          grant_any;
+  logic                          done_any;
+  issue_slot_t                   ended;
+  issue_slot_t                   granted;
+  wire_vrd_t                     wire_vrd_nxt;
+
+  assign grant_any = i_grant_valid;
+  assign grant_new = i_grant_valid && i_grant.class_id == CLS_NEW;
+  assign done_any = i_tx_done_valid;
+
+  assign o_tx_req_valid = offer_valid_r;
+  assign o_tx_req = offer_r;
+  assign o_issue_valid = grant_new && offer_valid_r;
+
+  // offer, held until granted
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_valid_r <= 1'b0;
+    end else if (grant_new) begin
+      offer_valid_r <= 1'b0;
+    end else if (i_pick_valid) begin
+      offer_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_pick_valid && !offer_valid_r) begin
+      offer_r <= i_pick;
+    end
+  end
+
+  always_comb begin
+    granted = '0;
+    granted.class_id = i_grant.class_id;
+    if (grant_new) begin
+      granted.req = offer_r;
+    end
+  end
+
+  // granted frames: start stamp, end, then the new grant
+  always_comb begin
+    slot_nxt  = slot_r;
+    count_nxt = count_r;
+
+    if (i_tx_start) begin
+      if (!slot_nxt[0].started) begin
+        slot_nxt[0].started  = 1'b1;
+        slot_nxt[0].ts_order = i_ns_time;
+      end else begin
+        slot_nxt[1].started  = 1'b1;
+        slot_nxt[1].ts_order = i_ns_time;
+      end
+    end
+
+    ended = slot_nxt[0];
+
+    // A cancelled frame never starts, so a start pulse that was taken for it
+    // belongs to the frame granted after it.
+    if (done_any && i_tx_done.cancelled && slot_nxt[0].started && count_r == COUNT_W'(2)
+        && !slot_nxt[1].started) begin
+      slot_nxt[1].started  = 1'b1;
+      slot_nxt[1].ts_order = slot_nxt[0].ts_order;
+    end
+
+    if (done_any) begin
+      slot_nxt[0] = slot_nxt[1];
+      slot_nxt[1] = '0;
+      count_nxt   = count_nxt - 1'b1;
+    end
+
+    if (grant_any) begin
+      slot_nxt[count_nxt[0]] = granted;
+      count_nxt = count_nxt + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_r  <= '0;
+      count_r <= '0;
+    end else begin
+      slot_r  <= slot_nxt;
+      count_r <= count_nxt;
+    end
+  end
+
+  assign o_end_valid = done_any && ended.class_id == CLS_NEW;
+  assign o_end = ended;
+  assign o_end_failed = i_tx_done.aborted || i_tx_done.cancelled;
+  assign o_end_reason = i_tx_done.reason;
+
+  always_comb begin
+    o_new_count = '0;
+    for (int i = 0; i < ISSUE_SLOTS; i++) begin
+      if (COUNT_W'(i) < count_r && slot_r[i].class_id == CLS_NEW) begin
+        o_new_count = o_new_count + 1'b1;
+      end
+    end
+  end
+
+  // verdict of the oldest new segment after this cycle
+  always_comb begin
+    // verilator lint_off UNUSEDSIGNAL
+    // the verdict needs the entry and copy of the oldest frame only
+    issue_slot_t  oldest;
+    copy_status_t copy;
+    // verilator lint_on UNUSEDSIGNAL
+    oldest = (slot_nxt[0].class_id == CLS_NEW || count_nxt < COUNT_W'(2)) ? slot_nxt[0] : slot_nxt[1];
+    copy = i_ent_status[oldest.req.entry].copy[oldest.req.copy];
+    wire_vrd_nxt = '0;
+    if (count_nxt != '0 && oldest.class_id == CLS_NEW) begin
+      if (oldest.req.is_hseg) begin
+        wire_vrd_nxt.known  = 1'b1;
+        wire_vrd_nxt.good   = 1'b1;
+        wire_vrd_nxt.reason = VRD_GOOD;
+      end else begin
+        wire_vrd_nxt.known  = copy.vrd_known;
+        wire_vrd_nxt.good   = copy.vrd_known && copy.vrd_good;
+        wire_vrd_nxt.reason = copy.vrd_reason;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_wire_vrd <= '0;
+    end else begin
+      o_wire_vrd <= wire_vrd_nxt;
+    end
+  end
+
+`ifndef SYNTHESIS
+  offer_stable_until_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tx_req_valid && !grant_new |=> o_tx_req_valid && $stable(
+      o_tx_req
+  ));
+
+  grant_only_when_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_new |-> offer_valid_r);
+
+  no_pick_over_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick_valid |-> !offer_valid_r);
+
+  at_most_two_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant_any |-> count_r < COUNT_W'(ISSUE_SLOTS) || done_any);
+
+  done_only_when_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_any |-> count_r != '0);
+
+  done_class_in_grant_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_any |-> i_tx_done.class_id == slot_r[0].class_id);
+
+  start_only_when_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tx_start |-> (count_r != '0 && !slot_r[0].started)
+                   || (count_r == COUNT_W'(2) && !slot_r[1].started));
+
+  sent_frame_was_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_end_valid && !i_tx_done.cancelled |-> ended.started);
+`endif
+
+endmodule
