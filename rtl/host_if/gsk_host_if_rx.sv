@@ -1,0 +1,424 @@
+module gsk_host_if_rx
+  import gsk_pkg::*;
+  import gsk_host_if_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic i_init_done,
+    input logic i_sent_rpt_en,
+    input logic i_compact_rpt,
+
+    output logic        o_hrx_tvalid,
+    input  logic        i_hrx_tready,
+    output logic [31:0] o_hrx_tdata,
+    output logic [ 3:0] o_hrx_tkeep,
+    output logic        o_hrx_tlast,
+
+    input  logic       [NUM_FEEDS-1:0] i_feed_raw_valid,
+    input  raw_beat_t  [NUM_FEEDS-1:0] i_feed_raw,
+    input  logic       [NUM_PORTS-1:0] i_port_raw_valid,
+    input  raw_beat_t  [NUM_PORTS-1:0] i_port_raw,
+    output logic       [         15:0] o_pay_space,
+    input  logic                       i_pay_valid,
+    output logic                       o_pay_ready,
+    input  beat_t                      i_pay,
+    input  logic                       i_pay_first,
+    input  pay_desc_t                  i_pay_desc,
+    input  logic                       i_trig_rpt_valid,
+    output logic                       o_trig_rpt_ready,
+    input  trig_rpt_t                  i_trig_rpt,
+    input  logic                       i_abort_rpt_valid,
+    output logic                       o_abort_rpt_ready,
+    input  abort_rpt_t                 i_abort_rpt,
+    input  logic       [          1:0] i_sess_evt_valid,
+    output logic       [          1:0] o_sess_evt_ready,
+    input  sess_evt_t  [          1:0] i_sess_evt,
+
+    output logic           o_evt_taken,
+    output sess_t          o_evt_session,
+    output sess_evt_kind_e o_evt_kind,
+
+    output logic o_rec_sent,
+    output logic o_drop_prio,
+    output logic o_drop_report,
+    output logic [NUM_FEEDS+NUM_PORTS-1:0] o_drop_raw
+);
+
+  localparam int NUM_RAW = NUM_FEEDS + NUM_PORTS;
+  localparam int NUM_RR = NUM_RAW + 2;
+  localparam int RR_PAY = NUM_RAW;
+  localparam int RR_REPORT = NUM_RAW + 1;
+  localparam int NUM_SRC = NUM_RR + 1;
+  localparam int SRC_PRIO = NUM_RR;
+  localparam int SRC_W = $clog2(NUM_SRC);
+  localparam int PRIO_REQ = 3;
+  localparam int PRIO_TRIG = 2;
+
+  // sources as the framer sees them, the priority source last
+  logic       [         NUM_SRC-1:0]       rec_valid;
+  rec_hdr_t   [         NUM_SRC-1:0]       rec_hdr;
+  logic       [         NUM_SRC-1:0]       body_valid;
+  logic       [         NUM_SRC-1:0][31:0] body;
+  logic       [         NUM_SRC-1:0]       take;
+  logic       [         NUM_RAW-1:0]       raw_drop;
+
+  // priority fifo: unsent trigger reports and session events
+  logic       [        PRIO_REQ-1:0]       prio_req;
+  logic                                    prio_any;
+  logic       [        PRIO_REQ-1:0]       prio_grant;
+  logic       [$clog2(PRIO_REQ)-1:0]       prio_grant_idx;
+  logic                                    prio_room;
+  logic                                    prio_accept;
+  logic                                    trig_accept;
+  logic                                    trig_unsent;
+  logic                                    prio_push;
+  fixed_rec_t                              prio_rec;
+  sess_evt_t                               evt_sel;
+
+  // report fifo: sent and abort reports
+  logic                                    report_room;
+  logic                                    sent_push;
+  logic                                    abort_accept;
+  logic                                    report_want;
+  logic                                    report_push;
+  fixed_rec_t                              report_rec;
+  logic       [                31:0]       latency;
+
+  assign prio_req = {i_trig_rpt_valid, i_sess_evt_valid[1], i_sess_evt_valid[0]};
+
+  gsk_rr_arb #(
+      .N(PRIO_REQ)
+  ) u_prio_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (prio_req),
+      .i_accept   (prio_accept),
+      .o_valid    (prio_any),
+      .o_grant    (prio_grant),
+      .o_grant_idx(prio_grant_idx)
+  );
+
+  // Every trigger report takes a turn of the priority arbiter, sent or not,
+  // so o_trig_rpt_ready never depends on the report's outcome.
+  assign prio_accept = prio_any && prio_room;
+  assign trig_accept = prio_accept && prio_grant[PRIO_TRIG];
+  assign trig_unsent = i_trig_rpt.outcome != OUT_SENT;
+  assign o_trig_rpt_ready = prio_room && prio_grant[PRIO_TRIG];
+  assign o_sess_evt_ready = {2{prio_room}} & prio_grant[1:0];
+  assign prio_push = prio_accept && (!prio_grant[PRIO_TRIG] || trig_unsent);
+
+  assign evt_sel = prio_grant[1] ? i_sess_evt[1] : i_sess_evt[0];
+  assign o_evt_taken = prio_accept && !prio_grant[PRIO_TRIG];
+  assign o_evt_session = evt_sel.session;
+  assign o_evt_kind = evt_sel.kind;
+
+  always_comb begin
+    prio_rec = '0;
+    if (prio_grant[PRIO_TRIG]) begin
+      prio_rec.hdr.rec_type = REC_TRIG_FULL;
+      prio_rec.hdr.source = 8'(i_trig_rpt.session);
+      prio_rec.hdr.length = 16'(REC_TRIG_FULL_BYTES);
+      prio_rec.body = {
+        i_trig_rpt.id[63:32],
+        i_trig_rpt.id[31:0],
+        {22'd0, i_trig_rpt.port, i_trig_rpt.feed, 4'd0, i_trig_rpt.outcome},
+        i_trig_rpt.seq,
+        i_trig_rpt.ts_arrival[63:32],
+        i_trig_rpt.ts_arrival[31:0],
+        i_trig_rpt.ts_order[63:32],
+        i_trig_rpt.ts_order[31:0]
+      };
+    end else begin
+      prio_rec.hdr.rec_type = REC_SESSION_EVENT;
+      prio_rec.hdr.source = 8'(evt_sel.session);
+      prio_rec.hdr.length = 16'(REC_SESSION_EVENT_BYTES);
+      prio_rec.body = fixed_body_t'({{29'd0, evt_sel.kind}, evt_sel.seq, evt_sel.ack, 160'd0});
+    end
+  end
+
+  gsk_host_if_rx_fixed #(
+      .DEPTH(PRIO_DEPTH)
+  ) u_prio (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (prio_push),
+      .o_room      (prio_room),
+      .i_rec       (prio_rec),
+      .o_rec_valid (rec_valid[SRC_PRIO]),
+      .o_rec_hdr   (rec_hdr[SRC_PRIO]),
+      .o_body_valid(body_valid[SRC_PRIO]),
+      .o_body      (body[SRC_PRIO]),
+      .i_take      (take[SRC_PRIO])
+  );
+
+  // A sent report and an abort report meet on one fifo port, so the abort
+  // report waits a cycle, which keeps the two in the order they were made.
+  assign sent_push = trig_accept && !trig_unsent && i_sent_rpt_en;
+  assign o_abort_rpt_ready = !sent_push;
+  assign abort_accept = i_abort_rpt_valid && !sent_push;
+  assign report_want = sent_push || abort_accept;
+  assign report_push = report_want && report_room;
+  assign latency = i_trig_rpt.ts_order[31:0] - i_trig_rpt.ts_arrival[31:0];
+
+  always_comb begin
+    report_rec = '0;
+    if (sent_push && i_compact_rpt) begin
+      report_rec.hdr.rec_type = REC_TRIG_COMPACT;
+      report_rec.hdr.flags = {3'd0, i_trig_rpt.feed};
+      report_rec.hdr.source = 8'(i_trig_rpt.session);
+      report_rec.hdr.length = 16'(REC_TRIG_COMPACT_BYTES);
+      report_rec.body = fixed_body_t'({
+        i_trig_rpt.id[63:32], i_trig_rpt.id[31:0], i_trig_rpt.seq, latency, 128'd0
+      });
+    end else if (sent_push) begin
+      report_rec.hdr.rec_type = REC_TRIG_FULL;
+      report_rec.hdr.source = 8'(i_trig_rpt.session);
+      report_rec.hdr.length = 16'(REC_TRIG_FULL_BYTES);
+      report_rec.body = fixed_body_t'({
+        i_trig_rpt.id[63:32],
+        i_trig_rpt.id[31:0],
+        {22'd0, i_trig_rpt.port, i_trig_rpt.feed, 4'd0, i_trig_rpt.outcome},
+        i_trig_rpt.seq,
+        i_trig_rpt.ts_arrival[63:32],
+        i_trig_rpt.ts_arrival[31:0],
+        i_trig_rpt.ts_order[63:32],
+        i_trig_rpt.ts_order[31:0]
+      });
+    end else begin
+      report_rec.hdr.rec_type = REC_ABORT;
+      report_rec.hdr.source = 8'(i_abort_rpt.session);
+      report_rec.hdr.length = 16'(REC_ABORT_BYTES);
+      report_rec.body = fixed_body_t'({
+        i_abort_rpt.id[63:32],
+        i_abort_rpt.id[31:0],
+        {
+          22'd0,
+          i_abort_rpt.port,
+          i_abort_rpt.feed,
+          i_abort_rpt.vrd_reason,
+          1'b0,
+          i_abort_rpt.reason
+        },
+        i_abort_rpt.seq,
+        i_abort_rpt.ts_order[63:32],
+        i_abort_rpt.ts_order[31:0],
+        64'd0
+      });
+    end
+  end
+
+  gsk_host_if_rx_fixed #(
+      .DEPTH(REPORT_DEPTH)
+  ) u_report (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (report_push),
+      .o_room      (report_room),
+      .i_rec       (report_rec),
+      .o_rec_valid (rec_valid[RR_REPORT]),
+      .o_rec_hdr   (rec_hdr[RR_REPORT]),
+      .o_body_valid(body_valid[RR_REPORT]),
+      .o_body      (body[RR_REPORT]),
+      .i_take      (take[RR_REPORT])
+  );
+
+  // raw frames
+  for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_feed_raw
+    gsk_host_if_rx_raw #(
+        .REC_TYPE(REC_RAW_FEED),
+        .SOURCE  (8'(f))
+    ) u_raw (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_valid     (i_feed_raw_valid[f]),
+        .i_beat      (i_feed_raw[f]),
+        .o_drop      (raw_drop[f]),
+        .o_rec_valid (rec_valid[f]),
+        .o_rec_hdr   (rec_hdr[f]),
+        .o_body_valid(body_valid[f]),
+        .o_body      (body[f]),
+        .i_take      (take[f])
+    );
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_raw
+    gsk_host_if_rx_raw #(
+        .REC_TYPE(REC_RAW_PORT),
+        .SOURCE  (8'(p))
+    ) u_raw (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_valid     (i_port_raw_valid[p]),
+        .i_beat      (i_port_raw[p]),
+        .o_drop      (raw_drop[NUM_FEEDS+p]),
+        .o_rec_valid (rec_valid[NUM_FEEDS+p]),
+        .o_rec_hdr   (rec_hdr[NUM_FEEDS+p]),
+        .o_body_valid(body_valid[NUM_FEEDS+p]),
+        .o_body      (body[NUM_FEEDS+p]),
+        .i_take      (take[NUM_FEEDS+p])
+    );
+  end
+
+  gsk_host_if_rx_pay u_pay (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_pay_space (o_pay_space),
+      .i_pay_valid (i_pay_valid),
+      .o_pay_ready (o_pay_ready),
+      .i_pay       (i_pay),
+      .i_pay_first (i_pay_first),
+      .i_pay_desc  (i_pay_desc),
+      .o_rec_valid (rec_valid[RR_PAY]),
+      .o_rec_hdr   (rec_hdr[RR_PAY]),
+      .o_body_valid(body_valid[RR_PAY]),
+      .o_body      (body[RR_PAY]),
+      .i_take      (take[RR_PAY])
+  );
+
+  // framer
+  logic                          rr_any;
+  logic     [        NUM_RR-1:0] rr_grant;
+  logic     [$clog2(NUM_RR)-1:0] rr_grant_idx;
+  logic                          rr_accept;
+  logic                          load;
+  logic                          start;
+  logic     [         SRC_W-1:0] start_src;
+  rec_hdr_t                      start_hdr;
+  logic     [    REC_WORD_W-1:0] start_words;
+  logic                          busy_r;
+  logic     [         SRC_W-1:0] src_r;
+  logic     [    REC_WORD_W-1:0] left_r;
+  logic     [               3:0] keep_r;
+  logic                          body_step;
+  logic                          out_valid_r;
+  logic     [              31:0] out_data_r;
+  logic     [               3:0] out_keep_r;
+  logic                          out_last_r;
+
+  gsk_rr_arb #(
+      .N(NUM_RR)
+  ) u_rr_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (rec_valid[NUM_RR-1:0]),
+      .i_accept   (rr_accept),
+      .o_valid    (rr_any),
+      .o_grant    (rr_grant),
+      .o_grant_idx(rr_grant_idx)
+  );
+
+  assign load = !out_valid_r || i_hrx_tready;
+  assign start = load && !busy_r && i_init_done && (rec_valid[SRC_PRIO] || rr_any);
+  assign start_src = rec_valid[SRC_PRIO] ? SRC_W'(SRC_PRIO) : SRC_W'(32'(rr_grant_idx));
+  assign rr_accept = start && !rec_valid[SRC_PRIO];
+  assign start_hdr = rec_hdr[start_src];
+  assign start_words = body_words(start_hdr.length);
+  assign body_step = load && busy_r && body_valid[src_r];
+
+  always_comb begin
+    take = '0;
+    if (body_step) begin
+      take[src_r] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r      <= 1'b0;
+      src_r       <= '0;
+      left_r      <= '0;
+      keep_r      <= '0;
+      out_valid_r <= 1'b0;
+      out_last_r  <= 1'b0;
+    end else if (load) begin
+      out_valid_r <= start || body_step;
+      if (start) begin
+        busy_r     <= start_words != '0;
+        src_r      <= start_src;
+        left_r     <= start_words;
+        keep_r     <= last_keep(start_hdr.length[1:0]);
+        out_last_r <= start_words == '0;
+      end else if (body_step) begin
+        left_r     <= left_r - 1'b1;
+        busy_r     <= left_r != REC_WORD_W'(1);
+        out_last_r <= left_r == REC_WORD_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      if (start) begin
+        out_data_r <= start_hdr;
+        out_keep_r <= 4'hf;
+      end else if (body_step) begin
+        out_data_r <= body[src_r];
+        out_keep_r <= left_r == REC_WORD_W'(1) ? keep_r : 4'hf;
+      end
+    end
+  end
+
+  assign o_hrx_tvalid = out_valid_r;
+  assign o_hrx_tdata = out_data_r;
+  assign o_hrx_tkeep = out_keep_r;
+  assign o_hrx_tlast = out_last_r;
+
+  // statistics
+  assign o_rec_sent = out_valid_r && i_hrx_tready && out_last_r;
+  assign o_drop_prio = 1'b0;
+  assign o_drop_report = report_want && !report_room;
+  assign o_drop_raw = raw_drop;
+
+`ifndef SYNTHESIS
+  tvalid_held_until_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hrx_tvalid && !i_hrx_tready |=> o_hrx_tvalid);
+
+  tdata_stable_until_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hrx_tvalid && !i_hrx_tready |=> $stable(
+      {o_hrx_tdata, o_hrx_tkeep, o_hrx_tlast}
+  ));
+
+  keep_full_before_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hrx_tvalid && !o_hrx_tlast |-> o_hrx_tkeep == 4'hf);
+
+  keep_contiguous_on_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hrx_tvalid && o_hrx_tlast |-> o_hrx_tkeep inside {4'h1, 4'h3, 4'h7, 4'hf});
+
+  // a record never gives way to another before its last word
+  records_not_interleaved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    busy_r && !(body_step && left_r == REC_WORD_W'(1)) |=> busy_r && $stable(
+      src_r
+  ));
+
+  source_held_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> !start);
+
+  priority_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start && rec_valid[SRC_PRIO] |-> start_src == SRC_W'(SRC_PRIO));
+
+  unsent_report_never_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_trig_rpt_valid && o_trig_rpt_ready && trig_unsent |-> prio_push);
+
+  stream_quiet_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |-> !start);
+
+  one_prio_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    prio_any |-> prio_grant[prio_grant_idx] && $onehot(
+      prio_grant
+  ));
+
+  round_robin_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rr_any |-> (rr_grant & rec_valid[NUM_RR-1:0]) != '0);
+`endif
+
+endmodule
