@@ -14,6 +14,7 @@ module gsk_tcp_tx
     input sess_cmd_t i_sess_cmd,
 
     // per port header pipelines
+    input  logic     [NUM_PORTS-1:0] i_tx_req_valid,
     input  tx_req_t  [NUM_PORTS-1:0] i_tx_req,
     input  rtx_req_t [NUM_PORTS-1:0] i_rtx_req,
     input  logic     [NUM_PORTS-1:0] i_grant_valid,
@@ -68,7 +69,8 @@ module gsk_tcp_tx
   grant_evt_t [   NUM_PORTS-1:0]                   hdr_grant;
   logic       [   NUM_PORTS-1:0]                   done_valid;
   done_evt_t  [   NUM_PORTS-1:0]                   done;
-  logic       [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] covered;
+  logic       [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] busy;
+  sess_t      [   NUM_PORTS-1:0]                   offer_session;
   logic       [   NUM_PORTS-1:0]                   ack_grant;
   sess_t      [   NUM_PORTS-1:0]                   ack_pick;
   logic       [   CST_COUNT-1:0]                   event_stat;
@@ -141,8 +143,10 @@ module gsk_tcp_tx
         .o_done         (done[p]),
         .o_commit_valid (commit_valid[p]),
         .o_commit       (commit[p]),
-        .o_covered      (covered[p])
+        .o_busy         (busy[p])
     );
+
+    assign offer_session[p] = i_tx_req[p].session;
   end
 
   gsk_tcp_tx_ack u_ack (
@@ -161,7 +165,9 @@ module gsk_tcp_tx
       .i_grant          (hdr_grant),
       .i_done_valid     (done_valid),
       .i_done           (done),
-      .i_covered        (covered),
+      .i_busy           (busy),
+      .i_offer_valid    (i_tx_req_valid),
+      .i_offer_session  (offer_session),
       .i_ack_grant      (ack_grant),
       .o_ack_sent       (ack_sent),
       .o_wire_nxt       (wire_nxt),
@@ -184,5 +190,20 @@ module gsk_tcp_tx
     o_stat = event_stat;
     o_stat[CST_PURE_ACK] = pure_ack_total != '0;
   end
+
+`ifndef SYNTHESIS
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check
+    new_grant_offered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_grant_valid[p] && i_grant[p].class_id == CLS_NEW |-> i_tx_req_valid[p]);
+
+    new_offer_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tx_req_valid[p] && !(i_grant_valid[p] && i_grant[p].class_id == CLS_NEW) |=>
+        i_tx_req_valid[p] && $stable(
+        i_tx_req[p]
+    ));
+  end
+`endif
 
 endmodule

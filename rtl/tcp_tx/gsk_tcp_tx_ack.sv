@@ -20,7 +20,9 @@ module gsk_tcp_tx_ack
     input grant_evt_t [NUM_PORTS-1:0]                   i_grant,
     input logic       [NUM_PORTS-1:0]                   i_done_valid,
     input done_evt_t  [NUM_PORTS-1:0]                   i_done,
-    input logic       [NUM_PORTS-1:0][NUM_SESSIONS-1:0] i_covered,
+    input logic       [NUM_PORTS-1:0][NUM_SESSIONS-1:0] i_busy,
+    input logic       [NUM_PORTS-1:0]                   i_offer_valid,
+    input sess_t      [NUM_PORTS-1:0]                   i_offer_session,
     input logic       [NUM_PORTS-1:0]                   i_ack_grant,
 
     output seq_t  [NUM_SESSIONS-1:0] o_ack_sent,
@@ -36,9 +38,12 @@ module gsk_tcp_tx_ack
   logic  [NUM_SESSIONS-1:0]                   forced_r;
   logic  [NUM_SESSIONS-1:0]                   force_set;
   logic  [NUM_SESSIONS-1:0]                   force_clear;
-  logic  [NUM_SESSIONS-1:0]                   covered;
+  logic  [NUM_SESSIONS-1:0]                   held;
   logic  [NUM_SESSIONS-1:0]                   due;
+  logic  [NUM_SESSIONS-1:0]                   due_r;
   logic  [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_due;
+  logic  [   NUM_PORTS-1:0]                   pick_hold;
+  logic  [   NUM_PORTS-1:0]                   pick_load;
   logic  [   NUM_PORTS-1:0]                   pick_valid;
   logic  [   NUM_PORTS-1:0][  SESS_IDX_W-1:0] pick_idx;
   logic  [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] pick_one_hot;
@@ -107,18 +112,34 @@ module gsk_tcp_tx_ack
   assign o_ack_sent = ack_sent_r;
   assign o_wire_nxt = wire_nxt_r;
 
-  // due sessions and the pick per port
+  // due sessions, registered
 
-  assign covered = i_covered[0] | i_covered[1];
-
+  // A session with a new segment offered, or with a frame granted and not
+  // yet ended, gets no pure ACK, because that frame's header carries one.
   always_comb begin
+    held = i_busy[0] | i_busy[1];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (i_offer_valid[p]) begin
+        held[i_offer_session[p]] = 1'b1;
+      end
+    end
     for (int s = 0; s < NUM_SESSIONS; s++) begin
-      due[s] = i_installed[s] && !covered[s] && (ack_sent_r[s] != i_rcv_nxt[s] || forced_r[s]);
+      due[s] = i_installed[s] && !held[s] && (ack_sent_r[s] != i_rcv_nxt[s] || forced_r[s]);
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      due_r <= '0;
+    end else begin
+      due_r <= due;
+    end
+  end
+
+  // pick per port
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign port_due[p] = due & (p == 0 ? ~i_port : i_port);
+    assign port_due[p] = due_r & (p == 0 ? ~i_port : i_port);
 
     gsk_rr_arb #(
         .N(NUM_SESSIONS)
@@ -126,11 +147,15 @@ module gsk_tcp_tx_ack
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_req      (port_due[p]),
-        .i_accept   (i_ack_grant[p]),
+        .i_accept   (pick_load[p]),
         .o_valid    (pick_valid[p]),
         .o_grant    (pick_one_hot[p]),
         .o_grant_idx(pick_idx[p])
     );
+
+    // an offered session is kept while it is still due
+    assign pick_hold[p] = offer_r[p] && !i_ack_grant[p] && port_due[p][pick_r[p]];
+    assign pick_load[p] = pick_valid[p] && !pick_hold[p];
 
     // once offered the class stays valid until granted
     always_ff @(posedge i_clk) begin
@@ -139,7 +164,7 @@ module gsk_tcp_tx_ack
         pick_r[p]  <= '0;
       end else begin
         offer_r[p] <= (offer_r[p] || pick_valid[p]) && !i_ack_grant[p];
-        if (pick_valid[p]) begin
+        if (pick_load[p]) begin
           pick_r[p] <= sess_t'(pick_idx[p]);
         end
       end
@@ -166,6 +191,9 @@ module gsk_tcp_tx_ack
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pick_valid[p] |-> i_port[pick_idx[p]] == 1'(p));
   end
+
+  no_due_while_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (due & held) == '0);
 
   grants_on_own_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -69,17 +69,14 @@ module gsk_tcp_tx_event
     seq_t        seq;
     seq_t        ack;
     seq_t        wnd;
-    seq_t        right;
   } event_t;
 
   typedef struct packed {
-    logic        port;
-    tuple_t      tuple;
-    logic [3:0]  wscale;
-    seq_t        snd_nxt;
-    seq_t        rcv_nxt;
-    logic [18:0] ip_sum;
-    logic [18:0] tcp_sum;
+    logic       port;
+    tuple_t     tuple;
+    logic [3:0] wscale;
+    seq_t       snd_nxt;
+    seq_t       rcv_nxt;
   } install_fields_t;
 
   localparam int CMD_W = $bits(cmd_t);
@@ -118,19 +115,15 @@ module gsk_tcp_tx_event
   install_fields_t                         s0_install;
   logic                                    s0_installed;
   logic            [             3:0]      s0_wscale;
-  ip_addr_t                                s0_local_ip;
-
-  // s1 compute
+  // s1 compare
   logic                                    s1_valid;
   event_t                                  s1_event;
   install_fields_t                         s1_install;
   snd_state_t                              ram_rdata;
   snd_state_t                              state;
-  snd_state_t                              state_new;
   seq_t                                    snd_nxt;
-  seq_t                                    snd_nxt_new;
-  logic                                    fwd_valid_r;
-  sess_t                                   fwd_session_r;
+  logic                                    from_s2_r;
+  logic                                    from_fwd_r;
   snd_state_t                              fwd_state_r;
   logic                                    is_ack;
   logic                                    ack_old;
@@ -138,11 +131,35 @@ module gsk_tcp_tx_event
   logic                                    ack_in_range;
   logic                                    una_advance;
   logic                                    wnd_take;
-  logic                                    wnd_back;
   logic                                    dup_ack;
-  logic                                    state_write;
+  logic                                    wnd_same;
+  ip_addr_t                                s1_local_ip;
+  logic            [            18:0]      ip_sum;
+  logic            [            18:0]      tcp_sum;
+
+  // s2 apply
+  logic                                    s2_valid;
+  event_t                                  s2_event;
+  install_fields_t                         s2_install;
+  snd_state_t                              s2_state;
+  seq_t                                    s2_snd_nxt;
+  logic                                    s2_is_ack;
+  logic                                    s2_ack_old;
+  logic                                    s2_ack_ahead;
+  logic                                    s2_una_advance;
+  logic                                    s2_wnd_take;
+  logic                                    s2_wnd_same;
+  logic            [            18:0]      s2_ip_sum;
+  logic            [            18:0]      s2_tcp_sum;
   logic                                    changed;
-  seq_t                                    old_right_gap;
+  seq_t                                    right_gap;
+  logic                                    wnd_back;
+  logic                                    s2_dup_ack;
+  snd_state_t                              state_new;
+  seq_t                                    snd_nxt_new;
+  logic                                    state_write;
+  logic                                    nxt_write;
+  logic                                    unused_s2_bits;
 
   // readback
   seq_t                                    rd_snd_nxt_r;
@@ -239,10 +256,18 @@ module gsk_tcp_tx_event
 
   assign s0_valid = (|select_commit) || select_ack || select_cmd;
 
-  // an install or remove in s1 has not reached the flops yet
+  // installs and removes in s1 and s2 have not reached the flops yet
   always_comb begin
     s0_installed = installed_r[ack_r.session];
     s0_wscale = wscale_r[ack_r.session];
+    if (s2_valid && s2_event.session == ack_r.session) begin
+      if (s2_event.kind == EV_INSTALL) begin
+        s0_installed = 1'b1;
+        s0_wscale = s2_install.wscale;
+      end else if (s2_event.kind == EV_REMOVE) begin
+        s0_installed = 1'b0;
+      end
+    end
     if (s1_valid && s1_event.session == ack_r.session) begin
       if (s1_event.kind == EV_INSTALL) begin
         s0_installed = 1'b1;
@@ -252,8 +277,6 @@ module gsk_tcp_tx_event
       end
     end
   end
-
-  assign s0_local_ip = i_local_ip[cmd_head.port];
 
   always_comb begin
     s0_event   = '0;
@@ -271,7 +294,6 @@ module gsk_tcp_tx_event
       s0_event.seq = ack_r.seq;
       s0_event.ack = ack_r.ack;
       s0_event.wnd = scale_window(ack_r.wnd_raw, s0_wscale);
-      s0_event.right = ack_r.ack + scale_window(ack_r.wnd_raw, s0_wscale);
     end else begin
       s0_event.kind = cmd_head.op == SCMD_INSTALL ? EV_INSTALL : EV_REMOVE;
       s0_event.session = cmd_head.session;
@@ -283,20 +305,16 @@ module gsk_tcp_tx_event
       s0_install.wscale = cmd_head.snd_wscale;
       s0_install.snd_nxt = cmd_head.snd_nxt;
       s0_install.rcv_nxt = cmd_head.rcv_nxt;
-      s0_install.ip_sum = 19'h04500 + 19'h04000 + {3'd0, i_ip_ttl, 8'd6} +
-          {3'd0, s0_local_ip[31:16]} + {3'd0, s0_local_ip[15:0]} +
-          {3'd0, cmd_head.tuple.remote_ip[31:16]} + {3'd0, cmd_head.tuple.remote_ip[15:0]};
-      s0_install.tcp_sum = {3'd0, s0_local_ip[31:16]} + {3'd0, s0_local_ip[15:0]} +
-          {3'd0, cmd_head.tuple.remote_ip[31:16]} + {3'd0, cmd_head.tuple.remote_ip[15:0]} +
-          19'd6 + {3'd0, cmd_head.tuple.local_port} + {3'd0, cmd_head.tuple.remote_port};
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
     end else begin
       s1_valid <= s0_valid;
+      s2_valid <= s1_valid;
     end
   end
 
@@ -307,71 +325,151 @@ module gsk_tcp_tx_event
     end
   end
 
+  // forwarding selects for s1, decided while the events move up a stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      from_s2_r  <= 1'b0;
+      from_fwd_r <= 1'b0;
+    end else begin
+      from_s2_r  <= s1_valid && s1_event.session == s0_event.session;
+      from_fwd_r <= s2_valid && s2_event.session == s0_event.session;
+    end
+  end
+
   gsk_ram_1r1w #(
       .DEPTH(NUM_SESSIONS),
       .WIDTH(STATE_W)
   ) u_state_ram (
       .i_clk    (i_clk),
       .i_wr_en  (state_write),
-      .i_wr_addr(s1_event.session),
+      .i_wr_addr(s2_event.session),
       .i_wr_data(state_new),
       .i_rd_en  (s0_valid),
       .i_rd_addr(s0_event.session),
       .o_rd_data(ram_rdata)
   );
 
-  // s1: apply the event
+  // s1: compare against the state as the older events leave it
 
-  // the previous cycle's write is not in the ram yet
-  assign state = (fwd_valid_r && fwd_session_r == s1_event.session) ? fwd_state_r : ram_rdata;
-  assign snd_nxt = snd_nxt_r[s1_event.session];
+  // The event in s2 writes the ram at the end of this cycle and the one
+  // before it wrote the ram in the cycle of our read, so both are forwarded.
+  // Their state is forwarded whether it changed or not, which keeps the
+  // selects registered.
+  always_comb begin
+    if (from_s2_r) begin
+      state = state_new;
+    end else if (from_fwd_r) begin
+      state = fwd_state_r;
+    end else begin
+      state = ram_rdata;
+    end
+  end
+
+  assign snd_nxt = from_s2_r ? snd_nxt_new : snd_nxt_r[s1_event.session];
 
   assign is_ack = s1_valid && s1_event.kind == EV_ACK && s1_event.installed;
-  assign ack_old = seq_lt(s1_event.ack, state.una);
-  assign ack_ahead = seq_lt(snd_nxt, s1_event.ack);
+  assign ack_old = seq_before(s1_event.ack, state.una);
+  assign ack_ahead = seq_before(snd_nxt, s1_event.ack);
   assign ack_in_range = is_ack && !ack_old && !ack_ahead;
   assign una_advance = ack_in_range && s1_event.ack != state.una;
-  assign wnd_take = ack_in_range && (seq_lt(
+  assign wnd_take = ack_in_range && (seq_before(
       state.wl1, s1_event.seq
-  ) || (state.wl1 == s1_event.seq && seq_le(
+  ) || (state.wl1 == s1_event.seq && (state.wl2 == s1_event.ack || seq_before(
       state.wl2, s1_event.ack
-  )));
-  assign old_right_gap = s1_event.right - state.una - state.wnd;
-  assign wnd_back = wnd_take && old_right_gap[SEQ_W-1];
-  assign dup_ack = ack_in_range && s1_event.bare && s1_event.ack == state.una &&
-      s1_event.wnd == state.wnd && snd_nxt != state.una;
+  ))));
+  assign wnd_same = s1_event.wnd == state.wnd;
+  assign dup_ack = ack_in_range && s1_event.bare && s1_event.ack == state.una && wnd_same &&
+      snd_nxt != state.una;
+
+  // base sums of an install, from the port's address and the ttl of now
+  assign s1_local_ip = i_local_ip[s1_install.port];
+  assign ip_sum = 19'h04500 + 19'h04000 + {3'd0, i_ip_ttl, 8'd6} +
+      {3'd0, s1_local_ip[31:16]} + {3'd0, s1_local_ip[15:0]} +
+      {3'd0, s1_install.tuple.remote_ip[31:16]} + {3'd0, s1_install.tuple.remote_ip[15:0]};
+  assign tcp_sum = {3'd0, s1_local_ip[31:16]} + {3'd0, s1_local_ip[15:0]} +
+      {3'd0, s1_install.tuple.remote_ip[31:16]} + {3'd0, s1_install.tuple.remote_ip[15:0]} +
+      19'd6 + {3'd0, s1_install.tuple.local_port} + {3'd0, s1_install.tuple.remote_port};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_is_ack <= 1'b0;
+      s2_ack_old <= 1'b0;
+      s2_ack_ahead <= 1'b0;
+      s2_una_advance <= 1'b0;
+      s2_wnd_take <= 1'b0;
+      s2_dup_ack <= 1'b0;
+    end else begin
+      s2_is_ack <= is_ack;
+      s2_ack_old <= is_ack && ack_old;
+      s2_ack_ahead <= is_ack && !ack_old && ack_ahead;
+      s2_una_advance <= una_advance;
+      s2_wnd_take <= wnd_take;
+      s2_dup_ack <= dup_ack;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid) begin
+      s2_event <= s1_event;
+      s2_install <= s1_install;
+      s2_state <= state;
+      s2_snd_nxt <= snd_nxt;
+      s2_wnd_same <= wnd_same;
+      s2_ip_sum <= ip_sum;
+      s2_tcp_sum <= tcp_sum;
+    end
+  end
+
+  // s2: apply the event
+
+  assign unused_s2_bits = ^{s2_event.installed, s2_event.bare};
+
+  // a right edge moved back only sets a flag, so it is found here
+  assign right_gap = s2_event.ack + s2_event.wnd - s2_state.una - s2_state.wnd;
+  assign wnd_back = s2_wnd_take && right_gap[SEQ_W-1];
 
   always_comb begin
-    state_new = state;
-    snd_nxt_new = snd_nxt;
-    state_write = 1'b0;
     changed = 1'b0;
-    if (s1_valid) begin
-      case (s1_event.kind)
+    if (s2_valid) begin
+      case (s2_event.kind)
+        EV_ACK:     changed = s2_una_advance || (s2_wnd_take && !s2_wnd_same);
+        EV_COMMIT:  changed = s2_event.ack != s2_snd_nxt;
+        EV_INSTALL: changed = 1'b1;
+        default:    ;
+      endcase
+    end
+  end
+
+  always_comb begin
+    state_new   = s2_state;
+    snd_nxt_new = s2_snd_nxt;
+    state_write = 1'b0;
+    nxt_write   = 1'b0;
+    if (s2_valid) begin
+      case (s2_event.kind)
         EV_ACK: begin
-          if (una_advance) begin
-            state_new.una = s1_event.ack;
+          if (s2_una_advance) begin
+            state_new.una = s2_event.ack;
           end
-          if (wnd_take) begin
-            state_new.wnd = s1_event.wnd;
-            state_new.wl1 = s1_event.seq;
-            state_new.wl2 = s1_event.ack;
+          if (s2_wnd_take) begin
+            state_new.wnd = s2_event.wnd;
+            state_new.wl1 = s2_event.seq;
+            state_new.wl2 = s2_event.ack;
           end
-          state_write = una_advance || wnd_take;
-          changed = una_advance || (wnd_take && s1_event.wnd != state.wnd);
+          state_write = s2_una_advance || s2_wnd_take;
         end
         EV_COMMIT: begin
-          snd_nxt_new = s1_event.ack;
-          changed = s1_event.ack != snd_nxt;
+          snd_nxt_new = s2_event.ack;
+          nxt_write   = 1'b1;
         end
         EV_INSTALL: begin
-          state_new.una = s1_event.ack;
-          state_new.wnd = s1_event.wnd;
-          state_new.wl1 = s1_event.seq;
-          state_new.wl2 = s1_event.ack;
-          snd_nxt_new = s1_install.snd_nxt;
+          state_new.una = s2_event.ack;
+          state_new.wnd = s2_event.wnd;
+          state_new.wl1 = s2_event.seq;
+          state_new.wl2 = s2_event.ack;
+          snd_nxt_new = s2_install.snd_nxt;
           state_write = 1'b1;
-          changed = 1'b1;
+          nxt_write = 1'b1;
         end
         default: ;
       endcase
@@ -379,18 +477,7 @@ module gsk_tcp_tx_event
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fwd_valid_r <= 1'b0;
-    end else begin
-      fwd_valid_r <= state_write;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (state_write) begin
-      fwd_session_r <= s1_event.session;
-      fwd_state_r   <= state_new;
-    end
+    fwd_state_r <= state_new;
   end
 
   // session flops
@@ -399,17 +486,17 @@ module gsk_tcp_tx_event
       installed_r <= '0;
       written_r <= '0;
       back_r <= '0;
-    end else if (s1_valid) begin
-      case (s1_event.kind)
+    end else if (s2_valid) begin
+      case (s2_event.kind)
         EV_INSTALL: begin
-          installed_r[s1_event.session] <= 1'b1;
-          written_r[s1_event.session] <= 1'b1;
-          back_r[s1_event.session] <= 1'b0;
+          installed_r[s2_event.session] <= 1'b1;
+          written_r[s2_event.session] <= 1'b1;
+          back_r[s2_event.session] <= 1'b0;
         end
-        EV_REMOVE: installed_r[s1_event.session] <= 1'b0;
+        EV_REMOVE: installed_r[s2_event.session] <= 1'b0;
         EV_ACK: begin
           if (wnd_back) begin
-            back_r[s1_event.session] <= 1'b1;
+            back_r[s2_event.session] <= 1'b1;
           end
         end
         default:   ;
@@ -418,17 +505,14 @@ module gsk_tcp_tx_event
   end
 
   always_ff @(posedge i_clk) begin
-    if (s1_valid && (s1_event.kind == EV_COMMIT || s1_event.kind == EV_INSTALL)) begin
-      snd_nxt_r[s1_event.session] <= snd_nxt_new;
+    if (nxt_write) begin
+      snd_nxt_r[s2_event.session] <= snd_nxt_new;
     end
-    if (s1_valid && s1_event.kind == EV_INSTALL) begin
-      port_r[s1_event.session] <= s1_install.port;
-      wscale_r[s1_event.session] <= s1_install.wscale;
-      tuple_r[s1_event.session] <= s1_install.tuple;
-      base_r[s1_event.session] <= '{
-          ip: csum_fold19(s1_install.ip_sum),
-          tcp: csum_fold19(s1_install.tcp_sum)
-      };
+    if (s2_valid && s2_event.kind == EV_INSTALL) begin
+      port_r[s2_event.session]   <= s2_install.port;
+      wscale_r[s2_event.session] <= s2_install.wscale;
+      tuple_r[s2_event.session]  <= s2_install.tuple;
+      base_r[s2_event.session]   <= '{ip: csum_fold19(s2_ip_sum), tcp: csum_fold19(s2_tcp_sum)};
     end
   end
 
@@ -437,14 +521,14 @@ module gsk_tcp_tx_event
   assign o_tuple = tuple_r;
   assign o_base = base_r;
 
-  assign o_install_valid = s1_valid && s1_event.kind == EV_INSTALL;
+  assign o_install_valid = s2_valid && s2_event.kind == EV_INSTALL;
   assign o_install = '{
-          session: s1_event.session,
-          snd_nxt: s1_install.snd_nxt,
-          rcv_nxt: s1_install.rcv_nxt
+          session: s2_event.session,
+          snd_nxt: s2_install.snd_nxt,
+          rcv_nxt: s2_install.rcv_nxt
       };
 
-  // s2: outputs
+  // outputs, registered
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -454,14 +538,14 @@ module gsk_tcp_tx_event
       o_stat <= '0;
     end else begin
       o_wnd_upd_valid <= changed;
-      o_dupack_valid <= dup_ack;
-      o_force_valid <= is_ack && ack_ahead;
+      o_dupack_valid <= s2_dup_ack;
+      o_force_valid <= s2_ack_ahead;
       o_stat <= '0;
-      o_stat[CST_ACK_EVT] <= s1_valid && s1_event.kind == EV_ACK;
-      o_stat[CST_ACK_OLD] <= is_ack && ack_old;
-      o_stat[CST_ACK_AHEAD] <= is_ack && !ack_old && ack_ahead;
-      o_stat[CST_DUP_ACK] <= dup_ack;
-      o_stat[CST_WND_UPD] <= wnd_take;
+      o_stat[CST_ACK_EVT] <= s2_valid && s2_event.kind == EV_ACK;
+      o_stat[CST_ACK_OLD] <= s2_ack_old;
+      o_stat[CST_ACK_AHEAD] <= s2_ack_ahead;
+      o_stat[CST_DUP_ACK] <= s2_dup_ack;
+      o_stat[CST_WND_UPD] <= s2_wnd_take;
       o_stat[CST_WND_BACK] <= wnd_back;
     end
   end
@@ -469,18 +553,18 @@ module gsk_tcp_tx_event
   always_ff @(posedge i_clk) begin
     if (changed) begin
       o_wnd_upd <= '{
-          session: s1_event.session,
+          session: s2_event.session,
           snd_una: state_new.una,
           snd_wnd: state_new.wnd,
           snd_nxt: snd_nxt_new,
-          una_moved: una_advance
+          una_moved: s2_una_advance
       };
     end
-    if (dup_ack) begin
-      o_dupack <= s1_event.session;
+    if (s2_dup_ack) begin
+      o_dupack <= s2_event.session;
     end
-    if (is_ack) begin
-      o_force <= s1_event.session;
+    if (s2_is_ack) begin
+      o_force <= s2_event.session;
     end
   end
 
@@ -492,7 +576,7 @@ module gsk_tcp_tx_event
   ) u_readback_ram (
       .i_clk    (i_clk),
       .i_wr_en  (state_write),
-      .i_wr_addr(s1_event.session),
+      .i_wr_addr(s2_event.session),
       .i_wr_data(state_new),
       .i_rd_en  (i_rd_valid),
       .i_rd_addr(i_rd_session),
@@ -574,7 +658,15 @@ module gsk_tcp_tx_event
   ));
 
   dupack_changes_nothing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dup_ack |-> !changed);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_dup_ack |-> !changed);
+
+  seq_compare_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) is_ack |-> ack_old == seq_lt(
+      s1_event.ack, state.una
+  ) && ack_ahead == seq_lt(
+      snd_nxt, s1_event.ack
+  ));
+
 `endif
 
 endmodule

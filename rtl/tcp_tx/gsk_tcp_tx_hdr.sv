@@ -39,7 +39,7 @@ module gsk_tcp_tx_hdr
     output done_evt_t                     o_done,
     output logic                          o_commit_valid,
     output commit_t                       o_commit,
-    output logic       [NUM_SESSIONS-1:0] o_covered
+    output logic       [NUM_SESSIONS-1:0] o_busy
 );
 
   // frames from grant until both their header is out and their done has come
@@ -60,13 +60,23 @@ module gsk_tcp_tx_hdr
   sess_t                                    grant_session;
   frame_t                                   frame_in;
 
+  // session fields, read the cycle after the grant
+  logic                                     fill_valid_r;
+  logic       [           FRAME_W-1:0]      fill_slot_r;
+  sess_t                                    fill_session_r;
+  logic                                     fill_new_r;
+  logic                                     fill_ack_class_r;
+  seq_t                                     fill_seq_end;
+  seq_t                                     fill_ack;
+  seq_t                                     fill_wire_nxt;
+
   // payload sums in grant order
   logic                                     psum_slot_valid;
   logic       [           FRAME_W-1:0]      psum_slot;
   logic                                     psum_wait_ready;
   logic       [             FRAME_W:0]      psum_wait_count;
 
-  // sums, two stages after the grant
+  // sums, two stages after the session fields
   logic                                     prep1_valid_r;
   logic       [           FRAME_W-1:0]      prep1_slot_r;
   frame_t                                   prep1_frame;
@@ -124,9 +134,10 @@ module gsk_tcp_tx_hdr
   always_comb begin
     frame_in.class_id = i_grant.class_id;
     frame_in.session = grant_session;
-    frame_in.ack = i_rcv_nxt[grant_session];
-    frame_in.wnd = i_rcv_wnd[grant_session];
-    frame_in.prev_ack = i_ack_sent[grant_session];
+    frame_in.ack = '0;
+    frame_in.wnd = '0;
+    frame_in.prev_ack = '0;
+    frame_in.seq_end = '0;
     frame_in.vlan = i_vlan.tag_en;
     case (i_grant.class_id)
       CLS_NEW: begin
@@ -140,19 +151,42 @@ module gsk_tcp_tx_hdr
         frame_in.psum = i_rtx_req.psum;
       end
       default: begin
-        frame_in.seq  = i_wire_nxt[grant_session];
+        frame_in.seq  = '0;
         frame_in.len  = '0;
         frame_in.psum = '0;
       end
     endcase
   end
 
-  assign o_grant_valid = take;
+  // Per-session fields are read one cycle after the grant, from the
+  // registered session, to keep the grant input off the session muxes.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_valid_r <= 1'b0;
+    end else begin
+      fill_valid_r <= take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      fill_slot_r <= wr_ptr_r;
+      fill_session_r <= grant_session;
+      fill_new_r <= i_grant.class_id == CLS_NEW;
+      fill_ack_class_r <= i_grant.class_id == CLS_ACK;
+    end
+  end
+
+  assign fill_ack = i_rcv_nxt[fill_session_r];
+  assign fill_wire_nxt = i_wire_nxt[fill_session_r];
+  assign fill_seq_end = frame_r[fill_slot_r].seq + seq_t'(frame_r[fill_slot_r].len);
+
+  assign o_grant_valid = fill_valid_r;
   assign o_grant = '{
-          session: grant_session,
-          new_seg: i_grant.class_id == CLS_NEW,
-          ack: frame_in.ack,
-          seq_end: i_tx_req.seq + seq_t'(i_tx_req.len)
+          session: fill_session_r,
+          new_seg: fill_new_r,
+          ack: fill_ack,
+          seq_end: fill_seq_end
       };
 
   gsk_fifo #(
@@ -181,9 +215,12 @@ module gsk_tcp_tx_hdr
     i_rtx_req.first_block,
     i_tx_done.reason,
     prep1_frame.prev_ack,
+    prep1_frame.seq_end,
     prep1_frame.vlan,
     prep1_frame.psum,
     head.prev_ack,
+    head.seq_end,
+    done_frame.len,
     done_frame.wnd,
     done_frame.vlan,
     done_frame.psum
@@ -244,6 +281,16 @@ module gsk_tcp_tx_hdr
     if (take) begin
       frame_r[wr_ptr_r] <= frame_in;
     end
+    if (fill_valid_r) begin
+      frame_r[fill_slot_r].ack <= fill_ack;
+      frame_r[fill_slot_r].wnd <= i_rcv_wnd[fill_session_r];
+      frame_r[fill_slot_r].prev_ack <= i_ack_sent[fill_session_r];
+      frame_r[fill_slot_r].seq_end <= fill_seq_end;
+      if (fill_ack_class_r) begin
+        frame_r[fill_slot_r].seq <= fill_wire_nxt;
+        frame_r[fill_slot_r].seq_end <= fill_wire_nxt;
+      end
+    end
     if (i_psum_valid && psum_slot_valid) begin
       frame_r[psum_slot].psum <= i_psum;
     end
@@ -260,14 +307,14 @@ module gsk_tcp_tx_hdr
       prep1_valid_r <= 1'b0;
       prep2_valid_r <= 1'b0;
     end else begin
-      prep1_valid_r <= take;
+      prep1_valid_r <= fill_valid_r;
       prep2_valid_r <= prep1_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (take) begin
-      prep1_slot_r <= wr_ptr_r;
+    if (fill_valid_r) begin
+      prep1_slot_r <= fill_slot_r;
     end
     if (prep1_valid_r) begin
       prep2_slot_r <= prep1_slot_r;
@@ -411,16 +458,19 @@ module gsk_tcp_tx_hdr
   assign o_commit = '{
           session: done_frame.session,
           seq: done_frame.seq,
-          seq_end: done_frame.seq + seq_t'(done_frame.len)
+          seq_end: done_frame.seq_end
       };
 
-  // a frame that carries the current acknowledgment makes another one useless
+  // sessions with a frame granted now or granted and not yet ended
   always_comb begin
-    o_covered = '0;
+    o_busy = '0;
     for (int i = 0; i < FRAMES; i++) begin
-      if (valid_r[i] && !done_r[i] && frame_r[i].ack == i_rcv_nxt[frame_r[i].session]) begin
-        o_covered[frame_r[i].session] = 1'b1;
+      if (valid_r[i] && !done_r[i]) begin
+        o_busy[frame_r[i].session] = 1'b1;
       end
+    end
+    if (take) begin
+      o_busy[grant_session] = 1'b1;
     end
   end
 
@@ -488,6 +538,10 @@ module gsk_tcp_tx_hdr
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r[i] && !psum_known_r[i] |-> psum_wait_r[i] < 4'(PSUM_MAX_WAIT));
   end
+
+  done_after_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_take |-> !(fill_valid_r && fill_slot_r == done_ptr_r));
 
   done_has_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

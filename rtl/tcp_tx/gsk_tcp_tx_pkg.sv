@@ -78,6 +78,7 @@ package gsk_tcp_tx_pkg;
     tx_class_e   class_id;
     sess_t       session;
     seq_t        seq;
+    seq_t        seq_end;
     seg_len_t    len;
     seq_t        ack;
     logic [15:0] wnd;
@@ -90,6 +91,27 @@ package gsk_tcp_tx_pkg;
     logic [3:0] limited;
     limited = (shift > 4'(MAX_WSCALE)) ? 4'(MAX_WSCALE) : shift;
     return seq_t'(raw) << limited;
+  endfunction
+
+  // Sequence compares on the event path are built as comparator trees,
+  // because synthesis turns the subtract of seq_lt into a ripple chain.
+  function automatic logic below_tree(input seq_t a, input seq_t b);
+    seq_t lower;
+    seq_t equal;
+    lower = ~a & b;
+    equal = ~(a ^ b);
+    for (int width = 1; width < SEQ_W; width = width * 2) begin
+      for (int i = 0; i + width < SEQ_W; i = i + 2 * width) begin
+        lower[i] = lower[i+width] | (equal[i+width] & lower[i]);
+        equal[i] = equal[i+width] & equal[i];
+      end
+    end
+    return lower[0];
+  endfunction
+
+  // a before b modulo 2^32, as seq_lt
+  function automatic logic seq_before(input seq_t a, input seq_t b);
+    return a[SEQ_W-1] ^ b[SEQ_W-1] ^ below_tree({1'b0, a[SEQ_W-2:0]}, {1'b0, b[SEQ_W-2:0]});
   endfunction
 
   // end-around fold of a sum of up to eight 16-bit words

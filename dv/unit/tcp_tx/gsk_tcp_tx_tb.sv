@@ -7,6 +7,8 @@ module gsk_tcp_tx_tb;
   localparam int TRAFFIC_SESSIONS = 12;
   localparam int HISTORY = 8;
   localparam int MAX_OUTSTANDING = 2;
+  // frames sent whole end this far apart on a port, as minimum frames do
+  localparam int GOOD_END_GAP = 4;
 
   // reference model of one session, as RFC 9293 and RFC 5681 describe it
 
@@ -60,6 +62,9 @@ module gsk_tcp_tx_tb;
     bit               ended;
     int               done_due;
     int               grant_cycle;
+    // directed cases: cycles offered before the grant, peer bytes at the offer
+    int               hold;
+    int               bump;
   endclass
 
   localparam int FATE_GOOD = 0;
@@ -77,6 +82,7 @@ module gsk_tcp_tx_tb;
   logic        [             7:0]       ip_ttl;
   logic                                 sess_cmd_valid;
   sess_cmd_t                            sess_cmd;
+  logic        [   NUM_PORTS-1:0]       tx_req_valid;
   tx_req_t     [   NUM_PORTS-1:0]       tx_req;
   rtx_req_t    [   NUM_PORTS-1:0]       rtx_req;
   logic        [   NUM_PORTS-1:0]       grant_valid;
@@ -115,6 +121,7 @@ module gsk_tcp_tx_tb;
       .i_ip_ttl         (ip_ttl),
       .i_sess_cmd_valid (sess_cmd_valid),
       .i_sess_cmd       (sess_cmd),
+      .i_tx_req_valid   (tx_req_valid),
       .i_tx_req         (tx_req),
       .i_rtx_req        (rtx_req),
       .i_grant_valid    (grant_valid),
@@ -149,10 +156,15 @@ module gsk_tcp_tx_tb;
   // testbench state
 
   session_t model                            [NUM_SESSIONS];
-  expect_t  expected                         [NUM_SESSIONS] [$];
-  frame_c   frames                           [   NUM_PORTS] [$];
+  expect_t  expected                         [NUM_SESSIONS]                 [$];
+  frame_c   frames                           [   NUM_PORTS]                 [$];
   ack_evt_t ack_queue                        [           $];
-  frame_c   grant_queue                      [   NUM_PORTS] [$];
+  frame_c   grant_queue                      [   NUM_PORTS]                 [$];
+  // new segment offered by the scheduler, granted once its hold is over
+  frame_c   offer                            [   NUM_PORTS];
+  int       offer_until                      [   NUM_PORTS];
+  // granted in the previous cycle, session fields read in this one
+  frame_c   filling                          [   NUM_PORTS];
   bit       drain_acks = 1'b0;
   int       cycle = 0;
 
@@ -197,6 +209,10 @@ module gsk_tcp_tx_tb;
   int       wraps_seen = 0;
   int       odd_lengths = 0;
   int       vlan_headers = 0;
+  int       held_offers = 0;
+  int       last_good_end                    [   NUM_PORTS] = '{-100, -100};
+  int       pure_acks_of                     [NUM_SESSIONS];
+  frame_c   last_pure_ack                    [NUM_SESSIONS];
 
   // helpers
 
@@ -240,22 +256,23 @@ module gsk_tcp_tx_tb;
     return {16'd0, raw} << (shift > 14 ? 14 : shift);
   endfunction
 
-  function automatic bit wire_busy(int s, int port, output bit [31:0] seq_end);
-    seq_end = model[s].nxt;
-    for (int i = 0; i < frames[port].size(); i++) begin
-      if (frames[port][i].session == s && frames[port][i].cls == CLS_NEW && !frames[port][i].ended) begin
-        seq_end = frames[port][i].seq + 32'(frames[port][i].len);
-        return 1'b1;
-      end
+  // snd_nxt past the new segments granted on the port ahead of frame f
+  function automatic bit [31:0] wire_seq(frame_c f);
+    bit [31:0] seq_end = model[f.session].nxt;
+    for (int i = 0; i < frames[f.port].size() && frames[f.port][i] != f; i++) begin
+      if (frames[f.port][i].session == f.session && frames[f.port][i].cls == CLS_NEW &&
+          !frames[f.port][i].ended)
+        seq_end = frames[f.port][i].seq + 32'(frames[f.port][i].len);
     end
-    return 1'b0;
+    return seq_end;
   endfunction
 
-  function automatic bit covered(int s);
+  // a new segment offered, or any frame granted and not ended, carries the ACK
+  function automatic bit held(int s);
     for (int p = 0; p < NUM_PORTS; p++) begin
+      if (tx_req_valid[p] && int'(tx_req[p].session) == s) return 1'b1;
       for (int i = 0; i < frames[p].size(); i++) begin
-        if (!frames[p][i].ended && frames[p][i].cls != CLS_RAW && frames[p][i].session == s &&
-            frames[p][i].ack == rcv_nxt[s])
+        if (!frames[p][i].ended && frames[p][i].cls != CLS_RAW && frames[p][i].session == s)
           return 1'b1;
       end
     end
@@ -263,8 +280,7 @@ module gsk_tcp_tx_tb;
   endfunction
 
   function automatic bit is_due(int s);
-    return model[s].installed && !covered(s) &&
-        (model[s].ack_sent != rcv_nxt[s] || model[s].forced);
+    return model[s].installed && !held(s) && (model[s].ack_sent != rcv_nxt[s] || model[s].forced);
   endfunction
 
   function automatic int outstanding(int port);
@@ -275,6 +291,7 @@ module gsk_tcp_tx_tb;
 
   function automatic bit session_busy(int s);
     for (int p = 0; p < NUM_PORTS; p++) begin
+      if (offer[p] != null && offer[p].session == s) return 1'b1;
       for (int i = 0; i < frames[p].size(); i++)
       if (frames[p][i].session == s && !frames[p][i].ended) return 1'b1;
     end
@@ -467,13 +484,14 @@ module gsk_tcp_tx_tb;
   endtask
 
   // frame end as the mac reports it
-  task automatic model_done(frame_c f);
+  task automatic model_done(frame_c f, frame_c granted_now);
     bit younger = 1'b0;
     int s = f.session;
     f.ended = 1'b1;
     if (f.cls == CLS_RAW) return;
     for (int i = 0; i < frames[f.port].size(); i++) begin
-      if (!frames[f.port][i].ended && frames[f.port][i].session == s && frames[f.port][i].cls != CLS_RAW)
+      if (!frames[f.port][i].ended && frames[f.port][i].session == s &&
+          frames[f.port][i].cls != CLS_RAW && frames[f.port][i] != granted_now)
         younger = 1'b1;
     end
     if (f.fate == FATE_GOOD) begin
@@ -494,6 +512,7 @@ module gsk_tcp_tx_tb;
   // monitor, at the clock edge
 
   bit [NUM_PORTS-1:0][NUM_SESSIONS-1:0] due_now;
+  bit [NUM_PORTS-1:0][NUM_SESSIONS-1:0] urgent_now;
 
   always @(posedge clk) begin
     cycle++;
@@ -506,51 +525,61 @@ module gsk_tcp_tx_tb;
   task automatic monitor_cycle();
     frame_c granted[NUM_PORTS];
 
-    // ack due ahead of this edge
+    // ack due ahead of this edge; an ACK above snd_nxt forces one only once
+    // it has passed the event pipeline, so such a session waits to be counted
     for (int s = 0; s < session_count; s++) begin
-      due_now[model[s].port][s]  = is_due(s);
+      due_now[model[s].port][s] = is_due(s);
       due_now[!model[s].port][s] = 1'b0;
+      urgent_now[model[s].port][s] = due_now[model[s].port][s] &&
+          !(model[s].ack_sent == rcv_nxt[s] && cycle < model[s].last_ahead + HISTORY);
+      urgent_now[!model[s].port][s] = 1'b0;
       if (due_now[model[s].port][s]) model[s].last_due = cycle;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (ack_req_valid[p] && offer_start[p] < 0) offer_start[p] = cycle;
-      if (due_now[p] != '0) due_run[p]++;
+      if (urgent_now[p] != '0) due_run[p]++;
       else due_run[p] = 0;
       if (due_run[p] > HISTORY && !ack_req_valid[p] && cycle > last_ack_grant[p] + 2)
         $fatal(1, "port %0d has had an ACK due for %0d cycles but offers none", p, due_run[p]);
       if (due_run[p] > HISTORY) offers_checked++;
     end
 
-    // grants sample the state ahead of this edge
+    // fields of last cycle's grants, read ahead of this edge
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      frame_c f = filling[p];
+      if (f != null) begin
+        f.ack = rcv_nxt[f.session];
+        f.wnd = rcv_wnd[f.session];
+        f.prev_ack = model[f.session].ack_sent;
+        if (f.cls == CLS_ACK) f.seq = wire_seq(f);
+      end
+    end
+
     for (int p = 0; p < NUM_PORTS; p++) begin
       granted[p] = null;
       if (grant_valid[p]) begin
         granted[p] = frames[p][$];
+        if (granted[p].cls == CLS_NEW && !tx_req_valid[p])
+          $fatal(1, "test granted a new segment that was not offered");
         if (granted[p].cls == CLS_ACK) begin
           // the choice among due sessions is the design's own, checked here
           int s = int'(u_dut.u_ack.o_pick[p]);
-          bit [31:0] seq_end;
           if (!ack_req_valid[p]) $fatal(1, "test granted an ACK that was not offered");
           if (!model[s].installed || model[s].port != p[0])
             $fatal(1, "pure ACK on port %0d for session %0d of another port", p, s);
           if (model[s].last_due < offer_start[p] - HISTORY &&
               model[s].last_ahead < offer_start[p] - HISTORY)
             $fatal(1, "pure ACK for session %0d, which had no ACK due", s);
-          void'(wire_busy(s, p, seq_end));
           granted[p].session = s;
-          granted[p].seq = seq_end;
           model_stat[CST_PURE_ACK]++;
+          pure_acks_of[s]++;
+          last_pure_ack[s]  = granted[p];
           last_ack_grant[p] = cycle;
-        end
-        if (granted[p].cls != CLS_RAW) begin
-          granted[p].prev_ack = model[granted[p].session].ack_sent;
-          granted[p].ack = rcv_nxt[granted[p].session];
-          granted[p].wnd = rcv_wnd[granted[p].session];
         end
       end
     end
 
-    // frame ends, then the grants, then the ack event
+    // frame ends, then the fields read this cycle, then the ack event
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (tx_done_valid[p]) begin
         frame_c f;
@@ -562,14 +591,14 @@ module gsk_tcp_tx_tb;
           end
         end
         if (f == null) $fatal(1, "done with no frame");
-        model_done(f);
+        if (f == filling[p]) $fatal(1, "test ended a frame in the cycle after its grant");
+        model_done(f, granted[p]);
       end
     end
 
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (granted[p] != null && granted[p].cls != CLS_RAW) begin
-        model[granted[p].session].ack_sent = granted[p].ack;
-      end
+      if (filling[p] != null) model[filling[p].session].ack_sent = filling[p].ack;
+      filling[p] = (granted[p] != null && granted[p].cls != CLS_RAW) ? granted[p] : null;
     end
 
     if (ack_evt_valid && ack_evt_ready) model_ack(ack_evt);
@@ -678,10 +707,15 @@ module gsk_tcp_tx_tb;
       drive_cycle();
     end else begin
       ack_evt_valid <= 1'b0;
+      tx_req_valid  <= '0;
     end
   end
 
   task automatic drive_cycle();
+    // the whole vector is assigned here, because Verilator loses bit
+    // assignments made to it in a loop in the same cycle
+    tx_req_valid <= {offer[1] != null, offer[0] != null};
+
     // ack events
     if (!(ack_evt_valid && !ack_evt_ready)) begin
       ack_evt_valid <= 1'b0;
@@ -737,6 +771,8 @@ module gsk_tcp_tx_tb;
         if (f.cls == CLS_RAW) ready = cycle >= f.done_due;
         else if (f.hdr_done) ready = cycle >= f.done_due;
         else ready = early_abort && f.fate == FATE_ABORT && f.beats_seen > 2 && chance(20);
+        if (f.fate == FATE_GOOD && cycle < last_good_end[p] + GOOD_END_GAP) ready = 1'b0;
+        if (ready && f.fate == FATE_GOOD) last_good_end[p] = cycle;
         if (ready) begin
           tx_done_valid[p] <= 1'b1;
           tx_done[p] <= '{
@@ -768,6 +804,34 @@ module gsk_tcp_tx_tb;
     return f;
   endfunction
 
+  task automatic put_offer(int p, frame_c f);
+    tx_req[p] <= '{
+        is_hseg: 1'b0,
+        session: sess_t'(f.session),
+        entry: entry_t'($urandom),
+        copy: 1'($urandom),
+        tpl: tpl_t'($urandom),
+        patch_cnt: '0,
+        seq: f.seq,
+        len: seg_len_t'(f.len),
+        hslot: '0,
+        hsum: csum_t'($urandom)
+    };
+    tx_req_valid[p] <= 1'b1;
+  endtask
+
+  // a hold of 0 grants in the first cycle of the offer
+  task automatic make_offer(int p, frame_c f, int hold);
+    if (hold == 0) begin
+      issue(p, f);
+      return;
+    end
+    put_offer(p, f);
+    offer[p] = f;
+    offer_until[p] = cycle + hold;
+    held_offers++;
+  endtask
+
   task automatic issue(int p, frame_c f);
     if (f.cls == CLS_NEW) begin
       f.psum_sent = 1'b0;
@@ -776,18 +840,8 @@ module gsk_tcp_tx_tb;
         if (frames[p][i].cls == CLS_NEW && !frames[p][i].psum_sent && frames[p][i].psum_due >= f.psum_due)
           f.psum_due = frames[p][i].psum_due + 1;
       end
-      tx_req[p] <= '{
-          is_hseg: 1'b0,
-          session: sess_t'(f.session),
-          entry: entry_t'($urandom),
-          copy: 1'($urandom),
-          tpl: tpl_t'($urandom),
-          patch_cnt: '0,
-          seq: f.seq,
-          len: seg_len_t'(f.len),
-          hslot: '0,
-          hsum: csum_t'($urandom)
-      };
+      if (offer[p] == f) offer[p] = null;
+      else put_offer(p, f);
     end
     if (f.cls == CLS_RETX) begin
       rtx_req[p] <= '{
@@ -809,8 +863,15 @@ module gsk_tcp_tx_tb;
     int s;
     frame_c f;
     if (outstanding(p) >= MAX_OUTSTANDING) return;
-    if (grant_queue[p].size() > 0) begin
-      issue(p, grant_queue[p].pop_front());
+    if (offer[p] != null && cycle >= offer_until[p]) begin
+      issue(p, offer[p]);
+      return;
+    end
+    if (offer[p] == null && grant_queue[p].size() > 0) begin
+      f = grant_queue[p].pop_front();
+      if (f.bump != 0) rcv_nxt[f.session] <= rcv_nxt[f.session] + 32'(f.bump);
+      if (f.cls == CLS_NEW) make_offer(p, f, f.hold);
+      else issue(p, f);
       return;
     end
     if (drain_acks && ack_req_valid[p]) begin
@@ -829,7 +890,7 @@ module gsk_tcp_tx_tb;
     end else if (chance(raw_percent)) begin
       f = new_frame(p, CLS_RAW);
       f.session = -1;
-    end else begin
+    end else if (offer[p] == null) begin
       for (int i = 0; i < traffic_count; i++) begin
         if (model[i].installed && model[i].port == p[0] && !session_busy(
                 i
@@ -859,9 +920,11 @@ module gsk_tcp_tx_tb;
         f.seq = model[s].nxt;
         f.len = rand_range(1, room > 1460 ? 1460 : int'(room));
         f.psum = payload_sum(f.len);
+        make_offer(p, f, rand_range(0, 6));
+        return;
       end
-      f.ack = rcv_nxt[s];
-      f.wnd = rcv_wnd[s];
+    end else begin
+      return;
     end
     issue(p, f);
   endtask
@@ -987,8 +1050,8 @@ module gsk_tcp_tx_tb;
         0
     ) + outstanding(
         1
-    ) != 0 || ack_queue.size() != 0 || ack_evt_valid || ack_req_valid != '0 ||
-        frames[0].size() + frames[1].size() != 0 || waited < 10) begin
+    ) != 0 || ack_queue.size() != 0 || ack_evt_valid || ack_req_valid != '0 || offer[0] != null ||
+        offer[1] != null || frames[0].size() + frames[1].size() != 0 || waited < 10) begin
       @(negedge clk);
       if (outstanding(0) + outstanding(1) == 0 && !ack_evt_valid) waited++;
       else waited = 0;
@@ -1030,6 +1093,8 @@ module gsk_tcp_tx_tb;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       frames[p].delete();
+      offer[p] = null;
+      filling[p] = null;
       offer_start[p] = -1;
       due_run[p] = 0;
     end
@@ -1045,6 +1110,7 @@ module gsk_tcp_tx_tb;
 
   task automatic apply_reset(int cycles);
     rst_n <= 1'b0;
+    tx_req_valid <= '0;
     sess_cmd_valid <= 1'b0;
     rd_valid <= 1'b0;
     repeat (cycles) @(negedge clk);
@@ -1157,6 +1223,88 @@ module gsk_tcp_tx_tb;
     check_stats();
   endtask
 
+  function automatic frame_c queued_segment(int s, int len, int hold, int bump);
+    frame_c f;
+    int p = int'(model[s].port);
+    f = new_frame(p, CLS_NEW);
+    f.fate = FATE_GOOD;
+    f.session = s;
+    f.seq = model[s].nxt;
+    f.len = len;
+    f.psum = payload_sum(len);
+    f.hold = hold;
+    f.bump = bump;
+    grant_queue[p].push_back(f);
+    return f;
+  endfunction
+
+  task automatic expect_no_ack_offer(int p, frame_c f, string what);
+    while (!f.ended) begin
+      @(negedge clk);
+      if (ack_req_valid[p]) $fatal(1, "pure ACK offered on port %0d while %s", p, what);
+    end
+  endtask
+
+  // ACK class against new segments of the same session
+  task automatic directed_offer();
+    frame_c f;
+    frame_c ack;
+    int acks_before;
+    int waited;
+
+    foreach (pure_acks_of[i]) pure_acks_of[i] = 0;
+
+    // peer data arrives in the cycle the segment is offered: its header acks it
+    f = queued_segment(4, 300, 12, 55);
+    expect_no_ack_offer(0, f, "a segment of the due session is offered or on the wire");
+    repeat (12) begin
+      @(negedge clk);
+      if (ack_req_valid[0]) $fatal(1, "pure ACK offered after a segment carried the ACK");
+    end
+    if (pure_acks_of[4] != 0 || model[4].ack_sent != rcv_nxt[4])
+      $fatal(1, "segment header did not carry the pending ACK");
+    drain();
+
+    // peer data arrives while the segment is on the wire: one pure ACK after it
+    f = queued_segment(7, 600, 3, 0);
+    while (f.beats_seen == 0) @(negedge clk);
+    @(negedge clk);
+    rcv_nxt[7] <= rcv_nxt[7] + 32'd99;
+    expect_no_ack_offer(1, f, "the segment that misses the new data is on the wire");
+    waited = 0;
+    while (!(ack_req_valid[1] && u_dut.u_ack.o_pick[1] == sess_t'(7))) begin
+      @(negedge clk);
+      if (++waited > HISTORY) $fatal(1, "no pure ACK after the segment ended");
+    end
+    drain();
+    if (pure_acks_of[7] != 1 || last_pure_ack[7].ack != rcv_nxt[7])
+      $fatal(1, "expected one pure ACK for the data that arrived on the wire");
+
+    // a pure ACK already offered goes out behind a segment granted ahead of it
+    acks_before = pure_acks_of[4];
+    rcv_nxt[4] <= rcv_nxt[4] + 32'd33;
+    waited = 0;
+    while (!(ack_req_valid[0] && u_dut.u_ack.o_pick[0] == sess_t'(4))) begin
+      @(negedge clk);
+      if (++waited > HISTORY) $fatal(1, "no pure ACK offered for peer data");
+    end
+    f = queued_segment(4, 120, 0, 0);
+    ack = new_frame(0, CLS_ACK);
+    ack.fate = FATE_GOOD;
+    grant_queue[0].push_back(ack);
+    while (!(f.ended && ack.ended)) @(negedge clk);
+    if (pure_acks_of[4] != acks_before + 1 || ack.session != 4 || ack.seq != f.seq + 32'(f.len))
+      $fatal(
+          1,
+          "pure ACK behind a granted segment has sequence %h, expected %h",
+          ack.seq,
+          f.seq + 32'(f.len)
+      );
+    drain();
+    check_all_readback();
+    check_stats();
+  endtask
+
   task automatic random_phase(int cycles, bit with_reset);
     int reset_at = with_reset ? rand_range(cycles / 4, cycles / 2) : -1;
     traffic_on = 1;
@@ -1186,6 +1334,7 @@ module gsk_tcp_tx_tb;
   initial begin
     sess_cmd_valid = 1'b0;
     sess_cmd = '0;
+    tx_req_valid = '0;
     tx_req = '0;
     rtx_req = '0;
     grant_valid = '0;
@@ -1219,6 +1368,7 @@ module gsk_tcp_tx_tb;
     check_all_readback();
 
     directed();
+    directed_offer();
 
     random_phase(20000, 1'b0);
     early_abort   = 1'b1;
@@ -1237,7 +1387,7 @@ module gsk_tcp_tx_tb;
 
     if (headers_checked < 1000 || pure_acks_checked < 20 || updates_checked < 500 ||
         dupacks_checked < 3 || readbacks_checked < 4 * NUM_SESSIONS || stats_checked < 4 ||
-        offers_checked == 0 || commits_seen < 100 || rollbacks_seen < 10 || resets_done == 0 ||
+        offers_checked == 0 || held_offers < 100 || commits_seen < 100 || rollbacks_seen < 10 || resets_done == 0 ||
         wraps_seen == 0 || odd_lengths < 10 || vlan_headers < 10)
       $fatal(
           1,

@@ -1,0 +1,225 @@
+TCP transmit
+============
+
+``gsk_tcp_tx`` owns the send state of the 64 sessions and writes the
+Ethernet, IPv4 and TCP header of every frame that the two order ports send
+for a session. One event pipeline applies every change to the send state.
+Each port has its own header pipeline, and one ACK unit decides which
+sessions need a pure ACK.
+
+Session state
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Storage
+     - Written by
+   * - ``snd_una``, ``snd_wnd``, ``snd_wl1``, ``snd_wl2``
+     - 64 x 128 1R1W RAM, with a second copy for readback
+     - event pipeline
+   * - ``snd_nxt``, installed, port, window scale, 4-tuple
+     - flip-flops
+     - event pipeline
+   * - IP and TCP base sums
+     - flip-flops
+     - event pipeline, at install
+   * - ``ack_sent``
+     - flip-flops
+     - header pipelines, at the grant
+   * - wire sequence (``snd_nxt`` past the new segments granted on the port)
+     - flip-flops
+     - header pipelines, at the grant and on a rollback
+   * - forced-ACK flag
+     - flip-flops
+     - ACK unit
+
+The IP base sum covers the version, DF, TTL, protocol and both addresses,
+and the TCP base sum covers the pseudo-header addresses, the protocol and
+both ports. Both fold in the port's local IP address and the TTL at install,
+so ``LOCAL_IP`` of a port and ``IP_TTL`` must not change while a session of
+that port is installed.
+
+Event pipeline
+--------------
+
+The pipeline takes one event a cycle and has three stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - s0
+     - selects the event, reads the state RAM, scales the window of an ACK
+       event by the session's window scale
+   * - s1
+     - compares the acknowledgment, sequence and window with the state as
+       the older events leave it
+   * - s2
+     - writes the state RAM and the flip-flops, checks for a right edge
+       moved back, and registers the outputs
+
+Events that meet in one cycle are applied in this order: commits first
+(port 0, then port 1), then the ACK event, then the session command. A
+commit that arrives while an ACK event is already waiting is applied after
+that ACK, because the ACK is older. While a session command waits, no new
+ACK event is accepted, so commits alone can delay a command.
+
+The event in s1 sees the state written by the event in s2 in the same cycle
+and by the event that left s2 in the cycle before, through two forwarding
+paths. Their selects are registered as the events move up a stage, and the
+state of the event ahead is forwarded whether or not it changed. Sequence
+compares in s1 are built as comparator trees rather than subtractions.
+
+An ACK event is processed as RFC 9293 describes. The rules that decide the
+outputs are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Result
+   * - acknowledgment below ``snd_una``
+     - ignored, ``CST_ACK_OLD``
+   * - acknowledgment above ``snd_nxt``
+     - no state change, the session's forced-ACK flag is set,
+       ``CST_ACK_AHEAD``
+   * - acknowledgment in [``snd_una``, ``snd_nxt``]
+     - ``snd_una`` moves, and the window is taken under the
+       ``snd_wl1``/``snd_wl2`` rule
+   * - no data, no SYN or FIN, acknowledgment equal to ``snd_una``, window
+       unchanged, data outstanding
+     - ``o_dupack_valid``, and ``snd_una`` and ``snd_wnd`` stay
+   * - window taken with its right edge below the old one
+     - ``CST_WND_BACK``, the window is taken all the same
+
+Every change of ``snd_una``, ``snd_wnd`` or ``snd_nxt`` gives one
+``o_wnd_upd_valid`` pulse with the new values.
+
+Header pipeline
+---------------
+
+At the grant of a new segment, a retransmit or a pure ACK, the header
+pipeline of the port stores the class, the session and, for the first two,
+the sequence number and length from the offer. In the next cycle it reads the
+session's ``rcv_nxt``, receive window and ``ack_sent``, and for a pure ACK
+the wire sequence. The acknowledgment and window in the header are therefore
+the values of the cycle after the grant. ``ack_sent`` takes the new
+acknowledgment at the end of that cycle.
+
+Two stages then add the checksum terms: the TCP base sum plus length,
+sequence, acknowledgment, flags and window, and the IP base sum plus the
+total length. The header leaves as 14 beats of 4 bytes (15 with a VLAN tag).
+The TCP checksum is finished in the beat that carries it, with the payload
+sum from the order builder for a new segment or from the request for a
+retransmit. Once the first beat has been taken, every later beat is ready in
+the cycle after the one before, as long as the payload sum arrives within 8
+cycles of the grant.
+
+A pure ACK carries flags ACK only, no payload, and the sequence number
+``snd_nxt`` advanced past any new segment of the session already granted on
+the port. A new segment or a retransmit carries ACK and PSH.
+
+At the end of a frame, a new segment that was sent whole is passed to the
+event pipeline as a commit. A frame that ended aborted or cancelled sets the
+forced-ACK flag, and unless a younger frame of the session has been granted,
+restores ``ack_sent`` to its value before the grant. An aborted or cancelled
+new segment also moves the wire sequence back to its start, unless a younger
+new segment of the session has been granted.
+
+ACK-due rules
+-------------
+
+A session is due for a pure ACK when all of these hold:
+
+- it is installed,
+- ``ack_sent`` differs from ``rcv_nxt`` or its forced-ACK flag is set,
+- no new segment of the session is offered on its port,
+- no frame of the session is being granted or has been granted and not yet
+  ended.
+
+A data segment that is offered or on its way carries the acknowledgment, so
+the pure ACK waits for it. If ``rcv_nxt`` moves after such a frame was
+granted, the session is due again once the frame ends. The forced-ACK flag
+is set by an ACK event above ``snd_nxt``, by ``i_ack_force_valid`` and by a
+frame that did not end good. It is cleared by a frame that ends good and
+carries the current ``rcv_nxt``, or by an install.
+
+The due vector is registered. Each port picks among its due sessions round
+robin and raises ``o_ack_req_valid``. The offer stays up until it is granted.
+The picked session is kept while it is still due, and it is replaced by
+another due session when it no longer is. The session picked at the grant is
+the one that gets the pure ACK.
+
+Latencies
+---------
+
+Cycles are counted from the cycle of the input event. An event that waits
+behind others in the event pipeline is delayed by one cycle for each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+   * - ACK event accepted
+     - ``o_wnd_upd_valid``, ``o_dupack_valid``, ``o_stat``
+     - 4
+   * - new segment ended good (``i_tx_done_valid``)
+     - ``o_wnd_upd_valid`` of the commit
+     - 4
+   * - ``i_sess_cmd_valid``
+     - state installed or removed, ``o_wnd_upd_valid`` of an install
+     - 4
+   * - ``i_rd_valid``
+     - ``o_rd_state``
+     - 1
+   * - grant
+     - first header beat on ``o_hdr_valid``
+     - 2
+   * - session becomes due
+     - ``o_ack_req_valid``, on a port with no offer up
+     - 2
+   * - ACK event above ``snd_nxt`` accepted
+     - forced-ACK flag set
+     - 5
+
+Requirements on the neighbours
+------------------------------
+
+- The MAC grants a class only in a cycle in which it is offered, and a new
+  segment's offer (``i_tx_req_valid`` and ``i_tx_req``) is stable until
+  granted.
+- The payload sum of every granted new segment arrives in grant order,
+  within 8 cycles of the grant.
+- A frame never ends in the cycle after its grant.
+- Two frames of one port that end good are at least 4 cycles apart, which
+  every frame of minimum size ensures.
+- A session is installed on the port that carries its segments.
+
+Verification
+------------
+
+The testbench ``dv/unit/tcp_tx/gsk_tcp_tx_tb.sv`` keeps a reference model of
+each session's send state, ``ack_sent`` and forced-ACK flag, and builds every
+expected header byte independently. It drives both ports with new segments
+that are offered for a random number of cycles before the grant, retransmits,
+pure ACKs, raw frames, aborts, cancellations, header stalls, ACK events of
+every kind, peer data and forced ACKs. It resets in mid-traffic and reads
+back every session. The directed cases cover commit and rollback, old,
+duplicate, data-bearing, in-range and too-high ACK events, a reordered old
+segment, a right edge moved back, window scale 14, sequence wrap, and three
+cases of the ACK-due rules: peer data in the cycle a segment of the session
+is offered, peer data while a segment is on the wire, and a pure ACK offered
+before a new segment of the session that is granted ahead of it.
+
+The tests are listed in ``dv/unit/tcp_tx/tests.txt`` and run with
+``python3 dv/scripts/run_tests.py --list dv/unit/tcp_tx/tests.txt``. Seeds 1
+to 3 run in the simulator (seed 3 with the macro models) and seeds 1 and 4
+under Verilator.
+
+Synthesis of the unit at the slow corner (``make synth-tcp_tx``) gives a
+worst slack of 572 ps against the 3,200 ps cycle.
