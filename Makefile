@@ -11,7 +11,7 @@ TESTS ?=
 include tools/tools.mk
 
 # whole-design builds as top:file-list pairs
-BUILDS :=
+BUILDS := gsk_toe:rtl/gsk_toe.f
 
 UNITS := \
   feed_rx:gsk_feed_rx \
