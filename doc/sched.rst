@@ -19,16 +19,18 @@ Structure
      - head, tail and length of 65 queues (64 sessions and the backlog),
        next pointers of 72 nodes
    * - ``gsk_sched_head``
-     - node summaries, head kind per session, speculation test per entry
+     - template facts and speculation test per entry, node summaries, head
+       kind per session
    * - ``gsk_sched_window``
      - right edge, ``issue_nxt``, usable window and tokens per session
    * - ``gsk_sched_port``
-     - offer register, two issue slots, start stamps, ``o_wire_vrd``
+     - offer register, two issue slots, start stamps, sessions with an open
+       or failed frame, ``o_wire_vrd``
    * - ``gsk_sched_done_fifo``
      - eight done events, up to three written a cycle in source order
    * - ``gsk_trigger_sched``
      - session table, caps, host-segment slots, ready and action bits,
-       arbiters, statistics
+       arbiters, head actions, statistics
 
 Queues
 ------
@@ -36,20 +38,26 @@ Queues
 Nodes 0 to 63 are the in-flight entries. Nodes 64 to 71 are the host-segment
 slots, port 0 first, in slot order. One node is appended per cycle, with the
 dedup front first, then a session move, then a host segment, so
-``o_hseg_ready`` is low in any cycle with ``i_enq_valid`` or a move. Pops are
-made only at the head: a committed frame on each port and one head action
-per cycle, all on different queues.
+``o_hseg_ready`` is low in any cycle with ``i_enq_valid`` or a pending move.
 
-An issued entry stays at the head of its queue until its frame ends. A
-session therefore has at most one frame granted or offered at a time, and
-only that frame can roll back. After a rollback the entry is evaluated again
-at the head, which covers the switch of the active copy and a dead entry.
+A queue holds the nodes that have not been issued. A pick pops the head, and
+the node then lives in the port's offer register and issue slots until its
+frame ends. A frame that is aborted or cancelled puts its node back at the
+front of its queue, together with the frame of the same session issued
+behind it, if there is one. The returned node is evaluated again at the head,
+which covers the switch of the active copy and a dead entry. Pops come from
+the two picks and one head action, always on different queues.
 
 Head evaluation
 ---------------
 
-The head of every session is classified each cycle and registered. Entries
-are checked in this order, and the first match decides.
+For every entry the template length, slot count and enable are looked up from
+``i_tpl_info`` and registered, together with the active copy, the template
+index and the verdict cycle they were taken for. While any of these three
+differs from the live status, the entry waits. Each node is then reduced to a
+code that does not depend on its session, and the head of every session is
+classified from its node code and the session state, and registered. The
+first match in this order decides.
 
 .. list-table::
    :header-rows: 1
@@ -60,7 +68,8 @@ are checked in this order, and the first match decides.
      - unlink, ``DONE_UNLINK``
    * - active copy's session differs from the queue
      - move to the tail of that session's queue, caps checked there
-   * - ``exact_pend``, or active verdict known bad
+   * - ``exact_pend``, active verdict known bad, or template facts not yet
+       registered
      - wait
    * - active verdict good and the session is retired
      - retire with the session outcome (below)
@@ -71,47 +80,67 @@ are checked in this order, and the first match decides.
    * - anything else
      - wait
 
-Retire outcomes have this priority: ``OUT_REMOVED`` (entries queued when the
-session was removed), ``OUT_NO_SESSION``, ``OUT_CLOSING`` (after
+Retire outcomes have this priority: ``OUT_REMOVED`` (entries queued or on the
+wire when the session was removed), ``OUT_NO_SESSION``, ``OUT_CLOSING`` (after
 ``i_sess_close``), ``OUT_MALFORMED`` (malformed, or a patch count above the
 template's slots), ``OUT_TPL_DISABLED``, ``OUT_STALE``. A host segment whose
 session is removed, closing or on another port is dropped and its slot is
 released on ``o_hseg_free``.
 
 A trigger is stale once ``arrival_cyc`` plus the session's deadline is before
-``i_cycle``. The sum is taken when the entry is appended to a queue, and a
-deadline of zero turns the check off.
+``i_cycle``. The sum is taken in the cycle after the entry is appended to a
+queue, the entry is not stale until then, and a deadline of zero turns the
+check off.
+
+With ``i_spec_en`` a head with an unknown verdict may be sent when
+``verdict_cyc + 4`` is before ``i_cycle + 7`` plus the cycles from the start
+character to the first FCS byte. The 4 is the abort latency. The 7 covers the
+four register stages between the sampled ``i_cycle`` and the earliest pick,
+and the minimum of three cycles from the pick to the start character.
 
 Readiness and pick
 ------------------
 
-A send head is ready when its session is not busy, the usable window
-``snd_una + snd_wnd - issue_nxt`` is at least the segment length, the
-retransmit blocks fit (ceil((len + 16) / 64) at most ``i_free_blocks`` of the
-port, and ``i_sess_blocks`` plus these at most the block cap) and, for an
-order, a token is left. The segment length is the template length for an
-order and the staged length for a host segment. The right edge is set at
-install from ``snd_una + (snd_wnd_raw << snd_wscale)`` and from every
-``i_wnd_upd``.
+A send head is ready when the usable window ``snd_una + snd_wnd - issue_nxt``
+is at least the segment length, the retransmit blocks fit
+(ceil((len + 16) / 64) at most ``i_free_blocks`` of the port, and
+``i_sess_blocks`` plus these at most the block cap), for an order a token is
+left, and every frame of the session that is offered or granted has a certain
+outcome. A frame is certain when it is a host segment or the verdict of its
+copy is known good. A session therefore issues its next head while the
+previous frame is on the wire, but never behind a frame that can still roll
+back, so only the last issued frame of a session can be uncertain. The segment
+length is the template length for an order and the staged length for a host
+segment. The right edge is set at install from
+``snd_una + (snd_wnd_raw << snd_wscale)`` and from every ``i_wnd_upd``. Both
+are registered once before they reach the session.
 
 Ready bits are registered per port, and each port picks among them with a
-round-robin arbiter. Every change to a session (append, pop, pick, frame end,
-window update, command) holds its ready and action bits low for two cycles,
-because the head kind and the usable window are one register stage behind.
-After a grant the port does not pick for one cycle, so that
+round-robin arbiter. Every change to a session (append, pop, pick, grant,
+frame end, window update, command) holds its ready and action bits low for
+two cycles, because the head kind and the usable window are one register
+stage behind. After a grant the port does not pick for one cycle, so that
 ``i_free_blocks`` already counts the granted segment. At the pick the entry is
-checked once more (not dead, same active copy, fields in, verdict not bad),
-and a pick that fails is dropped for that cycle.
+checked once more (not dead, same active copy, fields in, verdict not bad,
+session unchanged), and a pick that fails the check, or whose session has a
+frame failing in the same cycle, is dropped for that cycle.
 
 The token bucket of every session is refilled by a sweep, one session a
-cycle, with ``token_rate`` tokens up to ``token_burst``. A committed order
-takes one token. A ``token_rate`` of zero turns the throttle off.
+cycle, with ``token_rate`` tokens up to ``token_burst``. An order takes one
+token when it is granted and gets it back if its frame is aborted or
+cancelled. A ``token_rate`` of zero turns the throttle off.
 
-With ``i_spec_en`` a head with an unknown verdict may be sent when
-``verdict_cyc + 4`` is before ``i_cycle + 6`` plus the cycles from the start
-character to the first FCS byte. The 4 is the abort latency. The 6 covers the
-three register stages ahead of the pick and the minimum of three cycles from
-the pick to the start character.
+Head actions
+------------
+
+Retire, unlink, move and drop are chosen by a round-robin arbiter over the
+registered action bits of the 64 sessions and the backlog, and carried out in
+the next cycle. The action is dropped and chosen again later if its queue or
+session changed in the cycle of the choice, or if a move meets an enqueue.
+A session is eligible only while none of its frames is offered or granted, so
+a remove or close retires the queue only after the frame on the wire has
+committed or come back to the queue. ``DONE_RETIRE`` carries ``i_ns_time`` of
+the cycle in which the action is carried out as ``ts_order``.
 
 Caps and backlog
 ----------------
@@ -119,19 +148,22 @@ Caps and backlog
 An entry appended to an installed, open session is linked only while the
 session holds fewer than ``entry_cap`` entries, the port fewer than
 ``i_port_entry_cap``, and all session queues together fewer than
-64 - ``i_entry_reserve``. Otherwise it is appended to the backlog queue. The
-backlog head is retired with ``OUT_BACKLOG`` once it is not exact-pending and
-its active verdict is good, or unlinked when dead. The backlog takes part only
-in the head-action arbiter, never in a pick, so it cannot delay the sends of
-other sessions. Entries of sessions that are not installed or are closing are
+64 - ``i_entry_reserve``. An entry counts from its append until its order is
+sent or a head action takes it off the session queue, so an issued entry
+still counts. Otherwise it is appended to the backlog queue. The backlog head
+is retired with ``OUT_BACKLOG`` once it is not exact-pending and its active
+verdict is good, or unlinked when dead. The backlog takes part only in the
+head-action arbiter, never in a pick, so it cannot delay the sends of other
+sessions. Entries of sessions that are not installed or are closing are
 linked regardless of the caps and retired at the head.
 
 Issue and done events
 ---------------------
 
 Each port tracks every granted frame of any class in grant order, at most
-two. ``i_tx_start`` stamps ``i_ns_time`` on the oldest frame not yet started,
-and a cancelled frame passes a start stamp taken for it to the next frame.
+two, and at most two new segments are offered or granted at a time.
+``i_tx_start`` stamps ``i_ns_time`` on the oldest frame not yet started, and a
+cancelled frame passes a start stamp taken for it to the next frame.
 ``i_tx_done`` ends the oldest frame. For a new segment:
 
 .. list-table::
@@ -140,17 +172,25 @@ and a cancelled frame passes a start stamp taken for it to the next frame.
    * - End
      - Action
    * - not aborted, order
-     - pop, ``DONE_SENT`` with seq, port and start time, one token taken
+     - ``DONE_SENT`` with seq, port and start time
    * - not aborted, host segment
-     - pop, slot released on ``o_hseg_free``
+     - slot released on ``o_hseg_free``
    * - aborted or cancelled
-     - ``issue_nxt`` back to the frame's sequence, entry stays at the head,
-       ``DONE_ABORT`` with the copy for an order
+     - ``issue_nxt`` back to the frame's sequence, node returned to the
+       front of its queue, token returned, ``DONE_ABORT`` with the copy for
+       an order
+
+A frame of the same session that is granted or offered behind a failed frame
+is marked failed as well, and its node goes back to the queue behind the
+failed one. ``o_wire_vrd`` reports it as known bad, so the MAC cancels or
+aborts it. Its own end moves neither ``issue_nxt`` nor the queue, and the
+session issues nothing until that end. With the MAC of this design only an
+underrun can abort a frame whose verdict is good.
 
 Done events are written into one FIFO in the order port 0, port 1, head
 action, so the events of one entry always leave in order. New picks and head
-actions stop while more than three events are queued, which leaves room for
-every frame already granted or offered.
+choices stop while more than two events are queued, which leaves room for
+every frame offered or granted and for two head actions.
 
 ``o_wire_vrd`` is registered from the verdict of the issued copy of the oldest
 granted new segment that will be outstanding in the next cycle.
@@ -175,7 +215,7 @@ Latencies
      - 1
    * - status turns retirable
      - ``o_done_valid`` (FIFO empty)
-     - 3
+     - 4
    * - ``i_ent_status`` or ``i_grant_valid``
      - ``o_wire_vrd``
      - 1
@@ -186,9 +226,39 @@ Latencies
      - ``o_stat`` pulse, later when several land together
      - 1
 
+A change of the active copy, template or verdict cycle of an entry adds one
+cycle to the first row.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/sched``) models the dedup front, TCP transmit,
+the peer and the MAC from the unit interfaces document. Besides the directed
+and random tests it checks that no offer follows an uncertain frame of its
+session, that ``ts_order`` of every ``DONE_RETIRE`` lies between the active
+copy's good verdict and the done event, and the throughput of one session
+alone on each port with more orders than the port can carry. In that test the
+MAC model starts a frame as soon as the previous one has ended, and each port
+must keep its wire busy for at least 98% of 200,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Port 0
+     - Port 1
+   * - one session per port, seed 1
+     - 100.0%
+     - 99.9%
+   * - one session per port, seed 2
+     - 99.9%
+     - 100.0%
+   * - one session per port, seed 3 (Verilator)
+     - 100.0%
+     - 100.0%
+
 Known limits
 ------------
 
-A session issues its next segment only after the previous frame has ended,
-so one session alone cannot fill a port. An offer is never withdrawn: it is
-still sent if the window moves back or the session is removed after the pick.
+An offer is never withdrawn: it is still sent if the window moves back or the
+session is removed after the pick.

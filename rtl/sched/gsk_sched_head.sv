@@ -22,27 +22,67 @@ module gsk_sched_head
     input logic [NUM_SESSIONS-1:0] i_draining,
     input logic [NUM_SESSIONS-1:0] i_port,
 
-    output head_info_t [NUM_SESSIONS-1:0] o_head_info,
-    output head_kind_e                    o_backlog_kind
+    output head_info_t  [NUM_SESSIONS-1:0] o_head_info,
+    output head_kind_e                     o_backlog_kind,
+    output node_why_e   [ NUM_ENTRIES-1:0] o_why,
+    output node_fresh_t [   NUM_NODES-1:0] o_fresh
 );
 
-  node_sum_t  [   NUM_NODES-1:0] node_sum;
-  logic       [ NUM_ENTRIES-1:0] spec_ok_r;
-  head_info_t [NUM_SESSIONS-1:0] head_info_nxt;
-  head_kind_e                    backlog_kind_nxt;
+  // template facts of each entry, one cycle behind the status
+  logic       [ NUM_ENTRIES-1:0]                  tpl_copy_r;
+  tpl_t       [ NUM_ENTRIES-1:0]                  tpl_r;
+  logic       [ NUM_ENTRIES-1:0]                  tpl_on_r;
+  seg_len_t   [ NUM_ENTRIES-1:0]                  tpl_len_r;
+  logic       [ NUM_ENTRIES-1:0][PATCH_CNT_W-1:0] tpl_slots_r;
+  fcs_cyc_t   [ NUM_ENTRIES-1:0]                  fcs_r;
+  cyc_t       [ NUM_ENTRIES-1:0]                  verdict_r;
+  cyc_t                                           cycle_ahead_r;
+  logic       [ NUM_ENTRIES-1:0]                  same_now;
+  logic       [ NUM_ENTRIES-1:0]                  same_r;
+  logic       [ NUM_ENTRIES-1:0]                  spec_ok_r;
 
-  // speculation test per entry
+  node_sum_t  [   NUM_NODES-1:0]                  node_sum;
+  logic       [ NUM_ENTRIES-1:0]                  retire_ok;
+  logic       [ NUM_ENTRIES-1:0]                  dead;
+  head_info_t [NUM_SESSIONS-1:0]                  head_info_nxt;
+  head_kind_e                                     backlog_kind_nxt;
+
+  // template lookup
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      tpl_info_t tpl;
+      tpl = i_tpl_info[i_ent_status[e].tpl];
+      tpl_copy_r[e] <= i_ent_status[e].active_copy;
+      tpl_r[e] <= i_ent_status[e].tpl;
+      tpl_on_r[e] <= tpl.enabled;
+      tpl_len_r[e] <= seg_len_t'(tpl.len);
+      tpl_slots_r[e] <= tpl.slots;
+      fcs_r[e] <= fcs_cycles(seg_len_t'(tpl.len));
+      verdict_r[e] <= i_ent_status[e].verdict_cyc;
+    end
+    cycle_ahead_r <= i_cycle + cyc_t'(SPEC_LAG_CYCLES + SPEC_START_CYCLES);
+  end
+
+  // The registered facts hold only while the active copy, its template and
+  // its verdict cycle are those they were taken from, so an entry reused or
+  // switched to its other copy waits until they catch up.
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      same_now[e] = tpl_copy_r[e] == i_ent_status[e].active_copy
+          && tpl_r[e] == i_ent_status[e].tpl && verdict_r[e] == i_ent_status[e].verdict_cyc;
+    end
+  end
+
+  // speculation test
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      same_r <= '0;
       spec_ok_r <= '0;
     end else begin
+      same_r <= same_now;
       for (int e = 0; e < NUM_ENTRIES; e++) begin
-        cyc_t verdict_by;
-        cyc_t fcs_at;
-        verdict_by = i_ent_status[e].verdict_cyc + cyc_t'(SPEC_ABORT_CYCLES);
-        fcs_at = i_cycle + cyc_t'(SPEC_LAG_CYCLES + SPEC_START_CYCLES) +
-            fcs_cycles(seg_len_t'(i_tpl_info[i_ent_status[e].tpl].len));
-        spec_ok_r[e] <= i_spec_en && cyc_before(verdict_by, fcs_at);
+        spec_ok_r[e] <= i_spec_en &&
+            cyc_before(verdict_r[e] + cyc_t'(SPEC_ABORT_CYCLES), cycle_ahead_r + cyc_t'(fcs_r[e]));
       end
     end
   end
@@ -55,103 +95,108 @@ module gsk_sched_head
       ent_status_t  status;
       copy_status_t active;
       // verilator lint_on UNUSEDSIGNAL
-      tpl_info_t    tpl;
+      logic         good;
+      logic         hold;
+      logic         spec;
+      logic         send;
+      node_why_e    why;
+
       status = i_ent_status[e];
       active = status.copy[status.active_copy];
-      tpl = i_tpl_info[status.tpl];
-      node_sum[e] = '0;
-      node_sum[e].dead = status.dead;
-      node_sum[e].move = i_node_queue[e] != queue_t'(status.session);
-      node_sum[e].wait_state = status.exact_pend || (active.vrd_known && !active.vrd_good);
-      node_sum[e].good = active.vrd_known && active.vrd_good;
-      node_sum[e].malformed = status.malformed || status.patch_cnt > tpl.slots;
-      node_sum[e].tpl_off = !tpl.enabled;
-      node_sum[e].stale = i_stale[e];
-      node_sum[e].send_ok = active.fields_in
-          && (node_sum[e].good || (!active.vrd_known && spec_ok_r[e]));
+      good   = active.vrd_known && active.vrd_good;
+      hold   = status.exact_pend || (active.vrd_known && !active.vrd_good) || !same_now[e];
+      spec   = !active.vrd_known && spec_ok_r[e] && same_r[e];
+      send   = active.fields_in && (good || spec);
+
+      if (status.malformed || status.patch_cnt > tpl_slots_r[e]) begin
+        why = WHY_MALFORMED;
+      end else if (!tpl_on_r[e]) begin
+        why = WHY_TPL_OFF;
+      end else if (i_stale[e]) begin
+        why = WHY_STALE;
+      end else begin
+        why = WHY_NONE;
+      end
+      o_why[e] = why;
+      dead[e] = status.dead;
+      retire_ok[e] = good && !hold;
+
       node_sum[e].copy = status.active_copy;
-      node_sum[e].len = seg_len_t'(tpl.len);
+      node_sum[e].len = tpl_len_r[e];
+      if (status.dead) begin
+        node_sum[e].code = NODE_UNLINK;
+      end else if (i_node_queue[e] != queue_t'(status.session)) begin
+        node_sum[e].code = NODE_MOVE;
+      end else if (hold) begin
+        node_sum[e].code = NODE_WAIT;
+      end else if (good && why != WHY_NONE) begin
+        node_sum[e].code = NODE_GOOD_OFF;
+      end else if (good && send) begin
+        node_sum[e].code = NODE_GOOD_SEND;
+      end else if (good) begin
+        node_sum[e].code = NODE_GOOD_WAIT;
+      end else if (send && why == WHY_NONE) begin
+        node_sum[e].code = NODE_SPEC_SEND;
+      end else begin
+        node_sum[e].code = NODE_WAIT;
+      end
+
+      o_fresh[e].ok = !status.dead && !status.exact_pend && active.fields_in
+          && !(active.vrd_known && !active.vrd_good)
+          && i_node_queue[e] == queue_t'(status.session);
+      o_fresh[e].copy = status.active_copy;
     end
     for (int h = 0; h < NUM_HSEG_NODES; h++) begin
-      node_sum[NUM_ENTRIES+h] = '0;
-      node_sum[NUM_ENTRIES+h].is_hseg = 1'b1;
-      node_sum[NUM_ENTRIES+h].good = 1'b1;
-      node_sum[NUM_ENTRIES+h].send_ok = 1'b1;
-      node_sum[NUM_ENTRIES+h].hseg_port = (h / HSEG_SLOTS) != 0;
+      node_sum[NUM_ENTRIES+h].code = (h / HSEG_SLOTS) != 0 ? NODE_HSEG_1 : NODE_HSEG_0;
+      node_sum[NUM_ENTRIES+h].copy = 1'b0;
       node_sum[NUM_ENTRIES+h].len = i_hseg_len[h];
+      o_fresh[NUM_ENTRIES+h].ok = 1'b1;
+      o_fresh[NUM_ENTRIES+h].copy = 1'b0;
     end
   end
 
   // session heads
   always_comb begin
     for (int s = 0; s < NUM_SESSIONS; s++) begin
-      node_sum_t sum;
-      logic      session_off;
-      outcome_e  session_outcome;
-      logic      trigger_off;
-      outcome_e  trigger_outcome;
+      node_sum_t  sum;
+      logic       off;
+      head_kind_e kind;
 
       sum = node_sum[i_head[s]];
+      off = i_draining[s] || !i_installed[s] || i_closing[s];
 
-      session_off = i_draining[s] || !i_installed[s] || i_closing[s];
-      if (i_draining[s]) begin
-        session_outcome = OUT_REMOVED;
-      end else if (!i_installed[s]) begin
-        session_outcome = OUT_NO_SESSION;
-      end else begin
-        session_outcome = OUT_CLOSING;
+      case (sum.code)
+        NODE_UNLINK: kind = HEAD_UNLINK;
+        NODE_MOVE: kind = HEAD_MOVE;
+        NODE_GOOD_OFF: kind = HEAD_RETIRE;
+        NODE_GOOD_SEND: kind = off ? HEAD_RETIRE : HEAD_SEND;
+        NODE_GOOD_WAIT: kind = off ? HEAD_RETIRE : HEAD_WAIT;
+        NODE_SPEC_SEND: kind = off ? HEAD_WAIT : HEAD_SEND;
+        NODE_HSEG_0: kind = (off || i_port[s]) ? HEAD_DROP : HEAD_SEND;
+        NODE_HSEG_1: kind = (off || !i_port[s]) ? HEAD_DROP : HEAD_SEND;
+        default: kind = HEAD_WAIT;
+      endcase
+      if (i_len[s] == '0) begin
+        kind = HEAD_NONE;
       end
 
-      trigger_off = session_off || sum.malformed || sum.tpl_off || sum.stale;
-      if (session_off) begin
-        trigger_outcome = session_outcome;
-      end else if (sum.malformed) begin
-        trigger_outcome = OUT_MALFORMED;
-      end else if (sum.tpl_off) begin
-        trigger_outcome = OUT_TPL_DISABLED;
-      end else begin
-        trigger_outcome = OUT_STALE;
-      end
-
-      head_info_nxt[s] = '0;
-      head_info_nxt[s].is_hseg = sum.is_hseg;
+      head_info_nxt[s].kind = kind;
+      head_info_nxt[s].is_hseg = sum.code == NODE_HSEG_0 || sum.code == NODE_HSEG_1;
       head_info_nxt[s].copy = sum.copy;
       head_info_nxt[s].len = sum.len;
       head_info_nxt[s].blocks = seg_blocks(sum.len);
-      head_info_nxt[s].outcome = trigger_outcome;
-
-      if (i_len[s] == '0) begin
-        head_info_nxt[s].kind = HEAD_NONE;
-      end else if (sum.is_hseg) begin
-        head_info_nxt[s].kind = (session_off || sum.hseg_port != i_port[s]) ? HEAD_DROP : HEAD_SEND;
-      end else if (sum.dead) begin
-        head_info_nxt[s].kind = HEAD_UNLINK;
-      end else if (sum.move) begin
-        head_info_nxt[s].kind = HEAD_MOVE;
-      end else if (sum.wait_state) begin
-        head_info_nxt[s].kind = HEAD_WAIT;
-      end else if (sum.good && trigger_off) begin
-        head_info_nxt[s].kind = HEAD_RETIRE;
-      end else if (sum.send_ok && !trigger_off) begin
-        head_info_nxt[s].kind = HEAD_SEND;
-      end else begin
-        head_info_nxt[s].kind = HEAD_WAIT;
-      end
     end
   end
 
   // backlog head
   always_comb begin
-    // verilator lint_off UNUSEDSIGNAL
-    // a backlog head needs only its dead and verdict bits
-    node_sum_t sum;
-    // verilator lint_on UNUSEDSIGNAL
-    sum = node_sum[i_head[BACKLOG_QUEUE]];
+    entry_t entry;
+    entry = i_head[BACKLOG_QUEUE][ENTRY_W-1:0];
     if (i_len[BACKLOG_QUEUE] == '0) begin
       backlog_kind_nxt = HEAD_NONE;
-    end else if (sum.dead) begin
+    end else if (dead[entry]) begin
       backlog_kind_nxt = HEAD_UNLINK;
-    end else if (sum.good && !sum.wait_state) begin
+    end else if (retire_ok[entry]) begin
       backlog_kind_nxt = HEAD_RETIRE;
     end else begin
       backlog_kind_nxt = HEAD_WAIT;

@@ -17,23 +17,30 @@ package gsk_sched_pkg;
   localparam int SEG_BLOCKS_W = 5;
   localparam int BLOCK_SHIFT = $clog2(BLOCK_BYTES);
   localparam int ISSUE_SLOTS = 2;
+  localparam int FLIGHT_W = 2;
+
+  // queue pops: one pick per port, then the head action
+  localparam int NUM_POPS = NUM_PORTS + 1;
+  localparam int POP_ACTION = NUM_PORTS;
 
   // done events: one source per port, then the head actions
   localparam int NUM_DONE_SOURCES = NUM_PORTS + 1;
   localparam int DONE_FIFO_DEPTH = 8;
-  localparam int DONE_FIFO_SPARE = 2 * ISSUE_SLOTS + 1;
+  localparam int DONE_FIFO_SPARE = 2 * ISSUE_SLOTS + 2;
 
   localparam int STAT_PEND_W = 3;
   localparam int TOKEN_W = 8;
 
-  // The speculation test is three register stages ahead of the earliest
-  // pick, and a frame starts no sooner than SPEC_START_CYCLES after its pick.
+  // The speculation test samples i_cycle four register stages ahead of the
+  // earliest pick, and a frame starts no sooner than SPEC_START_CYCLES after
+  // its pick.
   localparam int SPEC_ABORT_CYCLES = 4;
   localparam int SPEC_START_CYCLES = 3;
-  localparam int SPEC_LAG_CYCLES = 3;
+  localparam int SPEC_LAG_CYCLES = 4;
   localparam int PREAMBLE_BYTES = 8;
   localparam int FRAME_FIXED_BYTES = PREAMBLE_BYTES + ETH_HDR_BYTES + IP_HDR_BYTES + TCP_HDR_BYTES;
   localparam int MIN_PAYLOAD_BYTES = 6;
+  localparam int FCS_CYC_W = 7;
 
   typedef logic [NODE_W-1:0] node_t;
   typedef logic [QUEUE_W-1:0] queue_t;
@@ -41,6 +48,8 @@ package gsk_sched_pkg;
   typedef logic [ENT_CNT_W-1:0] ent_cnt_t;
   typedef logic [SEG_BLOCKS_W-1:0] seg_blocks_t;
   typedef logic [TOKEN_W-1:0] token_t;
+  typedef logic [FLIGHT_W-1:0] flight_t;
+  typedef logic [FCS_CYC_W-1:0] fcs_cyc_t;
 
   typedef enum logic [2:0] {
     HEAD_NONE   = 3'd0,
@@ -52,35 +61,65 @@ package gsk_sched_pkg;
     HEAD_DROP   = 3'd6
   } head_kind_e;
 
-  // what a queue node looks like this cycle, before session state is applied
+  // what a node would do at the head, before the session state is applied
+  typedef enum logic [3:0] {
+    NODE_WAIT      = 4'd0,
+    NODE_UNLINK    = 4'd1,
+    NODE_MOVE      = 4'd2,
+    NODE_GOOD_OFF  = 4'd3,
+    NODE_GOOD_SEND = 4'd4,
+    NODE_GOOD_WAIT = 4'd5,
+    NODE_SPEC_SEND = 4'd6,
+    NODE_HSEG_0    = 4'd7,
+    NODE_HSEG_1    = 4'd8
+  } node_code_e;
+
+  // why a good trigger is retired although its session can send
+  typedef enum logic [1:0] {
+    WHY_NONE      = 2'd0,
+    WHY_MALFORMED = 2'd1,
+    WHY_TPL_OFF   = 2'd2,
+    WHY_STALE     = 2'd3
+  } node_why_e;
+
   typedef struct packed {
-    logic     is_hseg;
-    logic     dead;
-    logic     move;
-    logic     wait_state;
-    logic     good;
-    logic     malformed;
-    logic     tpl_off;
-    logic     stale;
-    logic     send_ok;
-    logic     hseg_port;
-    logic     copy;
-    seg_len_t len;
+    node_code_e code;
+    logic       copy;
+    seg_len_t   len;
   } node_sum_t;
+
+  // checks repeated at the pick, on the live entry status
+  typedef struct packed {
+    logic ok;
+    logic copy;
+  } node_fresh_t;
 
   typedef struct packed {
     head_kind_e  kind;
-    outcome_e    outcome;
     logic        is_hseg;
     logic        copy;
     seg_len_t    len;
     seg_blocks_t blocks;
   } head_info_t;
 
+  // head action chosen in one cycle and carried out in the next
+  typedef struct packed {
+    logic       valid;
+    queue_t     queue_id;
+    node_t      node;
+    head_kind_e kind;
+    outcome_e   outcome;
+    sess_t      session;
+    logic       copy;
+    logic       port;
+  } action_t;
+
   // every granted frame of a port, any class, in grant order
   typedef struct packed {
     tx_class_e class_id;
     tx_req_t   req;
+    logic      issued;
+    logic      poison;
     logic      started;
     ts_t       ts_order;
   } issue_slot_t;
@@ -96,10 +135,10 @@ package gsk_sched_pkg;
   endfunction
 
   // cycles from the start character to the first fcs byte
-  function automatic cyc_t fcs_cycles(input seg_len_t len);
+  function automatic fcs_cyc_t fcs_cycles(input seg_len_t len);
     seg_len_t payload;
     payload = (len < seg_len_t'(MIN_PAYLOAD_BYTES)) ? seg_len_t'(MIN_PAYLOAD_BYTES) : len;
-    return cyc_t'((32'(payload) + FRAME_FIXED_BYTES + 32'd3) >> 2);
+    return fcs_cyc_t'((32'(payload) + FRAME_FIXED_BYTES + 32'd3) >> 2);
   endfunction
 
 endpackage

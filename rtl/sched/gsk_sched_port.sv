@@ -26,6 +26,10 @@ module gsk_sched_port
     output issue_slot_t                               o_end,
     output logic                                      o_end_failed,
     output abort_reason_e                             o_end_reason,
+    output logic                                      o_end_pair,
+    output tx_req_t                                   o_end_second,
+    output logic          [         NUM_SESSIONS-1:0] o_uncertain,
+    output logic          [         NUM_SESSIONS-1:0] o_poisoned,
     output wire_vrd_t                                 o_wire_vrd
 );
 
@@ -33,6 +37,7 @@ module gsk_sched_port
 
   logic                          offer_valid_r;
   tx_req_t                       offer_r;
+  logic                          offer_poison_r;
   issue_slot_t [ISSUE_SLOTS-1:0] slot_r;
   issue_slot_t [ISSUE_SLOTS-1:0] slot_nxt;
   logic        [    COUNT_W-1:0] count_r;
@@ -42,6 +47,9 @@ module gsk_sched_port
   logic                          done_any;
   issue_slot_t                   ended;
   issue_slot_t                   granted;
+  logic                          poison_now;
+  logic                          poison_offer;
+  logic                          poison_slot;
   wire_vrd_t                     wire_vrd_nxt;
 
   assign grant_any = i_grant_valid;
@@ -50,16 +58,32 @@ module gsk_sched_port
 
   assign o_tx_req_valid = offer_valid_r;
   assign o_tx_req = offer_r;
-  assign o_issue_valid = grant_new && offer_valid_r;
+
+  // A frame that fails takes every later frame of its session with it,
+  // because their sequence numbers follow its own.
+  assign ended = slot_r[0];
+  assign poison_now = done_any && ended.class_id == CLS_NEW && !ended.poison
+      && (i_tx_done.aborted || i_tx_done.cancelled);
+  assign poison_offer = poison_now && offer_valid_r && offer_r.session == ended.req.session;
+  assign poison_slot = poison_now && count_r == COUNT_W'(2) && slot_r[1].class_id == CLS_NEW
+      && slot_r[1].req.session == ended.req.session;
+
+  assign o_end_pair = poison_offer || poison_slot;
+  assign o_end_second = poison_slot ? slot_r[1].req : offer_r;
 
   // offer, held until granted
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      offer_valid_r <= 1'b0;
+      offer_valid_r  <= 1'b0;
+      offer_poison_r <= 1'b0;
     end else if (grant_new) begin
-      offer_valid_r <= 1'b0;
+      offer_valid_r  <= 1'b0;
+      offer_poison_r <= 1'b0;
     end else if (i_pick_valid) begin
-      offer_valid_r <= 1'b1;
+      offer_valid_r  <= 1'b1;
+      offer_poison_r <= 1'b0;
+    end else if (poison_offer) begin
+      offer_poison_r <= 1'b1;
     end
   end
 
@@ -74,8 +98,12 @@ module gsk_sched_port
     granted.class_id = i_grant.class_id;
     if (grant_new) begin
       granted.req = offer_r;
+      granted.poison = offer_poison_r || poison_offer;
+      granted.issued = !granted.poison;
     end
   end
+
+  assign o_issue_valid = grant_new && offer_valid_r && granted.issued;
 
   // granted frames: start stamp, end, then the new grant
   always_comb begin
@@ -92,14 +120,16 @@ module gsk_sched_port
       end
     end
 
-    ended = slot_nxt[0];
-
     // A cancelled frame never starts, so a start pulse that was taken for it
     // belongs to the frame granted after it.
     if (done_any && i_tx_done.cancelled && slot_nxt[0].started && count_r == COUNT_W'(2)
         && !slot_nxt[1].started) begin
       slot_nxt[1].started  = 1'b1;
       slot_nxt[1].ts_order = slot_nxt[0].ts_order;
+    end
+
+    if (poison_slot) begin
+      slot_nxt[1].poison = 1'b1;
     end
 
     if (done_any) begin
@@ -124,8 +154,16 @@ module gsk_sched_port
     end
   end
 
-  assign o_end_valid = done_any && ended.class_id == CLS_NEW;
-  assign o_end = ended;
+  // the end keeps its start stamp even when a cancel passes it on
+  always_comb begin
+    o_end = ended;
+    if (i_tx_start && !ended.started) begin
+      o_end.started  = 1'b1;
+      o_end.ts_order = i_ns_time;
+    end
+  end
+
+  assign o_end_valid  = done_any && ended.class_id == CLS_NEW;
   assign o_end_failed = i_tx_done.aborted || i_tx_done.cancelled;
   assign o_end_reason = i_tx_done.reason;
 
@@ -134,6 +172,37 @@ module gsk_sched_port
     for (int i = 0; i < ISSUE_SLOTS; i++) begin
       if (COUNT_W'(i) < count_r && slot_r[i].class_id == CLS_NEW) begin
         o_new_count = o_new_count + 1'b1;
+      end
+    end
+  end
+
+  // sessions with a frame whose outcome is open, or that waits to be dropped
+  always_comb begin
+    o_uncertain = '0;
+    o_poisoned  = '0;
+    for (int i = 0; i <= ISSUE_SLOTS; i++) begin
+      // verilator lint_off UNUSEDSIGNAL
+      // only the verdict of the frame's own copy is read
+      tx_req_t      req;
+      copy_status_t copy;
+      // verilator lint_on UNUSEDSIGNAL
+      logic         live;
+      logic         poison;
+      if (i < ISSUE_SLOTS) begin
+        req = slot_r[i].req;
+        live = COUNT_W'(i) < count_r && slot_r[i].class_id == CLS_NEW;
+        poison = slot_r[i].poison;
+      end else begin
+        req = offer_r;
+        live = offer_valid_r;
+        poison = offer_poison_r;
+      end
+      copy = i_ent_status[req.entry].copy[req.copy];
+      if (live && poison) begin
+        o_poisoned[req.session] = 1'b1;
+      end
+      if (live && !poison && !req.is_hseg && !(copy.vrd_known && copy.vrd_good)) begin
+        o_uncertain[req.session] = 1'b1;
       end
     end
   end
@@ -149,7 +218,11 @@ module gsk_sched_port
     copy = i_ent_status[oldest.req.entry].copy[oldest.req.copy];
     wire_vrd_nxt = '0;
     if (count_nxt != '0 && oldest.class_id == CLS_NEW) begin
-      if (oldest.req.is_hseg) begin
+      if (oldest.poison) begin
+        wire_vrd_nxt.known  = 1'b1;
+        wire_vrd_nxt.good   = 1'b0;
+        wire_vrd_nxt.reason = oldest.req.is_hseg ? VRD_GOOD : copy.vrd_reason;
+      end else if (oldest.req.is_hseg) begin
         wire_vrd_nxt.known  = 1'b1;
         wire_vrd_nxt.good   = 1'b1;
         wire_vrd_nxt.reason = VRD_GOOD;
@@ -182,6 +255,10 @@ module gsk_sched_port
   no_pick_over_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick_valid |-> !offer_valid_r);
 
+  no_pick_behind_failed_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pick_valid && poison_now |-> i_pick.session != ended.req.session);
+
   at_most_two_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grant_any |-> count_r < COUNT_W'(ISSUE_SLOTS) || done_any);
@@ -200,7 +277,14 @@ module gsk_sched_port
 
   sent_frame_was_started :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_end_valid && !i_tx_done.cancelled |-> ended.started);
+    o_end_valid && !i_tx_done.cancelled |-> o_end.started);
+
+  poisoned_frame_never_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_end_valid && ended.poison |-> o_end_failed);
+
+  one_frame_poisoned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(poison_offer && poison_slot));
 `endif
 
 endmodule

@@ -1,18 +1,26 @@
 module gsk_sched_queues
   import gsk_pkg::*;
   import gsk_sched_pkg::*;
-#(
-    parameter int NUM_POPS = NUM_DONE_SOURCES
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 
+    // the node goes to the backlog instead of its session when over a cap
     input logic   i_append_valid,
     input node_t  i_append_node,
     input queue_t i_append_queue,
+    input logic   i_append_backlog,
 
-    input logic   [NUM_POPS-1:0] i_pop_valid,
-    input queue_t [NUM_POPS-1:0] i_pop_queue,
+    input logic  [NUM_POPS-1:0]                 i_pop_valid,
+    input logic  [NUM_POPS-1:0][NUM_QUEUES-1:0] i_pop_select,
+    input node_t [NUM_POPS-1:0]                 i_pop_node,
+
+    // aborted frames go back to the front, the older one first
+    input logic   [NUM_PORTS-1:0] i_return_valid,
+    input queue_t [NUM_PORTS-1:0] i_return_queue,
+    input node_t  [NUM_PORTS-1:0] i_return_first,
+    input logic   [NUM_PORTS-1:0] i_return_pair,
+    input node_t  [NUM_PORTS-1:0] i_return_second,
 
     output node_t  [NUM_QUEUES-1:0] o_head,
     output qlen_t  [NUM_QUEUES-1:0] o_len,
@@ -25,36 +33,85 @@ module gsk_sched_queues
   node_t  [NUM_QUEUES-1:0] tail_nxt;
   qlen_t  [NUM_QUEUES-1:0] len_r;
   qlen_t  [NUM_QUEUES-1:0] len_nxt;
-  logic   [NUM_QUEUES-1:0] pop_hit;
-  logic   [NUM_QUEUES-1:0] append_hit;
+  node_t  [NUM_QUEUES-1:0] rest_head;
+  logic   [NUM_QUEUES-1:0] rest_empty;
+  node_t  [  NUM_POPS-1:0] pop_next;
   node_t  [ NUM_NODES-1:0] next_r;
   queue_t [ NUM_NODES-1:0] node_queue_r;
+  logic                    link_r;
+  node_t  [ NUM_PORTS-1:0] return_rest;
+  node_t                   link_from_r;
+  node_t                   link_to_r;
 
   assign o_head = head_r;
   assign o_len = len_r;
   assign o_node_queue = node_queue_r;
 
-  // per queue update
+  queue_t append_queue;
+  logic   append_nonempty;
+  node_t  append_tail;
+
+  assign append_queue = i_append_backlog ? queue_t'(BACKLOG_QUEUE) : i_append_queue;
+  assign append_nonempty = i_append_backlog ? len_r[BACKLOG_QUEUE] != '0
+                                            : len_r[i_append_queue] != '0;
+  assign append_tail = i_append_backlog ? tail_r[BACKLOG_QUEUE] : tail_r[i_append_queue];
+
+  // successor of each popped head, with the link written a cycle late
+  always_comb begin
+    for (int k = 0; k < NUM_POPS; k++) begin
+      pop_next[k] = (link_r && link_from_r == i_pop_node[k]) ? link_to_r : next_r[i_pop_node[k]];
+    end
+  end
+
+  // per queue update: pop, then append at the tail, then returns at the front
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      pop_hit[q] = 1'b0;
-      for (int p = 0; p < NUM_POPS; p++) begin
-        if (i_pop_valid[p] && i_pop_queue[p] == queue_t'(q)) begin
-          pop_hit[q] = 1'b1;
+      logic  pop_hit;
+      logic  append_hit;
+      logic  return_hit;
+      logic  pair;
+      node_t first;
+      node_t last;
+      node_t after_pop;
+      qlen_t kept;
+
+      pop_hit   = 1'b0;
+      after_pop = head_r[q];
+      for (int k = 0; k < NUM_POPS; k++) begin
+        if (i_pop_valid[k] && i_pop_select[k][q]) begin
+          pop_hit   = 1'b1;
+          after_pop = pop_next[k];
         end
       end
-      append_hit[q] = i_append_valid && i_append_queue == queue_t'(q);
+      append_hit = i_append_valid && append_queue == queue_t'(q);
 
-      len_nxt[q] = len_r[q] + qlen_t'(append_hit[q]) - qlen_t'(pop_hit[q]);
-      head_nxt[q] = head_r[q];
-      tail_nxt[q] = tail_r[q];
-      if (append_hit[q]) begin
-        tail_nxt[q] = i_append_node;
+      return_hit = 1'b0;
+      pair = 1'b0;
+      first = '0;
+      last = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (i_return_valid[p] && i_return_queue[p] == queue_t'(q)) begin
+          return_hit = 1'b1;
+          pair = i_return_pair[p];
+          first = i_return_first[p];
+          last = i_return_pair[p] ? i_return_second[p] : i_return_first[p];
+        end
       end
-      if (append_hit[q] && (len_r[q] == '0 || (pop_hit[q] && len_r[q] == qlen_t'(1)))) begin
-        head_nxt[q] = i_append_node;
-      end else if (pop_hit[q]) begin
-        head_nxt[q] = next_r[head_r[q]];
+
+      kept = len_r[q] - qlen_t'(pop_hit);
+      rest_empty[q] = kept == '0 && !append_hit;
+      rest_head[q] = kept == '0 ? i_append_node : after_pop;
+
+      len_nxt[q] = kept + qlen_t'(append_hit) + qlen_t'(return_hit) + qlen_t'(pair);
+      head_nxt[q] = return_hit ? first : rest_head[q];
+      if (!return_hit && rest_empty[q]) begin
+        head_nxt[q] = head_r[q];
+      end
+      tail_nxt[q] = tail_r[q];
+      if (append_hit) begin
+        tail_nxt[q] = i_append_node;
+      end else if (return_hit && kept == '0) begin
+        tail_nxt[q] = last;
       end
     end
   end
@@ -71,12 +128,42 @@ module gsk_sched_queues
     end
   end
 
-  // links
+  // The link from the old tail to an appended node is written in the next
+  // cycle to keep the append off the next-pointer write decode, and a pop in
+  // that cycle reads it from the link register instead.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_r <= 1'b0;
+    end else begin
+      link_r <= i_append_valid && append_nonempty;
+    end
+    link_from_r <= append_tail;
+    link_to_r   <= i_append_node;
+  end
+
+  // a queue that takes a return is never popped in the same cycle
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      return_rest[p] = len_r[i_return_queue[p]] == '0 ? i_append_node : head_r[i_return_queue[p]];
+    end
+  end
+
+  // a returned node is in no queue, so it is never the old tail linked here
   always_ff @(posedge i_clk) begin
     if (i_append_valid) begin
-      node_queue_r[i_append_node] <= i_append_queue;
-      if (len_r[i_append_queue] != '0) begin
-        next_r[tail_r[i_append_queue]] <= i_append_node;
+      node_queue_r[i_append_node] <= append_queue;
+    end
+    if (link_r) begin
+      next_r[link_from_r] <= link_to_r;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (i_return_valid[p]) begin
+        if (i_return_pair[p]) begin
+          next_r[i_return_first[p]]  <= i_return_second[p];
+          next_r[i_return_second[p]] <= return_rest[p];
+        end else begin
+          next_r[i_return_first[p]] <= return_rest[p];
+        end
       end
     end
   end
@@ -86,17 +173,39 @@ module gsk_sched_queues
   logic  [ NUM_NODES-1:0] linked_nxt;
   logic  [ NUM_NODES-1:0] leaving;
   qlen_t [NUM_QUEUES-1:0] member_count;
+  logic  [NUM_QUEUES-1:0] nonempty;
+  node_t [  NUM_POPS-1:0] selected_head;
+
+  always_comb begin
+    selected_head = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      nonempty[q] = len_r[q] != '0;
+      for (int k = 0; k < NUM_POPS; k++) begin
+        if (i_pop_select[k][q]) begin
+          selected_head[k] = head_r[q];
+        end
+      end
+    end
+  end
 
   always_comb begin
     leaving = '0;
-    for (int p = 0; p < NUM_POPS; p++) begin
-      if (i_pop_valid[p]) begin
-        leaving[head_r[i_pop_queue[p]]] = 1'b1;
+    for (int k = 0; k < NUM_POPS; k++) begin
+      if (i_pop_valid[k]) begin
+        leaving[i_pop_node[k]] = 1'b1;
       end
     end
     linked_nxt = linked_r & ~leaving;
     if (i_append_valid) begin
       linked_nxt[i_append_node] = 1'b1;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (i_return_valid[p]) begin
+        linked_nxt[i_return_first[p]] = 1'b1;
+        if (i_return_pair[p]) begin
+          linked_nxt[i_return_second[p]] = 1'b1;
+        end
+      end
     end
   end
 
@@ -123,17 +232,47 @@ module gsk_sched_queues
 
   append_queue_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_append_valid |-> int'(i_append_queue) < NUM_QUEUES);
+    i_append_valid |-> int'(append_queue) < NUM_QUEUES);
 
-  for (genvar p = 0; p < NUM_POPS; p++) begin : g_pop_check
-    pop_not_empty :
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_return_check
+    returned_node_not_linked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pop_valid[p] |-> len_r[i_pop_queue[p]] != '0);
+      i_return_valid[p] |-> !linked_r[i_return_first[p]]
+        && (!i_return_pair[p] || !linked_r[i_return_second[p]]));
 
-    for (genvar other = p + 1; other < NUM_POPS; other++) begin : g_distinct
+    returned_to_own_queue :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_return_valid[p] |-> node_queue_r[i_return_first[p]] == i_return_queue[p]
+        && (!i_return_pair[p] || node_queue_r[i_return_second[p]] == i_return_queue[p]));
+
+    for (genvar k = 0; k < NUM_POPS; k++) begin : g_no_pop
+      no_pop_with_return :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_return_valid[p] && i_pop_valid[k] |-> !i_pop_select[k][i_return_queue[p]]);
+    end
+
+    for (genvar other = p + 1; other < NUM_PORTS; other++) begin : g_distinct
+      returns_on_distinct_queues :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_return_valid[p] && i_return_valid[other] |-> i_return_queue[p] != i_return_queue[other]);
+    end
+  end
+
+  for (genvar k = 0; k < NUM_POPS; k++) begin : g_pop_check
+    pop_one_queue :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_valid[k] |-> $onehot(
+        i_pop_select[k]
+    ));
+
+    pop_of_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pop_valid[k] |-> (i_pop_select[k] & ~nonempty) == '0
+        && i_pop_node[k] == selected_head[k]);
+
+    for (genvar other = k + 1; other < NUM_POPS; other++) begin : g_distinct
       pops_on_distinct_queues :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_pop_valid[p] && i_pop_valid[other] |-> i_pop_queue[p] != i_pop_queue[other]);
+        i_pop_valid[k] && i_pop_valid[other] |-> (i_pop_select[k] & i_pop_select[other]) == '0);
     end
   end
 

@@ -16,20 +16,23 @@ module gsk_sched_window
     // verilator lint_on UNUSEDSIGNAL
 
     input logic     [NUM_PORTS-1:0] i_issue_valid,
+    input logic     [NUM_PORTS-1:0] i_issue_order,
     input sess_t    [NUM_PORTS-1:0] i_issue_session,
+    input seq_t     [NUM_PORTS-1:0] i_issue_seq,
     input seg_len_t [NUM_PORTS-1:0] i_issue_len,
 
-    input logic     [NUM_PORTS-1:0] i_rollback_valid,
-    input sess_t    [NUM_PORTS-1:0] i_rollback_session,
-    input seq_t     [NUM_PORTS-1:0] i_rollback_seq,
-    input seg_len_t [NUM_PORTS-1:0] i_rollback_len,
+    input logic  [NUM_PORTS-1:0] i_rollback_valid,
+    input sess_t [NUM_PORTS-1:0] i_rollback_session,
+    input seq_t  [NUM_PORTS-1:0] i_rollback_seq,
 
-    input logic  [NUM_PORTS-1:0] i_take_valid,
-    input sess_t [NUM_PORTS-1:0] i_take_session,
+    input logic  [NUM_PORTS-1:0] i_refund_valid,
+    input sess_t [NUM_PORTS-1:0] i_refund_session,
 
-    output seq_t [NUM_SESSIONS-1:0] o_issue_nxt,
-    output seq_t [NUM_SESSIONS-1:0] o_usable,
-    output logic [NUM_SESSIONS-1:0] o_token_ok
+    output logic                     o_upd_valid,
+    output sess_t                    o_upd_session,
+    output seq_t  [NUM_SESSIONS-1:0] o_issue_nxt,
+    output seq_t  [NUM_SESSIONS-1:0] o_usable,
+    output logic  [NUM_SESSIONS-1:0] o_token_ok
 );
 
   seq_t   [NUM_SESSIONS-1:0] edge_r;
@@ -39,19 +42,60 @@ module gsk_sched_window
   token_t [NUM_SESSIONS-1:0] rate_r;
   token_t [NUM_SESSIONS-1:0] burst_r;
   sess_t                     sweep_r;
+  seq_t   [   NUM_PORTS-1:0] issue_end;
+
+  // install and window update, registered before they reach the sessions
+  logic                      install_r;
+  sess_t                     install_session_r;
+  seq_t                      install_una_r;
+  seq_t                      install_wnd_r;
+  seq_t                      install_nxt_r;
+  token_t                    install_rate_r;
+  token_t                    install_burst_r;
   seq_t                      install_edge;
   seq_t                      update_edge;
-  seq_t   [   NUM_PORTS-1:0] issue_end;
+  logic                      upd_r;
+  logic   [   NUM_PORTS-1:0] refund_r;
+  sess_t  [   NUM_PORTS-1:0] refund_session_r;
+  sess_t                     upd_session_r;
+  seq_t                      upd_una_r;
+  seq_t                      upd_wnd_r;
 
   assign o_issue_nxt = issue_nxt_r;
   assign o_usable = usable_r;
+  assign o_upd_valid = upd_r;
+  assign o_upd_session = upd_session_r;
 
-  assign install_edge = i_install_cfg.snd_una
-      + (seq_t'(i_install_cfg.snd_wnd_raw) << i_install_cfg.snd_wscale);
-  assign update_edge = i_wnd_upd.snd_una + i_wnd_upd.snd_wnd;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      install_r <= 1'b0;
+      upd_r <= 1'b0;
+      refund_r <= '0;
+    end else begin
+      install_r <= i_install_valid;
+      upd_r <= i_wnd_upd_valid;
+      refund_r <= i_refund_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    install_session_r <= i_install_session;
+    install_una_r <= i_install_cfg.snd_una;
+    install_wnd_r <= seq_t'(i_install_cfg.snd_wnd_raw) << i_install_cfg.snd_wscale;
+    install_nxt_r <= i_install_cfg.snd_nxt;
+    install_rate_r <= i_install_cfg.token_rate;
+    install_burst_r <= i_install_cfg.token_burst;
+    upd_session_r <= i_wnd_upd.session;
+    refund_session_r <= i_refund_session;
+    upd_una_r <= i_wnd_upd.snd_una;
+    upd_wnd_r <= i_wnd_upd.snd_wnd;
+  end
+
+  assign install_edge = install_una_r + install_wnd_r;
+  assign update_edge  = upd_una_r + upd_wnd_r;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_issue_end
-    assign issue_end[p] = issue_nxt_r[i_issue_session[p]] + seq_t'(i_issue_len[p]);
+    assign issue_end[p] = i_issue_seq[p] + seq_t'(i_issue_len[p]);
   end
 
   // right edge and issue_nxt
@@ -61,17 +105,19 @@ module gsk_sched_window
       issue_nxt_r <= '0;
     end else begin
       for (int s = 0; s < NUM_SESSIONS; s++) begin
-        if (i_install_valid && i_install_session == sess_t'(s)) begin
+        if (install_r && install_session_r == sess_t'(s)) begin
           edge_r[s]      <= install_edge;
-          issue_nxt_r[s] <= i_install_cfg.snd_nxt;
+          issue_nxt_r[s] <= install_nxt_r;
         end else begin
-          if (i_wnd_upd_valid && i_wnd_upd.session == sess_t'(s)) begin
+          if (upd_r && upd_session_r == sess_t'(s)) begin
             edge_r[s] <= update_edge;
           end
           for (int p = 0; p < NUM_PORTS; p++) begin
             if (i_issue_valid[p] && i_issue_session[p] == sess_t'(s)) begin
               issue_nxt_r[s] <= issue_end[p];
             end
+          end
+          for (int p = 0; p < NUM_PORTS; p++) begin
             if (i_rollback_valid[p] && i_rollback_session[p] == sess_t'(s)) begin
               issue_nxt_r[s] <= i_rollback_seq[p];
             end
@@ -92,7 +138,9 @@ module gsk_sched_window
     end
   end
 
-  // token buckets, refilled one session a cycle
+  // An order takes its token when it is granted, so that a session with a
+  // frame on the wire cannot spend the same token on the next one. An order
+  // that does not go out gets its token back a cycle after its end.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sweep_r  <= '0;
@@ -102,26 +150,31 @@ module gsk_sched_window
     end else begin
       sweep_r <= sweep_r + 1'b1;
       for (int s = 0; s < NUM_SESSIONS; s++) begin
-        logic [TOKEN_W:0] filled;
-        logic             take;
-        filled = {1'b0, tokens_r[s]};
+        logic [TOKEN_W+1:0] filled;
+        logic [TOKEN_W+1:0] burst;
+        burst  = (TOKEN_W + 2)'(burst_r[s]);
+        filled = {2'b00, tokens_r[s]};
         if (sweep_r == sess_t'(s)) begin
-          filled = filled + (TOKEN_W + 1)'(rate_r[s]);
-          if (filled > (TOKEN_W + 1)'(burst_r[s])) begin
-            filled = (TOKEN_W + 1)'(burst_r[s]);
+          filled = filled + (TOKEN_W + 2)'(rate_r[s]);
+        end
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (refund_r[p] && refund_session_r[p] == sess_t'(s)) begin
+            filled = filled + 1'b1;
           end
         end
-        take = 1'b0;
+        if (filled > burst) begin
+          filled = burst;
+        end
         for (int p = 0; p < NUM_PORTS; p++) begin
-          take = take || (i_take_valid[p] && i_take_session[p] == sess_t'(s));
+          if (i_issue_valid[p] && i_issue_order[p] && i_issue_session[p] == sess_t'(s)
+              && filled != '0) begin
+            filled = filled - 1'b1;
+          end
         end
-        if (take && filled != '0) begin
-          filled = filled - 1'b1;
-        end
-        if (i_install_valid && i_install_session == sess_t'(s)) begin
-          tokens_r[s] <= i_install_cfg.token_burst;
-          rate_r[s]   <= i_install_cfg.token_rate;
-          burst_r[s]  <= i_install_cfg.token_burst;
+        if (install_r && install_session_r == sess_t'(s)) begin
+          tokens_r[s] <= install_burst_r;
+          rate_r[s]   <= install_rate_r;
+          burst_r[s]  <= install_burst_r;
         end else begin
           tokens_r[s] <= token_t'(filled);
         end
@@ -140,6 +193,11 @@ module gsk_sched_window
   seq_t [NUM_SESSIONS-1:0] snd_nxt_r;
   seq_t [NUM_SESSIONS-1:0] uncommitted_r;
   logic [NUM_SESSIONS-1:0] tracked_r;
+  seq_t                    upd_nxt_r;
+
+  always_ff @(posedge i_clk) begin
+    upd_nxt_r <= i_wnd_upd.snd_nxt;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -148,24 +206,23 @@ module gsk_sched_window
       uncommitted_r <= '0;
     end else begin
       for (int s = 0; s < NUM_SESSIONS; s++) begin
+        seq_t sent;
         seq_t bytes;
-        bytes = uncommitted_r[s];
+        sent  = (upd_r && upd_session_r == sess_t'(s)) ? upd_nxt_r : snd_nxt_r[s];
+        bytes = uncommitted_r[s] - (sent - snd_nxt_r[s]);
         for (int p = 0; p < NUM_PORTS; p++) begin
           if (i_issue_valid[p] && i_issue_session[p] == sess_t'(s)) begin
             bytes = bytes + seq_t'(i_issue_len[p]);
           end
           if (i_rollback_valid[p] && i_rollback_session[p] == sess_t'(s)) begin
-            bytes = bytes - seq_t'(i_rollback_len[p]);
+            bytes = i_rollback_seq[p] - sent;
           end
         end
-        if (i_wnd_upd_valid && i_wnd_upd.session == sess_t'(s)) begin
-          bytes = bytes - (i_wnd_upd.snd_nxt - snd_nxt_r[s]);
-          snd_nxt_r[s] <= i_wnd_upd.snd_nxt;
-        end
+        snd_nxt_r[s] <= sent;
         uncommitted_r[s] <= bytes;
-        if (i_install_valid && i_install_session == sess_t'(s)) begin
+        if (install_r && install_session_r == sess_t'(s)) begin
           tracked_r[s] <= 1'b1;
-          snd_nxt_r[s] <= i_install_cfg.snd_nxt;
+          snd_nxt_r[s] <= install_nxt_r;
           uncommitted_r[s] <= '0;
         end
       end
@@ -182,11 +239,14 @@ module gsk_sched_window
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
-    rollback_by_exact_length :
+    issue_at_issue_nxt :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rollback_valid[p] |->
-        issue_nxt_r[i_rollback_session[p]] == i_rollback_seq[p] + seq_t'(i_rollback_len[p]));
+      i_issue_valid[p] |-> i_issue_seq[p] == issue_nxt_r[i_issue_session[p]]);
 
+    rollback_behind_issue_nxt :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rollback_valid[p] |-> seq_lt(
+        i_rollback_seq[p], issue_nxt_r[i_rollback_session[p]]
+    ));
   end
 `endif
 

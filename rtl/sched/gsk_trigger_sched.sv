@@ -73,6 +73,8 @@ module gsk_trigger_sched
   cyc_t          [    NUM_SESSIONS-1:0]                   deadline_r;
   logic                                                   install;
   logic                                                   remove;
+  logic                                                   cmd_r;
+  sess_t                                                  cmd_session_r;
 
   // host segment slots
   logic          [  NUM_HSEG_NODES-1:0]                   hseg_valid_r;
@@ -87,10 +89,26 @@ module gsk_trigger_sched
   // entry bookkeeping
   cyc_t          [     NUM_ENTRIES-1:0]                   expiry_r;
   logic          [     NUM_ENTRIES-1:0]                   expiry_en_r;
-  logic          [     NUM_ENTRIES-1:0]                   stale;
+  logic          [     NUM_ENTRIES-1:0]                   stale_r;
   logic          [     NUM_ENTRIES-1:0]                   node_port_r;
+  logic                                                   stamp_r;
+  logic                                                   stamp_counted_r;
+  entry_t                                                 stamp_entry_r;
+  sess_t                                                  stamp_session_r;
+  logic                                                   stamp_port_r;
+  cyc_t                                                   stamp_arrival_r;
+  cyc_t                                                   stamp_deadline_r;
+  logic                                                   enq_r;
+  logic          [       NUM_PORTS-1:0]                   commit_r;
+  sess_t         [       NUM_PORTS-1:0]                   commit_session_r;
+  logic          [       NUM_PORTS-1:0]                   commit_port_r;
   ent_cnt_t      [    NUM_SESSIONS-1:0]                   sess_ent_r;
   ent_cnt_t      [    NUM_SESSIONS-1:0]                   sess_ent_nxt;
+  logic          [    NUM_SESSIONS-1:0]                   sess_room_r;
+  logic          [    NUM_SESSIONS-1:0]                   sess_room2_r;
+  logic                                                   sess_fits;
+  ent_cnt_t      [       NUM_PORTS-1:0]                   port_load;
+  ent_cnt_t                                               total_load;
   ent_cnt_t      [       NUM_PORTS-1:0]                   port_ent_r;
   ent_cnt_t      [       NUM_PORTS-1:0]                   port_ent_nxt;
   ent_cnt_t                                               total_ent_r;
@@ -100,12 +118,17 @@ module gsk_trigger_sched
   logic                                                   append_valid;
   node_t                                                  append_node;
   sess_t                                                  append_session;
-  queue_t                                                 append_queue;
   logic                                                   append_capped;
   logic                                                   append_fits;
   logic                                                   append_entry;
-  logic          [NUM_DONE_SOURCES-1:0]                   pop_valid;
-  queue_t        [NUM_DONE_SOURCES-1:0]                   pop_queue;
+  logic          [        NUM_POPS-1:0]                   pop_valid;
+  logic          [        NUM_POPS-1:0][  NUM_QUEUES-1:0] pop_select;
+  node_t         [        NUM_POPS-1:0]                   pop_node;
+  logic                                                   append_backlog;
+  logic          [       NUM_PORTS-1:0]                   return_valid;
+  queue_t        [       NUM_PORTS-1:0]                   return_queue;
+  node_t         [       NUM_PORTS-1:0]                   return_first;
+  node_t         [       NUM_PORTS-1:0]                   return_second;
   node_t         [      NUM_QUEUES-1:0]                   head;
   qlen_t         [      NUM_QUEUES-1:0]                   queue_len;
   queue_t        [       NUM_NODES-1:0]                   node_queue;
@@ -113,11 +136,22 @@ module gsk_trigger_sched
   // heads, windows and readiness
   head_info_t    [    NUM_SESSIONS-1:0]                   head_info;
   head_kind_e                                             backlog_kind;
+  node_why_e     [     NUM_ENTRIES-1:0]                   node_why;
+  node_fresh_t   [       NUM_NODES-1:0]                   node_fresh;
   seq_t          [    NUM_SESSIONS-1:0]                   issue_nxt;
   seq_t          [    NUM_SESSIONS-1:0]                   usable;
   logic          [    NUM_SESSIONS-1:0]                   token_ok;
-  logic          [    NUM_SESSIONS-1:0]                   busy_r;
+  logic                                                   upd_valid;
+  sess_t                                                  upd_session;
+  flight_t       [    NUM_SESSIONS-1:0]                   flight_r;
+  logic          [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_uncertain;
+  logic          [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_poisoned;
+  logic          [    NUM_SESSIONS-1:0]                   uncertain;
+  logic          [    NUM_SESSIONS-1:0]                   sess_fresh_r;
+  logic          [    NUM_SESSIONS-1:0]                   poisoned;
   logic          [    NUM_SESSIONS-1:0]                   event_now;
+  logic          [    NUM_SESSIONS-1:0]                   disturb;
+  logic          [    NUM_SESSIONS-1:0]                   disturb_r;
   logic          [    NUM_SESSIONS-1:0]                   hold_r;
   logic                                                   backlog_event;
   logic                                                   backlog_hold_r;
@@ -130,39 +164,42 @@ module gsk_trigger_sched
 
   // per port issue
   logic          [       NUM_PORTS-1:0]                   pick_valid;
+  logic          [       NUM_PORTS-1:0]                   pick_try;
   logic          [       NUM_PORTS-1:0]                   pick_fresh;
   logic          [       NUM_PORTS-1:0]                   pick_fire;
   logic          [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] pick_grant;
   sess_t         [       NUM_PORTS-1:0]                   pick_session;
+  node_t         [       NUM_PORTS-1:0]                   pick_node;
   tx_req_t       [       NUM_PORTS-1:0]                   pick_req;
   logic          [       NUM_PORTS-1:0]                   port_hold_r;
   logic          [       NUM_PORTS-1:0]                   issue_valid;
+  logic          [       NUM_PORTS-1:0]                   issue_order;
   logic          [       NUM_PORTS-1:0][ NEW_COUNT_W-1:0] new_count;
   logic          [       NUM_PORTS-1:0]                   end_valid;
   issue_slot_t   [       NUM_PORTS-1:0]                   end_slot;
   logic          [       NUM_PORTS-1:0]                   end_failed;
   abort_reason_e [       NUM_PORTS-1:0]                   end_reason;
+  logic          [       NUM_PORTS-1:0]                   end_pair;
+  tx_req_t       [       NUM_PORTS-1:0]                   end_second;
   logic          [       NUM_PORTS-1:0]                   end_commit;
   logic          [       NUM_PORTS-1:0]                   end_rollback;
-  logic          [       NUM_PORTS-1:0]                   take_valid;
+  logic          [       NUM_PORTS-1:0]                   end_refund;
   sess_t         [       NUM_PORTS-1:0]                   end_session;
-  seq_t          [       NUM_PORTS-1:0]                   end_seq;
-  seg_len_t      [       NUM_PORTS-1:0]                   end_len;
+  node_t         [       NUM_PORTS-1:0]                   end_node;
   sess_t         [       NUM_PORTS-1:0]                   issue_session;
-  seg_len_t      [       NUM_PORTS-1:0]                   issue_len;
+  seq_t          [       NUM_PORTS-1:0]                   offer_seq;
+  seg_len_t      [       NUM_PORTS-1:0]                   offer_len;
+  seq_t          [       NUM_PORTS-1:0]                   end_seq;
 
-  // head actions
+  // head actions, chosen in one cycle and carried out in the next
   logic                                                   action_valid;
   logic          [      NUM_QUEUES-1:0]                   action_grant;
   logic          [        ACTION_W-1:0]                   action_idx;
+  logic                                                   action_take;
+  action_t                                                action_pick;
+  action_t                                                action_r;
   logic                                                   action_fire;
-  logic                                                   action_is_backlog;
-  head_kind_e                                             action_kind;
-  node_t                                                  action_node;
-  // verilator lint_off UNUSEDSIGNAL
-  // only the session and the active copy are read
-  ent_status_t                                            action_status;
-  // verilator lint_on UNUSEDSIGNAL
+  logic                                                   action_counted;
   logic                                                   move_fire;
 
   // done events
@@ -181,6 +218,15 @@ module gsk_trigger_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      cmd_r <= 1'b0;
+    end else begin
+      cmd_r <= i_sess_cmd_valid;
+    end
+    cmd_session_r <= i_sess_cmd.session;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       installed_r <= '0;
       closing_r <= '0;
       drain_r <= '0;
@@ -190,13 +236,18 @@ module gsk_trigger_sched
       deadline_r <= '0;
     end else begin
       for (int s = 0; s < NUM_SESSIONS; s++) begin
-        logic popped;
-        popped = 1'b0;
-        for (int k = 0; k < NUM_DONE_SOURCES; k++) begin
-          popped = popped || (pop_valid[k] && pop_queue[k] == queue_t'(s));
+        qlen_t gone;
+        gone = '0;
+        if (pop_valid[POP_ACTION] && pop_select[POP_ACTION][s]) begin
+          gone = gone + 1'b1;
         end
-        if (popped && draining[s]) begin
-          drain_r[s] <= drain_r[s] - 1'b1;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (end_commit[p] && end_session[p] == sess_t'(s)) begin
+            gone = gone + 1'b1;
+          end
+        end
+        if (draining[s]) begin
+          drain_r[s] <= drain_r[s] - gone;
         end
         if (i_sess_close_valid && i_sess_close == sess_t'(s)) begin
           closing_r[s] <= 1'b1;
@@ -211,7 +262,7 @@ module gsk_trigger_sched
             deadline_r[s] <= i_sess_cmd.cfg.deadline;
           end else if (remove) begin
             installed_r[s] <= 1'b0;
-            drain_r[s] <= queue_len[s] - qlen_t'(popped);
+            drain_r[s] <= queue_len[s] + qlen_t'(flight_r[s]) - gone;
           end
         end
       end
@@ -225,8 +276,8 @@ module gsk_trigger_sched
   end
 
   // appends in priority order
-  assign move_fire = action_fire && action_kind == HEAD_MOVE;
-  assign o_hseg_ready = !i_enq_valid && !(action_valid && done_room && action_kind == HEAD_MOVE);
+  assign move_fire = action_fire && action_r.kind == HEAD_MOVE;
+  assign o_hseg_ready = !i_enq_valid && !(action_r.valid && action_r.kind == HEAD_MOVE);
   assign hseg_take = i_hseg_valid && o_hseg_ready;
   assign hseg_in_node = hseg_node(i_hseg.port, i_hseg.slot);
 
@@ -242,8 +293,8 @@ module gsk_trigger_sched
       append_entry = 1'b1;
     end else if (move_fire) begin
       append_valid = 1'b1;
-      append_node = action_node;
-      append_session = action_status.session;
+      append_node = action_r.node;
+      append_session = action_r.session;
       append_entry = 1'b1;
     end else if (hseg_take) begin
       append_valid = 1'b1;
@@ -255,83 +306,170 @@ module gsk_trigger_sched
   // caps apply to sessions that can still send
   assign append_capped = append_entry && installed_r[append_session]
       && !closing_r[append_session] && !draining[append_session];
-  assign append_fits = sess_ent_r[append_session] < entry_cap_r[append_session]
-      && port_ent_r[port_r[append_session]] < i_port_entry_cap[port_r[append_session]]
-      && total_ent_r < ent_cnt_t'(NUM_ENTRIES) - ent_cnt_t'(i_entry_reserve);
-  assign append_queue = (append_capped && !append_fits) ? queue_t'(BACKLOG_QUEUE)
-                                                      : queue_t'(append_session);
+
+  // The counts take an append one cycle late, so the append of the last cycle
+  // is added here.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_load[p] = port_ent_r[p] + ent_cnt_t'(stamp_counted_r && stamp_port_r == 1'(p));
+    end
+    total_load = total_ent_r + ent_cnt_t'(stamp_counted_r);
+    sess_fits = (stamp_counted_r && stamp_session_r == append_session)
+        ? sess_room2_r[append_session] : sess_room_r[append_session];
+  end
+
+  assign append_fits = sess_fits
+      && port_load[port_r[append_session]] < i_port_entry_cap[port_r[append_session]]
+      && total_load < ent_cnt_t'(NUM_ENTRIES) - ent_cnt_t'(i_entry_reserve);
+  assign append_backlog = append_capped && !append_fits;
+
+  // The deadline is added a cycle after the append, and the entry is not
+  // stale in between.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stamp_r <= 1'b0;
+      stamp_counted_r <= 1'b0;
+      enq_r <= 1'b0;
+    end else begin
+      stamp_r <= append_valid && append_entry;
+      stamp_counted_r <= append_valid && append_entry && !append_backlog;
+      enq_r <= i_enq_valid;
+    end
+    stamp_entry_r   <= append_node[ENTRY_W-1:0];
+    stamp_session_r <= append_session;
+    stamp_port_r    <= port_r[append_session];
+    stamp_arrival_r <= i_ent_status[append_node[ENTRY_W-1:0]].arrival_cyc;
+    stamp_deadline_r <= deadline_r[append_session];
+  end
 
   always_ff @(posedge i_clk) begin
-    if (append_valid && append_entry) begin
-      expiry_r[append_node[ENTRY_W-1:0]] <=
-          i_ent_status[append_node[ENTRY_W-1:0]].arrival_cyc + deadline_r[append_session];
-      expiry_en_r[append_node[ENTRY_W-1:0]] <= deadline_r[append_session] != '0;
-      node_port_r[append_node[ENTRY_W-1:0]] <= port_r[append_session];
-    end
-  end
-
-  always_comb begin
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      stale[e] = expiry_en_r[e] && cyc_before(expiry_r[e], i_cycle);
-    end
-  end
-
-  // entry counts behind the caps
-  always_comb begin
-    sess_ent_nxt  = sess_ent_r;
-    port_ent_nxt  = port_ent_r;
-    total_ent_nxt = total_ent_r;
-    if (append_valid && append_entry && append_queue != queue_t'(BACKLOG_QUEUE)) begin
-      sess_ent_nxt[append_session] = sess_ent_nxt[append_session] + 1'b1;
-      port_ent_nxt[port_r[append_session]] = port_ent_nxt[port_r[append_session]] + 1'b1;
-      total_ent_nxt = total_ent_nxt + 1'b1;
-    end
-    for (int k = 0; k < NUM_DONE_SOURCES; k++) begin
-      node_t popped;
-      popped = head[pop_queue[k]];
-      if (pop_valid[k] && pop_queue[k] != queue_t'(BACKLOG_QUEUE)
-          && int'(popped) < NUM_ENTRIES) begin
-        sess_ent_nxt[pop_queue[k][SESS_W-1:0]] = sess_ent_nxt[pop_queue[k][SESS_W-1:0]] - 1'b1;
-        port_ent_nxt[node_port_r[popped[ENTRY_W-1:0]]] =
-            port_ent_nxt[node_port_r[popped[ENTRY_W-1:0]]] - 1'b1;
-        total_ent_nxt = total_ent_nxt - 1'b1;
+    if (!i_rst_n) begin
+      expiry_en_r <= '0;
+      stale_r <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        stale_r[e] <= expiry_en_r[e] && cyc_before(expiry_r[e], i_cycle);
+      end
+      if (stamp_r) begin
+        expiry_en_r[stamp_entry_r] <= stamp_deadline_r != '0;
+      end
+      if (append_valid && append_entry) begin
+        expiry_en_r[append_node[ENTRY_W-1:0]] <= 1'b0;
+        stale_r[append_node[ENTRY_W-1:0]] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
+    if (stamp_r) begin
+      expiry_r[stamp_entry_r] <= stamp_arrival_r + stamp_deadline_r;
+    end
+    if (append_valid && append_entry) begin
+      node_port_r[append_node[ENTRY_W-1:0]] <= port_r[append_session];
+    end
+  end
+
+  // entry counts behind the caps; an entry counts until its order is sent or
+  // it leaves its session queue by a head action
+  assign action_counted = action_fire && action_r.queue_id != queue_t'(BACKLOG_QUEUE)
+      && int'(action_r.node) < NUM_ENTRIES && action_r.kind != HEAD_DROP;
+
+  always_comb begin
+    sess_ent_nxt  = sess_ent_r;
+    port_ent_nxt  = port_ent_r;
+    total_ent_nxt = total_ent_r;
+    if (stamp_counted_r) begin
+      sess_ent_nxt[stamp_session_r] = sess_ent_nxt[stamp_session_r] + 1'b1;
+      port_ent_nxt[stamp_port_r] = port_ent_nxt[stamp_port_r] + 1'b1;
+      total_ent_nxt = total_ent_nxt + 1'b1;
+    end
+    if (action_counted) begin
+      sess_ent_nxt[action_r.queue_id[SESS_W-1:0]] = sess_ent_nxt[action_r.queue_id[SESS_W-1:0]] - 1'b1;
+      port_ent_nxt[node_port_r[action_r.node[ENTRY_W-1:0]]] =
+          port_ent_nxt[node_port_r[action_r.node[ENTRY_W-1:0]]] - 1'b1;
+      total_ent_nxt = total_ent_nxt - 1'b1;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (commit_r[p]) begin
+        sess_ent_nxt[commit_session_r[p]] = sess_ent_nxt[commit_session_r[p]] - 1'b1;
+        port_ent_nxt[commit_port_r[p]] = port_ent_nxt[commit_port_r[p]] - 1'b1;
+        total_ent_nxt = total_ent_nxt - 1'b1;
+      end
+    end
+  end
+
+  // a sent entry leaves the counts a cycle late, which only delays room
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sess_ent_r  <= '0;
-      port_ent_r  <= '0;
-      total_ent_r <= '0;
+      commit_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        commit_r[p] <= end_commit[p] && !end_slot[p].req.is_hseg;
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      commit_session_r[p] <= end_session[p];
+      commit_port_r[p] <= node_port_r[end_slot[p].req.entry];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sess_ent_r   <= '0;
+      port_ent_r   <= '0;
+      total_ent_r  <= '0;
+      sess_room_r  <= '0;
+      sess_room2_r <= '0;
     end else begin
       sess_ent_r  <= sess_ent_nxt;
       port_ent_r  <= port_ent_nxt;
       total_ent_r <= total_ent_nxt;
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        ent_cnt_t cap;
+        cap = (install && i_sess_cmd.session == sess_t'(s)) ? i_sess_cmd.cfg.entry_cap
+                                                             : entry_cap_r[s];
+        sess_room_r[s]  <= sess_ent_nxt[s] < cap;
+        sess_room2_r[s] <= sess_ent_nxt[s] + 1'b1 < cap;
+      end
     end
   end
 
-  // pops
+  // pops and returns
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      pop_valid[p] = end_commit[p];
-      pop_queue[p] = queue_t'(end_session[p]);
+      pop_valid[p] = pick_fire[p];
+      pop_select[p] = {1'b0, pick_grant[p]};
+      pop_node[p] = pick_node[p];
+      return_valid[p] = end_rollback[p] && !end_slot[p].poison;
+      return_queue[p] = queue_t'(end_session[p]);
+      return_first[p] = end_node[p];
+      return_second[p] = end_second[p].is_hseg ? hseg_node(1'(p), end_second[p].hslot) :
+          node_t'(end_second[p].entry);
     end
-    pop_valid[DONE_ACTION] = action_fire;
-    pop_queue[DONE_ACTION] = queue_t'(action_idx);
+    pop_valid[POP_ACTION] = action_fire;
+    pop_select[POP_ACTION] = '0;
+    pop_select[POP_ACTION][action_r.queue_id] = 1'b1;
+    pop_node[POP_ACTION] = action_r.node;
   end
 
   gsk_sched_queues u_queues (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_append_valid(append_valid),
-      .i_append_node (append_node),
-      .i_append_queue(append_queue),
-      .i_pop_valid   (pop_valid),
-      .i_pop_queue   (pop_queue),
-      .o_head        (head),
-      .o_len         (queue_len),
-      .o_node_queue  (node_queue)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_append_valid  (append_valid),
+      .i_append_node   (append_node),
+      .i_append_queue  (queue_t'(append_session)),
+      .i_append_backlog(append_backlog),
+      .i_pop_valid     (pop_valid),
+      .i_pop_select    (pop_select),
+      .i_pop_node      (pop_node),
+      .i_return_valid  (return_valid),
+      .i_return_queue  (return_queue),
+      .i_return_first  (return_first),
+      .i_return_pair   (end_pair),
+      .i_return_second (return_second),
+      .o_head          (head),
+      .o_len           (queue_len),
+      .o_node_queue    (node_queue)
   );
 
   gsk_sched_head u_head (
@@ -345,13 +483,15 @@ module gsk_trigger_sched
       .i_len         (queue_len),
       .i_node_queue  (node_queue),
       .i_hseg_len    (hseg_len_r),
-      .i_stale       (stale),
+      .i_stale       (stale_r),
       .i_installed   (installed_r),
       .i_closing     (closing_r),
       .i_draining    (draining),
       .i_port        (port_r),
       .o_head_info   (head_info),
-      .o_backlog_kind(backlog_kind)
+      .o_backlog_kind(backlog_kind),
+      .o_why         (node_why),
+      .o_fresh       (node_fresh)
   );
 
   gsk_sched_window u_window (
@@ -363,37 +503,90 @@ module gsk_trigger_sched
       .i_wnd_upd_valid   (i_wnd_upd_valid),
       .i_wnd_upd         (i_wnd_upd),
       .i_issue_valid     (issue_valid),
+      .i_issue_order     (issue_order),
       .i_issue_session   (issue_session),
-      .i_issue_len       (issue_len),
-      .i_rollback_valid  (end_rollback),
+      .i_issue_seq       (offer_seq),
+      .i_issue_len       (offer_len),
+      .i_rollback_valid  (return_valid),
       .i_rollback_session(end_session),
       .i_rollback_seq    (end_seq),
-      .i_rollback_len    (end_len),
-      .i_take_valid      (take_valid),
-      .i_take_session    (end_session),
+      .i_refund_valid    (end_refund),
+      .i_refund_session  (end_session),
+      .o_upd_valid       (upd_valid),
+      .o_upd_session     (upd_session),
       .o_issue_nxt       (issue_nxt),
       .o_usable          (usable),
       .o_token_ok        (token_ok)
   );
 
-  // Any change to a session holds its ready and action bits low for two
-  // cycles, until the head information and the usable window behind them
-  // have been recomputed.
-  always_comb begin
-    event_now = '0;
-    for (int s = 0; s < NUM_SESSIONS; s++) begin
-      event_now[s] = (append_valid && append_queue == queue_t'(s))
-          || (i_wnd_upd_valid && i_wnd_upd.session == sess_t'(s))
-          || (i_sess_cmd_valid && i_sess_cmd.session == sess_t'(s))
-          || (i_sess_close_valid && i_sess_close == sess_t'(s));
-      event_now[s] = event_now[s] || (action_fire && action_grant[s]);
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        event_now[s] = event_now[s] || (pick_fire[p] && pick_grant[p][s])
-            || (end_valid[p] && end_session[p] == sess_t'(s));
+  // The pick check is registered like the ready bits, one status cycle newer
+  // than they are. It still catches an entry found by the exact table,
+  // because such an entry was exact-pending until then and never ready. A
+  // copy that turns bad in the cycle of the pick is cancelled by the MAC.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sess_fresh_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        node_fresh_t fresh;
+        fresh = node_fresh[head[s]];
+        sess_fresh_r[s] <= fresh.ok && (head_info[s].is_hseg || fresh.copy == head_info[s].copy);
       end
     end
-    backlog_event = (append_valid && append_queue == queue_t'(BACKLOG_QUEUE))
-        || (action_fire && action_is_backlog);
+  end
+
+  // frames on the wire per session
+  always_comb begin
+    uncertain = '0;
+    poisoned  = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      uncertain = uncertain | port_uncertain[p];
+      poisoned  = poisoned | port_poisoned[p];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flight_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        flight_t count;
+        count = flight_r[s];
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (pick_fire[p] && pick_session[p] == sess_t'(s)) begin
+            count = count + 1'b1;
+          end
+          if (end_commit[p] && end_session[p] == sess_t'(s)) begin
+            count = count - 1'b1;
+          end
+          if (return_valid[p] && end_session[p] == sess_t'(s)) begin
+            count = count - 1'b1 - flight_t'(end_pair[p]);
+          end
+        end
+        flight_r[s] <= count;
+      end
+    end
+  end
+
+  // Any change to a session holds its ready and action bits low until the
+  // head information and the usable window behind them have been recomputed.
+  always_comb begin
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      disturb[s] = (i_sess_cmd_valid && i_sess_cmd.session == sess_t'(s))
+          || (cmd_r && cmd_session_r == sess_t'(s))
+          || (i_sess_close_valid && i_sess_close == sess_t'(s));
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        disturb[s] = disturb[s] || (pick_try[p] && pick_grant[p][s])
+            || (issue_valid[p] && issue_session[p] == sess_t'(s))
+            || (end_valid[p] && end_session[p] == sess_t'(s));
+      end
+      event_now[s] = disturb[s] || (append_valid && append_session == sess_t'(s))
+          || (upd_valid && upd_session == sess_t'(s))
+          || (action_take && action_grant[s]) || (action_fire && action_r.queue_id == queue_t'(s));
+    end
+    backlog_event = (append_valid && append_backlog)
+        || (action_take && action_grant[BACKLOG_QUEUE])
+        || (action_fire && action_r.queue_id == queue_t'(BACKLOG_QUEUE));
   end
 
   // readiness, a cycle ahead of the pick
@@ -405,18 +598,20 @@ module gsk_trigger_sched
       // verilator lint_on UNUSEDSIGNAL
       logic                       window_fits;
       logic                       blocks_fit;
+      logic                       quiet;
       logic       [BLOCK_CNT_W:0] session_blocks;
       info = head_info[s];
+      quiet = !event_now[s] && !hold_r[s] && !poisoned[s];
       window_fits = !usable[s][SEQ_W-1] && usable[s] >= seq_t'(info.len);
       session_blocks = (BLOCK_CNT_W + 1)'(i_sess_blocks[s]) + (BLOCK_CNT_W + 1)'(info.blocks);
       blocks_fit = block_cnt_t'(info.blocks) <= i_free_blocks[port_r[s]]
           && session_blocks <= (BLOCK_CNT_W + 1)'(block_cap_r[s]);
-      send_ok[s] = info.kind == HEAD_SEND && !busy_r[s] && !event_now[s] && !hold_r[s];
+      send_ok[s] = info.kind == HEAD_SEND && quiet && !uncertain[s];
       wnd_blocked[s] = send_ok[s] && !window_fits;
       send_ok[s] = send_ok[s] && window_fits && blocks_fit && (info.is_hseg || token_ok[s]);
       act_nxt[s] = (info.kind == HEAD_RETIRE || info.kind == HEAD_UNLINK
                     || info.kind == HEAD_MOVE || info.kind == HEAD_DROP)
-          && !busy_r[s] && !event_now[s] && !hold_r[s];
+          && quiet && flight_r[s] == '0;
     end
     act_nxt[BACKLOG_QUEUE] = (backlog_kind == HEAD_RETIRE || backlog_kind == HEAD_UNLINK)
         && !backlog_event && !backlog_hold_r;
@@ -425,14 +620,15 @@ module gsk_trigger_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_r <= '0;
+      disturb_r <= '0;
       backlog_hold_r <= 1'b0;
       ready_r <= '0;
       act_r <= '0;
       wnd_blocked_r <= '0;
-      busy_r <= '0;
       port_hold_r <= '0;
     end else begin
       hold_r <= event_now;
+      disturb_r <= disturb;
       backlog_hold_r <= backlog_event;
       act_r <= act_nxt;
       wnd_blocked_r <= wnd_blocked;
@@ -440,16 +636,6 @@ module gsk_trigger_sched
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int s = 0; s < NUM_SESSIONS; s++) begin
           ready_r[p][s] <= send_ok[s] && port_r[s] == 1'(p);
-        end
-      end
-      for (int s = 0; s < NUM_SESSIONS; s++) begin
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          if (end_valid[p] && end_session[p] == sess_t'(s)) begin
-            busy_r[s] <= 1'b0;
-          end
-          if (pick_fire[p] && pick_grant[p][s]) begin
-            busy_r[s] <= 1'b1;
-          end
         end
       end
     end
@@ -462,9 +648,9 @@ module gsk_trigger_sched
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic        [$clog2(NUM_SESSIONS)-1:0] grant_idx;
     logic                                   can_pick;
+    logic                                   behind_failure;
     // verilator lint_off UNUSEDSIGNAL
-    // the picked head is read field by field, and its node index only in part
-    node_t                                  node;
+    // the picked head is read field by field
     ent_status_t                            status;
     head_info_t                             info;
     // verilator lint_on UNUSEDSIGNAL
@@ -475,27 +661,39 @@ module gsk_trigger_sched
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_req      (ready_r[p]),
-        .i_accept   (pick_fire[p]),
+        .i_accept   (pick_try[p]),
         .o_valid    (pick_valid[p]),
         .o_grant    (pick_grant[p]),
         .o_grant_idx(grant_idx)
     );
 
     assign pick_session[p] = sess_t'(grant_idx);
-    assign node = head[grant_idx];
-    assign status = i_ent_status[node[ENTRY_W-1:0]];
+    always_comb begin
+      pick_node[p] = '0;
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        pick_node[p] = pick_node[p] | (pick_grant[p][s] ? head[s] : '0);
+      end
+    end
+    assign status = i_ent_status[pick_node[p][ENTRY_W-1:0]];
     assign info = head_info[grant_idx];
 
     // The ready bit is two cycles old, so the entry is checked again here in
     // case the dedup front has switched its copy or dropped it since.
-    assign pick_fresh[p] = info.is_hseg || (!status.dead && !status.exact_pend
-        && status.session == pick_session[p] && status.active_copy == info.copy
-        && status.copy[info.copy].fields_in
-        && !(status.copy[info.copy].vrd_known && !status.copy[info.copy].vrd_good));
+    assign pick_fresh[p] = |(pick_grant[p] & sess_fresh_r);
+
+    // a frame of the session failing now rolls issue_nxt back under the pick
+    always_comb begin
+      behind_failure = 1'b0;
+      for (int k = 0; k < NUM_PORTS; k++) begin
+        behind_failure = behind_failure || (end_valid[k] && end_failed[k]
+            && end_session[k] == pick_session[p]);
+      end
+    end
 
     assign can_pick = !o_tx_req_valid[p] && int'(new_count[p]) < ISSUE_SLOTS && !port_hold_r[p]
         && done_room;
-    assign pick_fire[p] = pick_valid[p] && can_pick && pick_fresh[p];
+    assign pick_try[p] = pick_valid[p] && can_pick;
+    assign pick_fire[p] = pick_try[p] && pick_fresh[p] && !behind_failure;
 
     always_comb begin
       pick_req[p] = '0;
@@ -504,10 +702,10 @@ module gsk_trigger_sched
       pick_req[p].seq = issue_nxt[grant_idx];
       pick_req[p].len = info.len;
       if (info.is_hseg) begin
-        pick_req[p].hslot = node[HSEG_SLOT_W-1:0];
-        pick_req[p].hsum  = hseg_psum_r[node[HSEG_NODE_W-1:0]];
+        pick_req[p].hslot = pick_node[p][HSEG_SLOT_W-1:0];
+        pick_req[p].hsum  = hseg_psum_r[pick_node[p][HSEG_NODE_W-1:0]];
       end else begin
-        pick_req[p].entry = node[ENTRY_W-1:0];
+        pick_req[p].entry = pick_node[p][ENTRY_W-1:0];
         pick_req[p].copy = info.copy;
         pick_req[p].tpl = status.tpl;
         pick_req[p].patch_cnt = status.patch_cnt;
@@ -534,17 +732,25 @@ module gsk_trigger_sched
         .o_end          (end_slot[p]),
         .o_end_failed   (end_failed[p]),
         .o_end_reason   (end_reason[p]),
+        .o_end_pair     (end_pair[p]),
+        .o_end_second   (end_second[p]),
+        .o_uncertain    (port_uncertain[p]),
+        .o_poisoned     (port_poisoned[p]),
         .o_wire_vrd     (o_wire_vrd[p])
     );
 
     assign issue_session[p] = o_tx_req[p].session;
-    assign issue_len[p] = o_tx_req[p].len;
+    assign issue_order[p] = !o_tx_req[p].is_hseg;
+    assign offer_seq[p] = o_tx_req[p].seq;
+    assign offer_len[p] = o_tx_req[p].len;
     assign end_session[p] = end_slot[p].req.session;
     assign end_seq[p] = end_slot[p].req.seq;
-    assign end_len[p] = end_slot[p].req.len;
+    assign end_node[p] = end_slot[p].req.is_hseg ? hseg_node(
+        1'(p), end_slot[p].req.hslot
+    ) : node_t'(end_slot[p].req.entry);
     assign end_commit[p] = end_valid[p] && !end_failed[p];
     assign end_rollback[p] = end_valid[p] && end_failed[p];
-    assign take_valid[p] = end_commit[p] && !end_slot[p].req.is_hseg;
+    assign end_refund[p] = end_rollback[p] && end_slot[p].issued && !end_slot[p].req.is_hseg;
 
     // done event of the frame
     always_comb begin
@@ -561,35 +767,83 @@ module gsk_trigger_sched
     end
   end
 
-  // head actions
+  // head action choice
   gsk_rr_arb #(
       .N(NUM_QUEUES)
   ) u_action_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (act_r),
-      .i_accept   (action_fire),
+      .i_accept   (action_take),
       .o_valid    (action_valid),
       .o_grant    (action_grant),
       .o_grant_idx(action_idx)
   );
 
-  assign action_is_backlog = action_grant[BACKLOG_QUEUE];
-  assign action_kind = action_is_backlog ? backlog_kind : head_info[action_idx[SESS_W-1:0]].kind;
-  assign action_node = head[action_idx];
-  assign action_status = i_ent_status[action_node[ENTRY_W-1:0]];
-  assign action_fire = action_valid && done_room && !(action_kind == HEAD_MOVE && i_enq_valid);
+  assign action_take = action_valid && done_room;
+
+  always_comb begin
+    // verilator lint_off UNUSEDSIGNAL
+    // only the session and the active copy are read
+    ent_status_t status;
+    // verilator lint_on UNUSEDSIGNAL
+    sess_t       session;
+    session = action_idx[SESS_W-1:0];
+    action_pick = '0;
+    action_pick.valid = action_take;
+    action_pick.queue_id = queue_t'(action_idx);
+    action_pick.node = head[action_idx];
+    status = i_ent_status[action_pick.node[ENTRY_W-1:0]];
+    action_pick.session = status.session;
+    action_pick.copy = status.active_copy;
+    action_pick.port = port_r[session];
+    if (action_grant[BACKLOG_QUEUE]) begin
+      action_pick.kind = backlog_kind;
+      action_pick.outcome = OUT_BACKLOG;
+    end else begin
+      action_pick.kind = head_info[session].kind;
+      if (draining[session]) begin
+        action_pick.outcome = OUT_REMOVED;
+      end else if (!installed_r[session]) begin
+        action_pick.outcome = OUT_NO_SESSION;
+      end else if (closing_r[session]) begin
+        action_pick.outcome = OUT_CLOSING;
+      end else begin
+        case (node_why[action_pick.node[ENTRY_W-1:0]])
+          WHY_MALFORMED: action_pick.outcome = OUT_MALFORMED;
+          WHY_TPL_OFF: action_pick.outcome = OUT_TPL_DISABLED;
+          default: action_pick.outcome = OUT_STALE;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      action_r <= '0;
+    end else begin
+      action_r <= action_pick;
+    end
+  end
+
+  // A change to the queue or its session in the cycle of the choice, or an
+  // enqueue that takes the append of a move, drops the action. The queue is
+  // chosen again once its head has been evaluated anew.
+  assign action_fire = action_r.valid && head[action_r.queue_id] == action_r.node
+      && queue_len[action_r.queue_id] != '0
+      && !(action_r.queue_id != queue_t'(BACKLOG_QUEUE) && disturb_r[action_r.queue_id[SESS_W-1:0]])
+      && !(action_r.kind == HEAD_MOVE && i_enq_valid);
 
   always_comb begin
     done_push[DONE_ACTION] = action_fire
-        && (action_kind == HEAD_RETIRE || action_kind == HEAD_UNLINK);
+        && (action_r.kind == HEAD_RETIRE || action_r.kind == HEAD_UNLINK);
     done_data[DONE_ACTION] = '0;
-    done_data[DONE_ACTION].kind = action_kind == HEAD_RETIRE ? DONE_RETIRE : DONE_UNLINK;
-    done_data[DONE_ACTION].entry = action_node[ENTRY_W-1:0];
-    done_data[DONE_ACTION].copy = action_status.active_copy;
-    done_data[DONE_ACTION].outcome = action_is_backlog ? OUT_BACKLOG
-        : head_info[action_idx[SESS_W-1:0]].outcome;
-    done_data[DONE_ACTION].port = port_r[action_idx[SESS_W-1:0]];
+    done_data[DONE_ACTION].kind = action_r.kind == HEAD_RETIRE ? DONE_RETIRE : DONE_UNLINK;
+    done_data[DONE_ACTION].entry = action_r.node[ENTRY_W-1:0];
+    done_data[DONE_ACTION].copy = action_r.copy;
+    done_data[DONE_ACTION].outcome = action_r.outcome;
+    done_data[DONE_ACTION].port = action_r.port;
+    done_data[DONE_ACTION].ts_order = i_ns_time;
   end
 
   gsk_sched_done_fifo u_done_fifo (
@@ -611,8 +865,8 @@ module gsk_trigger_sched
         hseg_release[p*HSEG_SLOTS+int'(end_slot[p].req.hslot)] = 1'b1;
       end
     end
-    if (action_fire && action_kind == HEAD_DROP) begin
-      hseg_release[action_node[HSEG_NODE_W-1:0]] = 1'b1;
+    if (action_fire && action_r.kind == HEAD_DROP) begin
+      hseg_release[action_r.node[HSEG_NODE_W-1:0]] = 1'b1;
     end
     free_first = free_pend_r & ~(free_pend_r - 1'b1);
   end
@@ -650,7 +904,7 @@ module gsk_trigger_sched
   // statistics, spread over later cycles when several land at once
   always_comb begin
     stat_events = '0;
-    stat_events[SST_ENQ] = STAT_PEND_W'(i_enq_valid);
+    stat_events[SST_ENQ] = STAT_PEND_W'(enq_r);
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (issue_valid[p]) begin
         if (o_tx_req[p].is_hseg) begin
@@ -718,34 +972,37 @@ module gsk_trigger_sched
 
   move_changes_session :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    move_fire |-> queue_t'(action_status.session) != action_idx);
+    move_fire |-> queue_t'(action_r.session) != action_r.queue_id);
 
-  action_not_on_busy_session :
+  action_without_frames :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    action_fire && !action_is_backlog |-> !busy_r[action_idx[SESS_W-1:0]]);
+    action_fire && action_r.queue_id != queue_t'(BACKLOG_QUEUE)
+      |-> flight_r[action_r.queue_id[SESS_W-1:0]] == '0);
+
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session_check
+    frames_in_flight_bounded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(flight_r[s]) <= ISSUE_SLOTS);
+  end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
-    one_frame_per_session :
+    never_behind_uncertain :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_fire[p] |-> !busy_r[pick_session[p]]);
+      pick_fire[p] |-> !uncertain[pick_session[p]] && !poisoned[pick_session[p]]);
 
     picked_head_fits_window :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pick_fire[p] |-> !usable[pick_session[p]][SEQ_W-1]
                        && usable[pick_session[p]] >= seq_t'(pick_req[p].len));
 
-    ended_frame_is_session_head :
+    ended_frame_was_in_flight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      end_valid[p] |-> busy_r[end_session[p]] && queue_len[end_session[p]] != '0
-        && head[end_session[p]] == (end_slot[p].req.is_hseg
-           ? hseg_node(
-        1'(p), end_slot[p].req.hslot
-    ) : node_t'(end_slot[p].req.entry)));
+      end_valid[p] && !end_slot[p].poison |-> flight_r[end_session[p]] != '0);
 
     // the backlog has no say in the pick
     ready_session_is_offered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_valid[p] && g_port[p].can_pick && pick_fresh[p] |-> pick_fire[p]);
+      pick_valid[p] && g_port[p].can_pick && pick_fresh[p] && !g_port[p].behind_failure
+        |-> pick_fire[p]);
   end
 `endif
 

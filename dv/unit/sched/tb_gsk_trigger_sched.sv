@@ -1,12 +1,14 @@
 module tb_gsk_trigger_sched;
   import gsk_pkg::*;
 
-  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int WATCHDOG_CYCLES = 800000;
   localparam int NS_STEP = 3;
   localparam int NO_CYCLE = 32'h7fff_ffff;
   localparam int FREE_DELAY = 3;
   localparam int FIXED_FRAME_BYTES = 62;
   localparam int ABORT_CYCLES = 4;
+  localparam int MODEL_GAP_CYCLES = 2;
+  localparam int THROUGHPUT_CYCLES = 200000;
 
   typedef enum int {
     FATE_SENT,
@@ -44,6 +46,7 @@ module tb_gsk_trigger_sched;
     int      end_at;
     bit      started;
     bit      fail;
+    bit      doomed;
     ts_t     ts;
   } frame_t;
 
@@ -186,6 +189,13 @@ module tb_gsk_trigger_sched;
   int wire_free_at[NUM_PORTS];
   int max_new_outstanding[NUM_PORTS];
   int grant_log[$];
+  bit doom_next_grant[NUM_SESSIONS];
+  bit offer_seen[NUM_PORTS];
+  int pipelined[NUM_PORTS];
+  bit tight_wire;
+  int meas_start;
+  int meas_end;
+  int wire_cycles[NUM_PORTS];
 
   initial begin
     clk = 1'b0;
@@ -416,13 +426,17 @@ module tb_gsk_trigger_sched;
       unacked_blocks[s].delete();
       unacked_end[s].delete();
       order_list[s].delete();
-      session_sends[s] = 0;
+      session_sends[s]   = 0;
+      doom_next_grant[s] = 1'b0;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_free[p] = NUM_BLOCKS;
       frames[p].delete();
       wire_free_at[p] = 0;
       max_new_outstanding[p] = 0;
+      offer_seen[p] = 1'b0;
+      pipelined[p] = 0;
+      wire_cycles[p] = 0;
       for (int h = 0; h < HSEG_SLOTS; h++) begin
         hslot_busy[p][h] = 1'b0;
       end
@@ -644,6 +658,16 @@ module tb_gsk_trigger_sched;
                   ));
             check(copy_view(e, int'(done.copy)).vrd_good && done.copy == ent_active[e],
                   "retire before a good verdict of the active copy");
+            check(
+                done.ts_order >= ts_t'(NS_STEP * (done.copy ? plan[e].verdict1 : plan[e].verdict0))
+                  && done.ts_order <= ns_time,
+                $sformatf(
+                "entry %0d retired with decision time %0d, verdict at %0d, now %0d",
+                e,
+                done.ts_order,
+                NS_STEP * (done.copy ? plan[e].verdict1 : plan[e].verdict0),
+                ns_time
+                ));
             retire_count[done.outcome]++;
           end
           DONE_UNLINK: begin
@@ -741,7 +765,7 @@ module tb_gsk_trigger_sched;
           frame_t f;
           f = '{default: 0};
           f.is_new = grant[p].class_id == CLS_NEW;
-          f.start_at = cycle + $urandom_range(3, 1);
+          f.start_at = cycle + (tight_wire ? 1 : $urandom_range(3, 1));
           if (f.is_new) begin
             tx_req_t r;
             int s;
@@ -750,9 +774,11 @@ module tb_gsk_trigger_sched;
             f.req = r;
             s = int'(r.session);
             blocks = blocks_of(int'(r.len));
+            f.doomed = doom_next_grant[s];
+            doom_next_grant[s] = 1'b0;
             check(tx_req_valid[p], "grant without an offer");
             check(installed[s] && sess_port[s] == p, "offer for a session not on this port");
-            check(r.seq == model_issue[s], $sformatf(
+            check(f.doomed || r.seq == model_issue[s], $sformatf(
                   "session %0d seq %0h, expected %0h", s, r.seq, model_issue[s]));
             check(seq_le(r.seq + seq_t'(r.len), snd_edge[s]), "segment beyond the send window");
             check(blocks <= port_free[p] && held_blocks[s] + blocks <= block_cap[s],
@@ -775,7 +801,9 @@ module tb_gsk_trigger_sched;
 
               check(copy_view(e, int'(r.copy)).fields_in, "issue before the fields are in");
             end
-            model_issue[s] += seq_t'(r.len);
+            if (!f.doomed) begin
+              model_issue[s] += seq_t'(r.len);
+            end
             port_free[p] -= blocks;
             held_blocks[s] += blocks;
             grant_log.push_back(s);
@@ -802,8 +830,20 @@ module tb_gsk_trigger_sched;
           if (f.is_new) begin
             int s;
             s = int'(f.req.session);
+            check(f.fail || !f.doomed, "frame behind a failed frame of its session was sent");
+            if (f.fail && !f.doomed) begin
+              // every later frame of the session must follow it off the wire
+              model_issue[s] = f.req.seq;
+              for (int i = 0; i < frames[p].size(); i++) begin
+                if (frames[p][i].is_new && int'(frames[p][i].req.session) == s) begin
+                  frames[p][i].doomed = 1'b1;
+                end
+              end
+              if (tx_req_valid[p] && !grant_valid[p] && int'(tx_req[p].session) == s) begin
+                doom_next_grant[s] = 1'b1;
+              end
+            end
             if (f.fail) begin
-              model_issue[s] -= seq_t'(f.req.len);
               port_free[p] += blocks_of(int'(f.req.len));
               held_blocks[s] -= blocks_of(int'(f.req.len));
               if (!f.req.is_hseg) begin
@@ -862,8 +902,11 @@ module tb_gsk_trigger_sched;
               end
               f.started = 1'b1;
               f.ts = ns_time + ts_t'(NS_STEP);
+              if (f.is_new && cycle >= meas_start && cycle < meas_end) begin
+                wire_cycles[p] += frame_cycles(int'(f.req.len)) + MODEL_GAP_CYCLES;
+              end
               f.end_at = cycle + (f.is_new ? frame_cycles(int'(f.req.len)) : 20);
-              f.fail = f.is_new && $urandom_range(99, 0) < abort_pct;
+              f.fail   = f.is_new && $urandom_range(99, 0) < abort_pct;
             end
             frames[p][0] = f;
           end else if (f.started && cycle >= f.end_at && !tx_done_valid[p]) begin
@@ -882,6 +925,30 @@ module tb_gsk_trigger_sched;
             };
             f.end_at = NO_CYCLE;
             frames[p][0] = f;
+          end
+        end
+
+        // A new offer may follow frames of its session still on the wire
+        // only when their outcome is certain.
+        if (grant_valid[p] && grant[p].class_id == CLS_NEW) begin
+          offer_seen[p] = 1'b0;
+        end else if (tx_req_valid[p] && !offer_seen[p]) begin
+          tx_req_t r;
+          bit behind;
+          r = tx_req[p];
+          offer_seen[p] = 1'b1;
+          behind = 1'b0;
+          for (int i = 0; i < frames[p].size(); i++) begin
+            frame_t f;
+            f = frames[p][i];
+            if (f.is_new && f.req.session == r.session && !f.doomed) begin
+              behind = 1'b1;
+              check(f.req.is_hseg || copy_view(int'(f.req.entry), int'(f.req.copy)).vrd_good,
+                    $sformatf("session %0d issued behind a frame with an open verdict", r.session));
+            end
+          end
+          if (behind) begin
+            pipelined[p]++;
           end
         end
 

@@ -9,6 +9,9 @@ task automatic set_defaults();
   ack_pct = 20;
   ack_enable = 1'b1;
   window_bytes = 8000;
+  tight_wire = 1'b0;
+  meas_start = NO_CYCLE;
+  meas_end = 0;
 endtask
 
 task automatic expect_fate(input int e, input fate_e fate, input outcome_e outcome);
@@ -252,6 +255,21 @@ task automatic test_rollback();
   wait_quiet(8000);
   check(sent_count == 12 && hseg_sent == 3 && abort_count > 0, "rollback: all sent after aborts");
   check_all_final();
+
+  // aborts of frames with a good verdict while the next frame of the
+  // session is already granted or offered
+  for (int i = 0; i < 40; i++) begin
+    e = add_trigger(simple_plan(25, 10 + i % 8));
+    if (i % 8 == 3) begin
+      add_hseg(25, 40 + i);
+    end
+  end
+  wait_quiet(20000);
+  check(sent_count == 52 && hseg_sent == 8, $sformatf(
+        "rollback: %0d sent and %0d host segments after aborts behind frames", sent_count, hseg_sent
+        ));
+  check(pipelined[1] > 0, "rollback: no frame issued behind another of its session");
+  check_all_final();
 endtask
 
 // speculation: early issue, abort on a bad verdict, takeover resend
@@ -305,6 +323,52 @@ task automatic test_throttle();
   check(sent_count == 8, "throttle: all sent");
   check(grant_log.size() == 8, "throttle: grants");
   check(cycle - start >= (8 - 2 - 1) * NUM_SESSIONS, "throttle: faster than the token rate");
+  check_all_final();
+endtask
+
+// one session alone on each port, with more orders than the port can carry
+task automatic test_throughput();
+  int e;
+  int added  [NUM_PORTS];
+  int session[NUM_PORTS];
+  do_reset();
+  set_defaults();
+  tight_wire = 1'b1;
+  window_bytes = 60000;
+  ack_pct = 50;
+  session[0] = 40;
+  session[1] = 41;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    install(session[p], 1'(p), 60000, 64, 0, 0, 0);
+    added[p] = 0;
+  end
+  meas_start = cycle + 1000;
+  meas_end   = meas_start + THROUGHPUT_CYCLES;
+  while (cycle < meas_end) begin
+    @(posedge clk);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (added[p] - session_sends[session[p]] < 8) begin
+        int t;
+        t = $urandom_range(NUM_TEMPLATES - 1, 0);
+        if (!tpl_info[t].enabled) begin
+          t = (t + 1) % NUM_TEMPLATES;
+        end
+        e = add_trigger(simple_plan(session[p], t));
+        if (e >= 0) begin
+          added[p]++;
+        end
+      end
+    end
+  end
+  wait_quiet(20000);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    int permille;
+    permille = wire_cycles[p] * 1000 / THROUGHPUT_CYCLES;
+    $display("throughput: port %0d carries %0d.%0d%% of line rate over %0d cycles, %0d orders", p,
+             permille / 10, permille % 10, THROUGHPUT_CYCLES, session_sends[session[p]]);
+    check(permille >= 980, $sformatf("throughput: port %0d at %0d per mille", p, permille));
+    check(pipelined[p] > 0, "throughput: no frame issued behind another of its session");
+  end
   check_all_final();
 endtask
 
@@ -376,6 +440,7 @@ initial begin
   test_rollback();
   test_speculation();
   test_throttle();
+  test_throughput();
   test_random();
   $display("checks %0d, errors %0d", checks, errors);
   if (errors == 0 && checks > 1000) begin
