@@ -1,0 +1,345 @@
+#!/usr/bin/env python3
+"""Planted faults: draw lines of unit RTL into the table, then run each row on a copy.
+
+draw   picks lines with shuf and appends rows to the table, half control, half data
+run    copies the tree, applies a row's fault there and runs the row's test
+"""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+import threading
+import time
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "scripts"))
+import run_tests  # noqa: E402
+
+TABLE = "dv/mutants/mutants.tsv"
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "status"]
+NOTE = "# deliberate test bugs: each row is one planted fault, applied to a copy of the tree only\n"
+
+# fixed operator list, the first that fits a line is used
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-ge", r"(?<=\s)<(?=\s)", ">="),
+    ("gt-to-le", r"(?<=\s)>(?=\s)", "<="),
+    ("le-to-gt", r"(?<=[\s)])<=(?=\s)", ">"),
+    ("ge-to-lt", r"(?<=\s)>=(?=\s)", "<"),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("plus-to-minus", r"(?<=\s)\+(?=\s)", "-"),
+    ("minus-to-plus", r"(?<=\s)-(?=\s)", "+"),
+    ("drop-not", r"!(?=[A-Za-z_(])", ""),
+    ("drop-invert", r"~(?=[A-Za-z_(])", ""),
+    ("bitand-to-bitor", r"(?<=\s)&(?=\s)", "|"),
+    ("bitor-to-bitand", r"(?<=\s)\|(?=\s)", "&"),
+]
+
+DATA_OPERATORS = {"plus-to-minus", "minus-to-plus", "drop-invert", "bitand-to-bitor", "bitor-to-bitand"}
+SKIPPED_STARTS = ("input", "output", "parameter", "localparam", "import", "typedef", "logic", "wire",
+                  "reg", "bit", "int", "integer", "genvar", "module", "function", "package", "`")
+CONDITION = re.compile(r"\b(if|case|casez|while|for)\s*\(")
+TARGET = re.compile(r"^\s*(?:assign\s+)?([A-Za-z_]\w*)[\w.\[\]: +\-']*?\s*(?:<=|=)(?!=)")
+CONTROL_WORDS = {
+    "valid", "ready", "state", "busy", "done", "pend", "pending", "grant", "req", "ack", "en", "we",
+    "full", "empty", "count", "cnt", "ptr", "head", "tail", "credit", "start", "stall", "hold", "drop",
+    "abort", "err", "error", "take", "fire", "go", "last", "first", "sel", "idle", "hit", "miss",
+    "flag", "ok", "good", "bad", "kill", "commit", "clear", "flush", "match", "due", "stop",
+}
+ASSERTION = re.compile(r"\b(assert|assume|cover|property|sequence)\b|\$(error|fatal|display|info|warning)")
+
+
+def classify(code):
+    """Decisions, single-bit flags and named control state are control, vector arithmetic is data."""
+    if CONDITION.search(code):
+        return "control"
+    target = TARGET.match(code)
+    if target and set(target.group(1).lower().split("_")) & CONTROL_WORDS:
+        return "control"
+    fault = first_fault(code)
+    return "data" if fault and fault[0] in DATA_OPERATORS else "control"
+
+
+def first_fault(code):
+    # look right of an assignment only, so that a nonblocking <= is never taken for a compare
+    target = TARGET.match(code)
+    start = target.end() if target else 0
+    for name, pattern, replacement in OPERATORS:
+        match = re.compile(pattern).search(code, start)
+        if match:
+            return name, code[: match.start()] + replacement + code[match.end():]
+    return None
+
+
+def unit_folders(root):
+    rtl = os.path.join(root, "rtl")
+    return sorted(name for name in os.listdir(rtl)
+                  if os.path.isdir(os.path.join(rtl, name)) and name not in ("common", "top"))
+
+
+def candidate_lines(root, unit):
+    rows = []
+    folder = os.path.join("rtl", unit)
+    for name in sorted(os.listdir(os.path.join(root, folder))):
+        if not name.endswith(".sv"):
+            continue
+        rel = os.path.join(folder, name)
+        guard_depth = 0
+        in_comment = False
+        with open(os.path.join(root, rel)) as handle:
+            for number, text in enumerate(handle, 1):
+                code = text.split("//")[0]
+                if in_comment or "/*" in code:
+                    in_comment = "*/" not in code
+                    continue
+                directive = code.strip()
+                # the check block holds its own `ifdef, so nesting is counted
+                if guard_depth:
+                    if directive.startswith(("`ifdef", "`ifndef")):
+                        guard_depth += 1
+                    elif directive.startswith("`endif"):
+                        guard_depth -= 1
+                    continue
+                if directive.startswith("`ifndef SYNTHESIS"):
+                    guard_depth = 1
+                    continue
+                if not directive or directive.startswith(SKIPPED_STARTS) or ASSERTION.search(code):
+                    continue
+                if first_fault(code):
+                    rows.append((rel, number, classify(code)))
+    return rows
+
+
+def shuf(lines, seed):
+    if not lines:
+        return []
+    result = subprocess.run(
+        ["bash", "-c", f"shuf --random-source=<(yes gsk-mutants-{seed})"],
+        input="\n".join(lines) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    return result.stdout.splitlines()
+
+
+def spread(order, count):
+    """Take the shuffled lines unit by unit, so that every unit gets a turn before any gets a second."""
+    rank = {}
+    ranked = []
+    for position, line in enumerate(order):
+        unit = line.split("\t")[0]
+        rank[unit] = rank.get(unit, -1) + 1
+        ranked.append((rank[unit], position, line))
+    return [line for _, _, line in sorted(ranked)[:count]]
+
+
+def read_table(path):
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        return list(csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"))
+
+
+def write_table(path, rows):
+    with open(path, "w") as handle:
+        handle.write(NOTE)
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    root = os.path.abspath(args.root)
+    table = os.path.join(root, TABLE)
+    rows = read_table(table)
+    taken = {(row["file"], int(row["line"])) for row in rows}
+    pools = {"control": [], "data": []}
+    for unit in args.units or unit_folders(root):
+        for rel, number, kind in candidate_lines(root, unit):
+            if (rel, number) not in taken:
+                pools[kind].append(f"{unit}\t{rel}\t{number}")
+    half = args.count // 2
+    picks = spread(shuf(sorted(pools["control"]), args.seed), half)
+    picks += spread(shuf(sorted(pools["data"]), args.seed), args.count - half)
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    for pick in picks:
+        unit, rel, number = pick.split("\t")
+        with open(os.path.join(root, rel)) as handle:
+            text = handle.read().splitlines()[int(number) - 1]
+        code, separator, comment = text.partition("//")
+        operator, new_code = first_fault(code)
+        rows.append({
+            "id": f"M{next_id:02d}", "unit": unit, "file": rel, "line": number, "class": classify(code),
+            "operator": operator, "old": text.strip(), "new": (new_code + separator + comment).strip(),
+            "test": args.tests.get(unit, f"{unit}_unit"), "status": "drawn",
+        })
+        next_id += 1
+    write_table(table, rows)
+    print(f"{len(picks)} rows added to {TABLE}")
+    return 0
+
+
+def unit_top(root, unit):
+    with open(os.path.join(root, "rtl", f"{unit}.f")) as handle:
+        last = [line.strip() for line in handle if line.strip().endswith(".sv")][-1]
+    with open(os.path.join(root, last)) as handle:
+        return re.search(r"^module\s+(\w+)", handle.read(), re.M).group(1)
+
+
+def settled(status):
+    return re.match(r"(equivalent|waived):\s*\S", status or "") is not None
+
+
+class Slots:
+    """Hands each running row its own share of the cores, so the simulator does not oversubscribe."""
+
+    def __init__(self, jobs):
+        cores = sorted(os.sched_getaffinity(0))
+        share = max(1, len(cores) // jobs)
+        self.free = [cores[i * share:(i + 1) * share] or cores for i in range(jobs)]
+        self.lock = threading.Lock()
+
+    def take(self):
+        with self.lock:
+            return self.free.pop()
+
+    def give(self, slot):
+        with self.lock:
+            self.free.append(slot)
+
+
+def step(command, cwd, cores, limit):
+    try:
+        return subprocess.run(command, cwd=cwd, capture_output=True, text=True, timeout=limit,
+                              preexec_fn=lambda: os.sched_setaffinity(0, cores))
+    except subprocess.TimeoutExpired:
+        return None
+
+
+def run_row(root, row, tests, slots, limit):
+    work = os.path.join(root, "build", "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(root, work, ignore=shutil.ignore_patterns(".git", "build", "obj_dir", "__pycache__", "*.pcap"))
+    path = os.path.join(work, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line-gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    test = tests.get(row["test"])
+    if test is None:
+        return "no-test"
+
+    cores = slots.take()
+    try:
+        log = open(os.path.join(work, "mutant.log"), "w")
+        unit_list = ["rtl/gsk_pkg.sv", "-f", "rtl/common.f", "-f", f"rtl/{row['unit']}.f"]
+        parse = step(["slang", "-q", "--top", unit_top(work, row["unit"])] + unit_list, work, cores, limit)
+        if parse is None or parse.returncode != 0:
+            log.write(parse.stdout + parse.stderr if parse else "parse timed out\n")
+            return "no-build"
+        # elaboration only, because a full C++ build per row would cost minutes and adds no check
+        verilator = ["verilator", "--lint-only", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                     "--top-module", test.top] + run_tests.source_arguments(test)
+        build = step(verilator, work, cores, limit)
+        if build is None or build.returncode != 0:
+            log.write(build.stdout + build.stderr if build else "elaboration timed out\n")
+            return "no-build"
+        runner = [sys.executable, "dv/scripts/run_tests.py", "--build", "build/tests", "--known", "/dev/null",
+                  "-j", "1", row["test"]]
+        result = step(runner, work, cores, limit)
+        if result is None:
+            return "timeout"
+        log.write(result.stdout + result.stderr)
+        summary = re.search(rf"^{re.escape(row['test'])}\s+\S+\s+(\w+)\s+\S+\s+\S+\s*(.*)$", result.stdout, re.M)
+        if not summary:
+            return "no-run"
+        status, note = summary.groups()
+        if status == "PASS":
+            return "survived"
+        if status == "ERROR":
+            return "no-run"
+        if note.startswith("timeout after"):
+            return "timeout"
+        if note == "build failed":
+            return "no-build"
+        # every other failure counts, the testbench watchdog included
+        return "killed"
+    finally:
+        slots.give(cores)
+
+
+def run(args):
+    root = os.path.abspath(args.root)
+    table = os.path.join(root, TABLE)
+    rows = read_table(table)
+    selected = [row for row in rows if (not args.ids or row["id"] in args.ids)
+                and (not args.units or row["unit"] in args.units)]
+    if not selected:
+        print("error: no row selected", file=sys.stderr)
+        return 2
+    tests = {test.name: test for test in run_tests.parse_list(os.path.join(root, "dv/tests.list"), 300.0)}
+    jobs = max(1, min(args.jobs, len(selected)))
+    slots = Slots(jobs)
+    verdicts = {}
+    passed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        start = time.monotonic()
+        futures = {pool.submit(run_row, root, row, tests, slots, args.limit): row for row in selected}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            verdict = future.result()
+            verdicts[row["id"]] = verdict
+            good = verdict == "killed" or (verdict == "survived" and settled(row["status"]))
+            passed += good
+            failed += not good
+            print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{row['test']}\t{verdict}"
+                  f"\t{time.monotonic() - start:.0f} s", flush=True)
+    if args.record:
+        for row in rows:
+            verdict = verdicts.get(row["id"])
+            if verdict and not (verdict == "survived" and settled(row["status"])):
+                row["status"] = verdict
+        write_table(table, rows)
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("--root", default=os.path.join(HERE, "..", ".."))
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", default="1")
+    draw_parser.add_argument("--unit", dest="units", action="append")
+    draw_parser.add_argument("--test", dest="test_pairs", action="append", default=[], help="unit=test")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    run_parser.add_argument("--limit", type=float, default=1800.0, help="wall-clock seconds per step")
+    run_parser.add_argument("--record", action="store_true", help="write each verdict into the status column")
+    run_parser.add_argument("--unit", dest="units", action="append")
+    run_parser.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        args.tests = dict(pair.split("=", 1) for pair in args.test_pairs)
+        return draw(args)
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
