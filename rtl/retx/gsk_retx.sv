@@ -75,6 +75,15 @@ module gsk_retx
   logic        [   NUM_PORTS-1:0]                   seg_rolled_back;
   logic        [   NUM_PORTS-1:0]                   cap_hit;
 
+  logic        [NUM_SESSIONS-1:0]                   remove_pend_r;
+  logic        [NUM_SESSIONS-1:0]                   remove_ready_r;
+  logic                                             removed_pick_valid;
+  logic        [NUM_SESSIONS-1:0]                   removed_pick;
+  logic        [      SESS_W-1:0]                   removed_pick_idx;
+  logic                                             removed_load;
+  logic                                             evt_valid_r;
+  sess_evt_t                                        evt_r;
+
   logic        [   BST_COUNT-1:0][             1:0] stat_events;
   logic        [   BST_COUNT-1:0][ STAT_PEND_W-1:0] stat_pend_r;
   logic        [   BST_COUNT-1:0]                   stat_r;
@@ -218,8 +227,58 @@ module gsk_retx
   assign o_rtx_req = '0;
   assign o_rtx_pay_valid = '0;
   assign o_rtx_pay = '0;
-  assign o_sess_evt_valid = 1'b0;
-  assign o_sess_evt = '0;
+
+  // removed sessions are reported once every block they held is back
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      remove_pend_r  <= '0;
+      remove_ready_r <= '0;
+    end else begin
+      for (int session = 0; session < NUM_SESSIONS; session++) begin
+        remove_ready_r[session] <= remove_pend_r[session] && sess_blocks_r[session] == '0
+            && !(removed_load && removed_pick[session]);
+      end
+      if (removed_load) begin
+        remove_pend_r[removed_pick_idx] <= 1'b0;
+      end
+      if (i_sess_cmd_valid) begin
+        remove_pend_r[i_sess_cmd.session] <= i_sess_cmd.op == SCMD_REMOVE;
+      end
+    end
+  end
+
+  gsk_rr_arb #(
+      .N(NUM_SESSIONS)
+  ) u_removed_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (remove_ready_r & remove_pend_r),
+      .i_accept   (removed_load),
+      .o_valid    (removed_pick_valid),
+      .o_grant    (removed_pick),
+      .o_grant_idx(removed_pick_idx)
+  );
+
+  assign removed_load = removed_pick_valid && (!evt_valid_r || i_sess_evt_ready)
+      && !(i_sess_cmd_valid && i_sess_cmd.session == removed_pick_idx);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_valid_r <= 1'b0;
+      evt_r       <= '0;
+    end else if (removed_load) begin
+      evt_valid_r   <= 1'b1;
+      evt_r.session <= removed_pick_idx;
+      evt_r.kind    <= SEV_REMOVED;
+      evt_r.seq     <= snd_una_r[removed_pick_idx];
+      evt_r.ack     <= '0;
+    end else if (i_sess_evt_ready) begin
+      evt_valid_r <= 1'b0;
+    end
+  end
+
+  assign o_sess_evt_valid = evt_valid_r;
+  assign o_sess_evt = evt_r;
 
   // verilator lint_off UNUSEDSIGNAL
   // inputs of the retransmit class, which is not built yet
@@ -254,6 +313,16 @@ module gsk_retx
   // verilator lint_on UNUSEDSIGNAL
 
 `ifndef SYNTHESIS
+
+  removed_event_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sess_evt_valid && !i_sess_evt_ready |=> o_sess_evt_valid && $stable(
+      o_sess_evt
+  ));
+
+  removed_only_when_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      removed_load |-> sess_blocks_r[removed_pick_idx] == '0);
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_check
     block_cnt_t port_blocks;
 

@@ -224,8 +224,12 @@ module tb_gsk_retx;
     cmd_queue.push_back(cmd);
   endfunction
 
+  int removed_expected[$];
+  int removed_seen;
+
   function automatic void remove(int session);
     sess_cmd_t cmd;
+    removed_expected.push_back(session);
     cmd = '0;
     cmd.op = SCMD_REMOVE;
     cmd.session = sess_t'(session);
@@ -485,8 +489,23 @@ module tb_gsk_retx;
       end
       if (init_done && free_blocks[0] == '0) zero_free_cycles++;
       if (init_done && int'(free_blocks[0]) < min_free) min_free = int'(free_blocks[0]);
-      if (sess_evt_valid || rtx_req_valid != '0 || rtx_pay_valid != '0) begin
-        fail("retransmit class or session event raised");
+      if (sess_evt_valid && sess_evt_ready) begin
+        if (sess_evt.kind != SEV_REMOVED || removed_expected.size() == 0
+            || !(int'(sess_evt.session) inside {removed_expected})) begin
+          fail($sformatf("unexpected session event %0d for session %0d", sess_evt.kind,
+                         sess_evt.session));
+        end else begin
+          foreach (removed_expected[i]) begin
+            if (removed_expected[i] == int'(sess_evt.session)) begin
+              removed_expected.delete(i);
+              break;
+            end
+          end
+          removed_seen++;
+        end
+      end
+      if (rtx_req_valid != '0 || rtx_pay_valid != '0) begin
+        fail("retransmit class raised");
       end
     end
   end
@@ -736,6 +755,11 @@ module tb_gsk_retx;
     remove(3);
     remove(8);
     checkpoint(0);
+    wait_cycles(50);
+    if (removed_seen != 2 || removed_expected.size() != 0) begin
+      fail($sformatf("%0d removed events seen, %0d still owed", removed_seen,
+                     removed_expected.size()));
+    end
     install(3, 32'hffff_fff0, NUM_BLOCKS);
     install(8, 32'h7fff_fff0, NUM_BLOCKS);
     checkpoint(0);
