@@ -11,6 +11,7 @@ import subprocess
 import sys
 import threading
 import time
+import hashlib
 import zlib
 from dataclasses import dataclass, field
 
@@ -207,6 +208,8 @@ class Runner:
         self.warm = threading.Event()
         self.warm.set()
         self.warm_threads = 1
+        self.shared_locks = {}
+        self.shared_status = {}
 
     def run_step(self, command, log, deadline, env=None):
         remaining = deadline - time.monotonic()
@@ -280,14 +283,16 @@ class Runner:
             "sim",
         ]
         if test.kind == "cpp":
-            command += ["--exe", "--build"]
+            # the model is large, so its C++ is built for compile time rather than speed
+            command += ["--exe", "--build", "-CFLAGS", "-std=c++17",
+                        "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
         if self.options.coverage:
             command += ["--coverage-line", "--coverage-user"]
         return command + source_arguments(test) + test.harness
 
-    def verilator_run(self, test, workdir):
+    def verilator_run(self, test, builddir, workdir):
         command = [
-            os.path.join(workdir, "obj", "sim"),
+            os.path.join(builddir, "obj", "sim"),
             f"+verilator+seed+{test.seed}",
             "+verilator+rand+reset+2",
         ]
@@ -295,6 +300,8 @@ class Runner:
             coverage = os.path.join(self.options.build, "coverage", f"{test.name}.dat")
             os.makedirs(os.path.dirname(coverage), exist_ok=True)
             command.append(f"+verilator+coverage+file+{coverage}")
+        if test.kind == "cpp":
+            command.append(f"+out={workdir}")
         return command + test.plusargs
 
     def simulator_run(self, test, workdir, threads):
@@ -323,12 +330,34 @@ class Runner:
             status = self.run_step(self.simulator_run(test, workdir, threads), log, deadline)
             return self.judge(test, status, log)
 
-        status = self.run_step(self.verilator_build(test, workdir, threads), log, deadline)
+        builddir = workdir
+        if test.kind == "cpp":
+            builddir, status = self.shared_build(test, threads, log, deadline)
+        else:
+            status = self.run_step(self.verilator_build(test, workdir, threads), log, deadline)
         if status == 0:
-            status = self.run_step(self.verilator_run(test, workdir), log, deadline)
+            status = self.run_step(self.verilator_run(test, builddir, workdir), log, deadline)
         elif status not in ("missing", "timeout"):
             return "FAIL", "build failed"
         return self.judge(test, status, log)
+
+    def shared_build(self, test, threads, log, deadline):
+        # harness tests with the same sources share one model build
+        key_text = "\0".join([test.top, test.filelist] + test.sources + test.defines + test.params
+                             + test.harness + [str(self.options.coverage)])
+        key = hashlib.sha1(key_text.encode()).hexdigest()[:12]
+        builddir = os.path.join(self.options.build, ".shared", key)
+        with self.lock:
+            lock = self.shared_locks.setdefault(key, threading.Lock())
+        with lock:
+            if key not in self.shared_status:
+                shutil.rmtree(builddir, ignore_errors=True)
+                os.makedirs(builddir)
+                self.shared_status[key] = self.run_step(
+                    self.verilator_build(test, builddir, threads), log, deadline)
+            else:
+                log.write(f"model built once in {builddir}, status {self.shared_status[key]}\n")
+        return builddir, self.shared_status[key]
 
     def judge(self, test, status, log):
         if status == "missing":

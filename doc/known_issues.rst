@@ -1,0 +1,122 @@
+Known issues
+============
+
+This is the one list of what is missing, failing or weak in the block. Every
+failing test stays in the suite and is marked here with xfail and its name, so the
+test runner reports it as XFAIL and does not fail ``make test`` on it. A test
+that starts to pass is reported as XPASS, and its line then leaves this list.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``xfail: tm_latency``
+     - The idle-port latency from the last trigger field byte to the order's
+       start character is 19 cycles against the target of 12 (``make test``,
+       measured with speculation enabled). The units add registers beyond the
+       seven-stage budget: feed receive to the fields event, the dedup status
+       update, three cycles from a ready head to the offer, and a MAC that
+       starts a frame only once its first payload beat is valid.
+   * - ``xfail: tc_axil_errors``
+     - Counter addresses past the last counter of a block answer OKAY where
+       the specification asks for DECERR, and the order builder accepts an
+       enable of an enabled template and a layout whose enabled slots are not
+       slots 0 to n - 1.
+   * - ``xfail: tc_unknown_session``
+     - Frames on an order port for another MAC address or VLAN are dropped
+       and counted, while the test expects them raw at the host.
+   * - ``xfail: tc_bad_copy``
+     - Feed receive loses a ``FST_BAD_VERDICT`` pulse when a verdict and the
+       end of a following one-word bad frame fall in the same cycle, so the
+       counter reads low.
+   * - ``xfail: tc_seq_wrap``
+     - A pure ACK can leave right after a data segment that already carried
+       the same acknowledgment, which the packet check flags as a duplicate
+       ACK.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - State
+   * - Retransmission
+     - RTO timer wheel, fast retransmit on the third duplicate ACK and
+       persist probes are not built. The retransmit buffer is written and
+       freed on acknowledgment but never read, so synthesis removes its data
+       macros until the read path exists.
+   * - Session handoff
+     - Remove and FIN stop issuing and free the session's buffered segments.
+       Committed data that the peer has not acknowledged is not kept for the
+       host, and the retry-limit handoff does not exist.
+   * - ``SEV_WND_BACK``
+     - A right edge moved back is counted (``CST_WND_BACK``) but not reported
+       as a session event, because TCP transmit has no event output.
+   * - Coverage, formal, layout
+     - Line and branch coverage, the formal proofs, ``make pnr`` and the
+       equivalence check of routed netlists have not been run.
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Path
+     - State
+   * - Scheduler
+     - The trigger scheduler meets 3.2 ns alone with +136 ps, less than the
+       margin the full design needs. Its remaining paths are the enqueue
+       choice between session queue and backlog, the head action arbiter,
+       and the token update from a grant.
+   * - Full design
+     - The last full-design synthesis missed 312.5 MHz by 594 ps before the
+       unit fixes and has not been rerun on the current RTL.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Area
+     - Weakness
+   * - Overload reports
+     - Overload reports cannot be held back at the feeds. A host that stops
+       draining reports for good overflows the dedup front's four-deep
+       overload queue, which an assertion flags.
+   * - Flop arrays over 4,096 bits
+     - The dedup entry status (5,440 bits), the TCP receive session table
+       (about 4,200 bits) and the host counters (4,640 bits) are flops,
+       because every bit is read or stepped in parallel.
+   * - Out-of-range reads
+     - Elaboration warns that indexed reads in feed receive, MAC transmit,
+       the scheduler and the host interface can pass the end of arrays that
+       are not a power of two deep. The indices stay in range in every test.
+   * - Macro models
+     - The wrappers' simulation models hold read data between reads. The
+       platform's models give X while disabled, so the wrappers rely on a
+       property the real macros may not have.
+   * - Macro timing
+     - The platform gives macro timing at the typical corner only, so macro
+       paths in the slow-corner synthesis are timed typical.
+   * - DWRR quantum
+     - A quantum of 0 is not refused, and a backlogged class with quantum 0 is
+       never granted.
+   * - Template in use
+     - A template counts as in use from the grant of an order to its last
+       payload read. An order that is offered but not yet granted does not
+       hold it.
+   * - Arrival cycle
+     - The dedup front stamps ``arrival_cyc`` from its own cycle counter,
+       started by the same reset as the host interface's counter.

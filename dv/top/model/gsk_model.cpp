@@ -1,0 +1,469 @@
+#include "gsk_model.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <limits>
+
+namespace gsk {
+
+const char* outcome_name(Outcome outcome) {
+  switch (outcome) {
+    case Outcome::kSent: return "sent";
+    case Outcome::kMalformed: return "malformed";
+    case Outcome::kNoSession: return "no_session";
+    case Outcome::kTemplateDisabled: return "template_disabled";
+    case Outcome::kStale: return "stale";
+    case Outcome::kBacklog: return "backlog";
+    case Outcome::kClosing: return "closing";
+    case Outcome::kRemoved: return "removed";
+    case Outcome::kOverload: return "overload";
+    case Outcome::kExactFull: return "exact_full";
+    case Outcome::kPossibleDuplicate: return "possible_duplicate";
+  }
+  return "unknown";
+}
+
+const char* fate_name(CopyFate fate) {
+  switch (fate) {
+    case CopyFate::kNotTrigger: return "not_trigger";
+    case CopyFate::kBad: return "bad";
+    case CopyFate::kWinner: return "winner";
+    case CopyFate::kDuplicate: return "duplicate";
+    case CopyFate::kSameFeedDrop: return "same_feed_drop";
+    case CopyFate::kLoser: return "loser";
+  }
+  return "unknown";
+}
+
+Bytes encode_trigger(const Trigger& trigger) {
+  Bytes payload;
+  put64(payload, trigger.id);
+  payload.push_back(trigger.session_byte);
+  payload.push_back(trigger.template_byte);
+  payload.push_back(trigger.patch_count);
+  payload.push_back(trigger.reserved);
+  int count = std::min<int>(trigger.patch_count, kNumSlots);
+  for (int k = 0; k < count; k++) put64(payload, trigger.patches[k]);
+  payload.insert(payload.end(), trigger.trail.begin(), trigger.trail.end());
+  return payload;
+}
+
+namespace {
+
+bool vlan_accepted(const FeedVlanConfig& vlan, const EthernetFields& eth) {
+  if (eth.vlan) return (eth.tci & 0x0FFF) == vlan.vlan_id;
+  return !vlan.tag_required && vlan.untagged_ok;
+}
+
+}  // namespace
+
+CopyClass classify_copy(const BlockConfig& config, int feed, const Bytes& frame,
+                        const LineFlags& line) {
+  CopyClass result;
+  ParsedFrame parsed = parse_frame(frame);
+  const Packet& packet = parsed.packet;
+
+  // filters that act before the trigger bytes arrive
+  if (!parsed.is_ipv4) return result;
+  if (!vlan_accepted(config.feed_vlan[feed], packet.eth)) return result;
+  if (packet.eth.destination != multicast_mac(packet.ip.destination)) {
+    return result;
+  }
+  if (!parsed.ip_header_ok || packet.ip.ihl != 5) return result;
+  if ((packet.ip.flags_fragment & 0x3FFF) != 0) return result;
+  if (!parsed.ip_checksum_ok || packet.ip.protocol != kProtocolUdp) {
+    return result;
+  }
+  const uint8_t* l4 = frame.data() + parsed.l4_offset;
+  uint16_t destination_port = get16(l4 + 2);
+  bool subscribed = false;
+  for (const GroupConfig& group : config.groups) {
+    if (group.valid && group.ip == packet.ip.destination &&
+        group.udp_port == destination_port && group.feed_enable[feed]) {
+      subscribed = true;
+    }
+  }
+  if (!subscribed || !config.enable) return result;
+  if (parsed.l4_offset + 8u + kTriggerFixedBytes > frame.size()) return result;
+  uint16_t udp_length = get16(l4 + 4);
+  if (udp_length < 8u + kTriggerFixedBytes) return result;
+  result.is_trigger = true;
+
+  // trigger fields
+  const uint8_t* body = l4 + 8;
+  Trigger& trigger = result.trigger;
+  trigger.id = get64(body);
+  trigger.session_byte = body[8];
+  trigger.template_byte = body[9];
+  trigger.patch_count = body[10];
+  trigger.reserved = body[11];
+  size_t payload_bytes = udp_length - 8u;
+  int count = std::min<int>(trigger.patch_count, kNumSlots);
+  for (int k = 0; k < count; k++) {
+    size_t at = kTriggerFixedBytes + 8u * k;
+    if (at + 8 <= payload_bytes && parsed.l4_offset + 8 + at + 8 <= frame.size()) {
+      trigger.patches[k] = get64(body + at);
+    }
+  }
+  size_t needed = kTriggerFixedBytes + 8u * trigger.patch_count;
+  result.malformed = (trigger.session_byte & 0xC0) != 0 ||
+                     (trigger.template_byte & 0x80) != 0 ||
+                     trigger.patch_count > kNumSlots || trigger.reserved != 0 ||
+                     payload_bytes < needed ||
+                     payload_bytes > needed + kMaxTrailBytes;
+
+  // late verdict, the frame may carry up to the padding of a 46-byte packet
+  size_t total = packet.ip.total_length;
+  size_t longest = parsed.l2_bytes + std::max<size_t>(total, 46) + kFcsBytes;
+  size_t shortest =
+      std::max<size_t>(parsed.l2_bytes + total + kFcsBytes, kMinFrameBytes);
+  if (line.error_char) {
+    result.reason = VerdictReason::kErrorChar;
+  } else if (line.bad_preamble) {
+    result.reason = VerdictReason::kPreamble;
+  } else if (line.never_ends || frame.size() > longest) {
+    result.reason = VerdictReason::kLong;
+  } else if (line.truncated || frame.size() < shortest) {
+    result.reason = VerdictReason::kTruncated;
+  } else if (!parsed.fcs_ok) {
+    result.reason = VerdictReason::kFcs;
+  } else if (total < 20u || udp_length != total - 20u) {
+    result.reason = VerdictReason::kLength;
+  } else if (!parsed.l4_checksum_ok) {
+    result.reason = VerdictReason::kUdpChecksum;
+  }
+  result.good = result.reason == VerdictReason::kGood;
+  return result;
+}
+
+Bytes apply_template(const TemplateConfig& tpl, const Trigger& trigger) {
+  Bytes payload = tpl.payload;
+  for (int k = 0; k < trigger.patch_count && k < kNumSlots; k++) {
+    const SlotConfig& slot = tpl.slots[k];
+    for (int i = 0; i < slot.width; i++) {
+      size_t at = slot.offset + i;
+      int shift = 8 * (slot.width - 1 - i);
+      if (at < payload.size()) {
+        payload[at] = static_cast<uint8_t>(trigger.patches[k] >> shift);
+      }
+    }
+  }
+  return payload;
+}
+
+Bytes DedupModel::order_payload(const Trigger& trigger,
+                                Outcome& outcome) const {
+  const SessionConfig& session = config_.sessions[trigger.session_byte & 0x3F];
+  const TemplateConfig& tpl = config_.templates[trigger.template_byte & 0x7F];
+  if (trigger.patch_count > tpl.slot_count) {
+    outcome = Outcome::kMalformed;
+    return {};
+  }
+  if (!session.installed) {
+    outcome = Outcome::kNoSession;
+    return {};
+  }
+  if (!tpl.enabled) {
+    outcome = Outcome::kTemplateDisabled;
+    return {};
+  }
+  outcome = Outcome::kSent;
+  return apply_template(tpl, trigger);
+}
+
+int DedupModel::add(const FeedCopy& copy) {
+  copies_.push_back(copy);
+  return static_cast<int>(copies_.size()) - 1;
+}
+
+size_t DedupModel::count(CopyFate fate) const {
+  size_t total = 0;
+  for (const CopyResult& result : results_) total += result.fate == fate;
+  return total;
+}
+
+void DedupModel::resolve() {
+  results_.assign(copies_.size(), CopyResult{});
+  commits_.clear();
+  stimulus_errors_.clear();
+
+  std::vector<int> order;
+  for (size_t i = 0; i < copies_.size(); i++) {
+    const FeedCopy& copy = copies_[i];
+    results_[i].copy_class =
+        classify_copy(config_, copy.feed, copy.frame, copy.line);
+    if (results_[i].copy_class.is_trigger) order.push_back(static_cast<int>(i));
+  }
+  std::stable_sort(order.begin(), order.end(), [&](int a, int b) {
+    if (copies_[a].header_cycle != copies_[b].header_cycle) {
+      return copies_[a].header_cycle < copies_[b].header_cycle;
+    }
+    return copies_[a].feed < copies_[b].feed;
+  });
+
+  struct Entry {
+    uint64_t id = 0;
+    int session = 0;
+    uint64_t queue_cycle = 0;
+    int feed = 0;
+    std::vector<int> members;
+    int winner = -1;
+    uint64_t verdict_cycle = 0;
+  };
+  struct CloseCall {
+    int entry = 0;
+    uint64_t when = 0;
+  };
+  std::vector<CloseCall> close_calls;
+  std::vector<Entry> entries;
+  std::map<uint64_t, int> open;
+  std::set<uint64_t> recorded;
+
+  for (int index : order) {
+    const FeedCopy& copy = copies_[index];
+    CopyResult& result = results_[index];
+    const CopyClass& cls = result.copy_class;
+    uint64_t id = cls.trigger.id;
+    uint64_t when = copy.header_cycle;
+    uint64_t known = std::max(when, copy.verdict_cycle ? copy.verdict_cycle : copy.end_cycle);
+
+    if (recorded.count(id)) {
+      result.fate = CopyFate::kDuplicate;
+      continue;
+    }
+
+    auto found = open.find(id);
+    if (found != open.end()) {
+      Entry& entry = entries[found->second];
+      bool alive = entry.winner >= 0 || when < entry.verdict_cycle + timing.free_min;
+      bool freed = entry.winner < 0 && when >= entry.verdict_cycle + timing.free_max;
+      if (!alive && !freed) {
+        close_calls.push_back({found->second, when});
+      }
+      if (!freed) {
+        bool same_feed = false;
+        for (int member : entry.members) {
+          same_feed |= copies_[member].feed == copy.feed;
+        }
+        result.entry_index = found->second;
+        if (same_feed) {
+          result.fate = CopyFate::kSameFeedDrop;
+          continue;
+        }
+        entry.members.push_back(index);
+        if (cls.good) {
+          entry.winner = index;
+          recorded.insert(id);
+        } else {
+          entry.verdict_cycle = std::max(entry.verdict_cycle, known);
+        }
+        continue;
+      }
+      open.erase(found);
+    }
+
+    Entry entry;
+    entry.id = id;
+    entry.session = cls.trigger.session_byte & 0x3F;
+    entry.queue_cycle = when;
+    entry.feed = copy.feed;
+    entry.members.push_back(index);
+    entry.verdict_cycle = known;
+    if (cls.good) {
+      entry.winner = index;
+      recorded.insert(id);
+    }
+    result.entry_index = static_cast<int>(entries.size());
+    open[id] = result.entry_index;
+    entries.push_back(entry);
+  }
+
+  // fates and commits
+  entries_without_outcome_ = 0;
+  for (size_t e = 0; e < entries.size(); e++) {
+    const Entry& entry = entries[e];
+    for (int member : entry.members) {
+      CopyResult& result = results_[member];
+      if (member == entry.winner) {
+        result.fate = CopyFate::kWinner;
+      } else if (!result.copy_class.good) {
+        result.fate = CopyFate::kBad;
+      } else {
+        result.fate = CopyFate::kLoser;
+      }
+    }
+    if (entry.winner < 0) {
+      entries_without_outcome_++;
+      continue;
+    }
+    const FeedCopy& copy = copies_[entry.winner];
+    const CopyClass& cls = results_[entry.winner].copy_class;
+    Commit commit;
+    commit.id = entry.id;
+    commit.session = entry.session;
+    commit.feed = copy.feed;
+    commit.copy_index = entry.winner;
+    commit.queue_cycle = entry.queue_cycle;
+    commit.verdict_cycle = copy.end_cycle;
+    commit.fields_cycle = copy.fields_cycle;
+    if (cls.malformed) {
+      commit.outcome = Outcome::kMalformed;
+    } else {
+      commit.payload = order_payload(cls.trigger, commit.outcome);
+    }
+    commits_.push_back(commit);
+  }
+
+  // a copy near its entry's free point may join it or start a new one, which
+  // only matters if another entry of the session was queued in between
+  for (const CloseCall& call : close_calls) {
+    const Entry& entry = entries[call.entry];
+    for (const Entry& other : entries) {
+      if (other.winner >= 0 && other.session == entry.session &&
+          other.queue_cycle > entry.queue_cycle && other.queue_cycle <= call.when) {
+        stimulus_errors_.push_back("copy of id " + std::to_string(entry.id) +
+                                   " near its entry's free point at cycle " +
+                                   std::to_string(call.when));
+        break;
+      }
+    }
+  }
+
+  std::stable_sort(commits_.begin(), commits_.end(),
+                   [](const Commit& a, const Commit& b) {
+                     if (a.queue_cycle != b.queue_cycle) {
+                       return a.queue_cycle < b.queue_cycle;
+                     }
+                     return a.feed < b.feed;
+                   });
+}
+
+Bytes build_order_frame(const BlockConfig& config, const OrderFields& fields) {
+  const SessionConfig& session = config.sessions[fields.session];
+  const PortConfig& port = config.ports[session.port];
+  Packet packet;
+  packet.eth.destination = port.next_hop_mac;
+  packet.eth.source = port.local_mac;
+  packet.eth.vlan = port.vlan_enable;
+  packet.eth.tci =
+      static_cast<uint16_t>((port.vlan_pcp << 13) | (port.vlan_id & 0x0FFF));
+  packet.ip.tos = 0;
+  packet.ip.identification = 0;
+  packet.ip.flags_fragment = 0x4000;
+  packet.ip.ttl = config.ip_ttl;
+  packet.ip.protocol = kProtocolTcp;
+  packet.ip.source = port.local_ip;
+  packet.ip.destination = session.remote_ip;
+  packet.tcp.source_port = session.local_port;
+  packet.tcp.destination_port = session.remote_port;
+  packet.tcp.seq = fields.seq;
+  packet.tcp.ack = fields.ack;
+  packet.tcp.flags = fields.flags;
+  packet.tcp.window = fields.window;
+  packet.payload = fields.payload;
+  return build_frame(packet);
+}
+
+SessionModel::SessionModel(const SessionConfig& config)
+    : snd_una(config.snd_una),
+      snd_nxt(config.snd_nxt),
+      snd_wnd(static_cast<uint32_t>(config.snd_wnd_raw) << config.snd_wscale),
+      snd_wl1(config.rcv_nxt - 1),
+      snd_wl2(config.snd_una),
+      snd_wscale(config.snd_wscale),
+      rcv_nxt(config.rcv_nxt),
+      rcv_window(static_cast<uint32_t>(config.rcv_wnd_raw) << config.rcv_wscale) {}
+
+SegmentAction SessionModel::receive(const TcpFields& tcp,
+                                    const Bytes& payload) {
+  SegmentAction action;
+  if (halted) {
+    action.dropped = true;
+    return action;
+  }
+
+  // reset, synchronize, no acknowledgment
+  if (tcp.flags & kTcpRst) {
+    action.dropped = true;
+    if (seq_le(rcv_nxt, tcp.seq) && seq_lt(tcp.seq, rcv_nxt + rcv_window)) {
+      halted = true;
+      action.event = SessionEvent::kRst;
+    }
+    return action;
+  }
+  if (tcp.flags & kTcpSyn) {
+    halted = true;
+    action.dropped = true;
+    action.event = SessionEvent::kSyn;
+    return action;
+  }
+  if (!(tcp.flags & kTcpAck)) {
+    action.dropped = true;
+    return action;
+  }
+
+  // acknowledgment
+  if (seq_lt(snd_nxt, tcp.ack)) {
+    action.ack_ahead = true;
+    action.dropped = true;
+    return action;
+  }
+  if (seq_le(snd_una, tcp.ack)) {
+    uint32_t window = static_cast<uint32_t>(tcp.window) << snd_wscale;
+    bool duplicate = payload.empty() && !(tcp.flags & kTcpFin) &&
+                     tcp.ack == snd_una && window == snd_wnd && snd_una != snd_nxt;
+    duplicate_acks += duplicate;
+    if (seq_lt(snd_una, tcp.ack)) {
+      snd_una = tcp.ack;
+      action.snd_una_moved = true;
+    }
+    if (seq_lt(snd_wl1, tcp.seq) ||
+        (snd_wl1 == tcp.seq && seq_le(snd_wl2, tcp.ack))) {
+      snd_wnd = window;
+      snd_wl1 = tcp.seq;
+      snd_wl2 = tcp.ack;
+    }
+  }
+
+  // payload and FIN at rcv_nxt
+  bool fin = tcp.flags & kTcpFin;
+  if (payload.empty() && !fin) return action;
+  uint32_t end = tcp.seq + static_cast<uint32_t>(payload.size());
+  bool in_order = !payload.empty() && seq_le(tcp.seq, rcv_nxt) && seq_lt(rcv_nxt, end);
+  if (in_order) {
+    uint32_t trim = rcv_nxt - tcp.seq;
+    action.accepted = true;
+    action.trimmed = trim != 0;
+    action.delivered_seq = rcv_nxt;
+    action.delivered.assign(payload.begin() + trim, payload.end());
+    rcv_nxt = end;
+  }
+  if (fin && end == rcv_nxt) {
+    rcv_nxt++;
+    closing = true;
+    action.event = SessionEvent::kFin;
+    return action;
+  }
+  if (!in_order) {
+    action.out_of_order = true;
+    action.duplicate_ack = true;
+    action.dropped = true;
+  }
+  return action;
+}
+
+int find_session(const BlockConfig& config, int port, const Packet& packet) {
+  for (int s = 0; s < kNumSessions; s++) {
+    const SessionConfig& session = config.sessions[s];
+    if (session.installed && session.port == port &&
+        packet.ip.destination == config.ports[port].local_ip &&
+        packet.ip.source == session.remote_ip &&
+        packet.tcp.destination_port == session.local_port &&
+        packet.tcp.source_port == session.remote_port) {
+      return s;
+    }
+  }
+  return -1;
+}
+
+}  // namespace gsk

@@ -1,0 +1,296 @@
+#pragma once
+
+#include <cstdint>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "gsk_net.h"
+
+namespace gsk {
+
+constexpr int kNumFeeds = 2;
+constexpr int kNumPorts = 2;
+constexpr int kNumSessions = 64;
+constexpr int kNumGroups = 64;
+constexpr int kNumTemplates = 128;
+constexpr int kTemplateBytes = 256;
+constexpr int kNumSlots = 4;
+constexpr int kTriggerFixedBytes = 12;
+constexpr int kMaxTrailBytes = 32;
+constexpr int kNumEntries = 64;
+
+// outcome codes of a first copy, as the host sees them
+enum class Outcome : uint8_t {
+  kSent = 0,
+  kMalformed = 1,
+  kNoSession = 2,
+  kTemplateDisabled = 3,
+  kStale = 4,
+  kBacklog = 5,
+  kClosing = 6,
+  kRemoved = 7,
+  kOverload = 8,
+  kExactFull = 9,
+  kPossibleDuplicate = 10,
+};
+
+enum class VerdictReason : uint8_t {
+  kGood = 0,
+  kFcs = 1,
+  kErrorChar = 2,
+  kPreamble = 3,
+  kTruncated = 4,
+  kLong = 5,
+  kLength = 6,
+  kUdpChecksum = 7,
+  kReset = 8,
+};
+
+const char* outcome_name(Outcome outcome);
+
+struct GroupConfig {
+  bool valid = false;
+  uint32_t ip = 0;
+  uint16_t udp_port = 0;
+  bool feed_enable[kNumFeeds] = {true, true};
+};
+
+struct FeedVlanConfig {
+  bool tag_required = false;
+  bool untagged_ok = true;
+  uint16_t vlan_id = 0;
+};
+
+struct PortConfig {
+  MacAddress local_mac{};
+  MacAddress next_hop_mac{};
+  uint32_t local_ip = 0;
+  bool vlan_enable = false;
+  uint8_t vlan_pcp = 0;
+  uint16_t vlan_id = 0;
+};
+
+struct SlotConfig {
+  uint16_t offset = 0;
+  uint8_t width = 1;
+};
+
+struct TemplateConfig {
+  bool enabled = false;
+  Bytes payload;
+  int slot_count = 0;
+  SlotConfig slots[kNumSlots];
+};
+
+struct SessionConfig {
+  bool installed = false;
+  int port = 0;
+  uint16_t local_port = 0;
+  uint32_t remote_ip = 0;
+  uint16_t remote_port = 0;
+  uint32_t snd_una = 0;
+  uint32_t snd_nxt = 0;
+  uint16_t snd_wnd_raw = 0xFFFF;
+  uint8_t snd_wscale = 0;
+  uint8_t rcv_wscale = 0;
+  uint32_t rcv_nxt = 0;
+  uint16_t rcv_wnd_raw = 0xFFFF;
+  uint16_t mss = 1460;
+  uint8_t token_rate = 0;
+  uint8_t token_burst = 0;
+  uint32_t deadline = 0;
+  uint16_t rto_init = 0;
+  uint16_t rto_max = 0;
+  uint8_t retry_limit = 0;
+  uint8_t entry_cap = 0;
+  uint16_t block_cap = 0;
+};
+
+struct BlockConfig {
+  bool enable = true;
+  bool speculation = false;
+  bool raw_forward[kNumFeeds] = {false, false};
+  bool sent_reports = true;
+  bool compact_reports = false;
+  FeedVlanConfig feed_vlan[kNumFeeds];
+  PortConfig ports[kNumPorts];
+  uint8_t ip_ttl = 64;
+  GroupConfig groups[kNumGroups];
+  TemplateConfig templates[kNumTemplates];
+  SessionConfig sessions[kNumSessions];
+};
+
+// what the line did to a frame besides its bytes
+struct LineFlags {
+  bool error_char = false;
+  bool truncated = false;
+  bool never_ends = false;
+  bool bad_preamble = false;
+};
+
+struct Trigger {
+  uint64_t id = 0;
+  uint8_t session_byte = 0;
+  uint8_t template_byte = 0;
+  uint8_t patch_count = 0;
+  uint8_t reserved = 0;
+  uint64_t patches[kNumSlots] = {};
+  Bytes trail;
+};
+
+Bytes encode_trigger(const Trigger& trigger);
+
+// what feed receive makes of one copy
+struct CopyClass {
+  bool is_trigger = false;
+  bool good = false;
+  VerdictReason reason = VerdictReason::kGood;
+  bool malformed = false;
+  Trigger trigger;
+};
+
+CopyClass classify_copy(const BlockConfig& config, int feed, const Bytes& frame,
+                        const LineFlags& line);
+
+// a copy on a feed, with the pin cycles the driver scheduled for it
+struct FeedCopy {
+  int feed = 0;
+  Bytes frame;
+  LineFlags line;
+  uint64_t start_cycle = 0;
+  uint64_t header_cycle = 0;
+  uint64_t fields_cycle = 0;
+  uint64_t end_cycle = 0;
+  // first cycle the verdict can be known, zero for the frame's end
+  uint64_t verdict_cycle = 0;
+};
+
+enum class CopyFate : uint8_t {
+  kNotTrigger,
+  kBad,
+  kWinner,
+  kDuplicate,
+  kSameFeedDrop,
+  kLoser,
+};
+
+const char* fate_name(CopyFate fate);
+
+struct CopyResult {
+  CopyFate fate = CopyFate::kNotTrigger;
+  CopyClass copy_class;
+  int entry_index = -1;
+};
+
+// the final outcome of one dedup entry that commits
+struct Commit {
+  uint64_t id = 0;
+  int session = 0;
+  int feed = 0;
+  int copy_index = 0;
+  Outcome outcome = Outcome::kSent;
+  uint64_t queue_cycle = 0;
+  uint64_t verdict_cycle = 0;
+  uint64_t fields_cycle = 0;
+  Bytes payload;
+};
+
+// cycles from the last pin byte of a bad copy until its entry is free
+struct DedupTiming {
+  uint64_t free_min = 2;
+  uint64_t free_max = 16;
+};
+
+class DedupModel {
+ public:
+  explicit DedupModel(const BlockConfig& config) : config_(config) {}
+
+  int add(const FeedCopy& copy);
+  void resolve();
+
+  const std::vector<FeedCopy>& copies() const { return copies_; }
+  const std::vector<CopyResult>& results() const { return results_; }
+  const std::vector<Commit>& commits() const { return commits_; }
+  const std::vector<std::string>& stimulus_errors() const {
+    return stimulus_errors_;
+  }
+  size_t count(CopyFate fate) const;
+  size_t entries_without_outcome() const { return entries_without_outcome_; }
+
+  DedupTiming timing;
+
+ private:
+  Bytes order_payload(const Trigger& trigger, Outcome& outcome) const;
+
+  const BlockConfig& config_;
+  std::vector<FeedCopy> copies_;
+  std::vector<CopyResult> results_;
+  std::vector<Commit> commits_;
+  std::vector<std::string> stimulus_errors_;
+  size_t entries_without_outcome_ = 0;
+};
+
+Bytes apply_template(const TemplateConfig& tpl, const Trigger& trigger);
+
+// bytes of one block-originated frame on an order port
+struct OrderFields {
+  int session = 0;
+  uint32_t seq = 0;
+  uint32_t ack = 0;
+  uint16_t window = 0;
+  uint8_t flags = kTcpAck | kTcpPsh;
+  Bytes payload;
+};
+
+Bytes build_order_frame(const BlockConfig& config, const OrderFields& fields);
+
+// session events (sess_evt_kind_e)
+enum class SessionEvent : int8_t {
+  kNone = -1,
+  kSyn = 0,
+  kFin = 1,
+  kRst = 2,
+  kRtoHalt = 3,
+  kRemoved = 4,
+  kWindowBack = 5,
+};
+
+// what the block must do with one segment of a session
+struct SegmentAction {
+  bool dropped = false;
+  bool accepted = false;
+  bool trimmed = false;
+  bool ack_ahead = false;
+  bool out_of_order = false;
+  bool duplicate_ack = false;
+  bool snd_una_moved = false;
+  SessionEvent event = SessionEvent::kNone;
+  uint32_t delivered_seq = 0;
+  Bytes delivered;
+};
+
+class SessionModel {
+ public:
+  SessionModel() = default;
+  explicit SessionModel(const SessionConfig& config);
+
+  SegmentAction receive(const TcpFields& tcp, const Bytes& payload);
+
+  uint32_t snd_una = 0;
+  uint32_t snd_nxt = 0;
+  uint32_t snd_wnd = 0;
+  uint32_t snd_wl1 = 0;
+  uint32_t snd_wl2 = 0;
+  uint8_t snd_wscale = 0;
+  uint32_t rcv_nxt = 0;
+  uint32_t rcv_window = 0;
+  bool halted = false;
+  bool closing = false;
+  uint64_t duplicate_acks = 0;
+};
+
+int find_session(const BlockConfig& config, int port, const Packet& packet);
+
+}  // namespace gsk

@@ -1,0 +1,440 @@
+#include <cstdio>
+#include <cstring>
+#include <string>
+
+#include "gsk_model.h"
+#include "gsk_pcap.h"
+
+using namespace gsk;
+
+namespace {
+
+int checks = 0;
+int failures = 0;
+
+void expect(bool condition, const char* what, int line) {
+  checks++;
+  if (!condition) {
+    failures++;
+    std::printf("FAIL line %d: %s\n", line, what);
+  }
+}
+
+#define EXPECT(condition) expect((condition), #condition, __LINE__)
+
+Bytes from_hex(const char* text) {
+  Bytes bytes;
+  for (size_t i = 0; text[i] && text[i + 1]; i += 2) {
+    unsigned value = 0;
+    std::sscanf(text + i, "%2x", &value);
+    bytes.push_back(static_cast<uint8_t>(value));
+  }
+  return bytes;
+}
+
+// published vectors
+void test_vectors() {
+  const char* digits = "123456789";
+  EXPECT(crc32(reinterpret_cast<const uint8_t*>(digits), 9) == 0xCBF43926u);
+
+  Bytes rfc1071 = from_hex("0001f203f4f5f6f7");
+  EXPECT(ones_sum(rfc1071.data(), rfc1071.size()) == 0xDDF2);
+  EXPECT(internet_checksum(rfc1071.data(), rfc1071.size()) == 0x220D);
+
+  Bytes header = from_hex("450000730000400040110000c0a80001c0a800c7");
+  EXPECT(internet_checksum(header.data(), header.size()) == 0xB861);
+
+  // odd length pads with a zero byte
+  Bytes odd = from_hex("0102ff");
+  EXPECT(ones_sum(odd.data(), odd.size()) == 0x0003);
+
+  // frame with a good FCS leaves the CRC residue
+  Bytes frame(60, 0xA5);
+  uint32_t fcs = crc32(frame);
+  for (int i = 0; i < 4; i++) frame.push_back(static_cast<uint8_t>(fcs >> (8 * i)));
+  EXPECT(crc32(frame) == 0x2144DF1Cu);
+
+  EXPECT(seq_lt(0xFFFFFFF0u, 0x10u));
+  EXPECT(!seq_lt(0x10u, 0xFFFFFFF0u));
+  EXPECT(seq_le(5, 5));
+  EXPECT(mac_to_u64(multicast_mac(0xEFC0A801)) == 0x01005E40A801ull);
+}
+
+BlockConfig make_config() {
+  BlockConfig config;
+  config.ports[0].local_mac = mac_from_u64(0x02000000AA00ull);
+  config.ports[0].next_hop_mac = mac_from_u64(0x02000000BB00ull);
+  config.ports[0].local_ip = 0x0A000001;
+  config.ports[1].local_mac = mac_from_u64(0x02000000AA01ull);
+  config.ports[1].next_hop_mac = mac_from_u64(0x02000000BB01ull);
+  config.ports[1].local_ip = 0x0A000101;
+  config.ports[1].vlan_enable = true;
+  config.ports[1].vlan_pcp = 5;
+  config.ports[1].vlan_id = 0x123;
+  config.groups[3].valid = true;
+  config.groups[3].ip = 0xEF010203;
+  config.groups[3].udp_port = 30001;
+  TemplateConfig& tpl = config.templates[7];
+  tpl.enabled = true;
+  tpl.payload.resize(33);
+  for (size_t i = 0; i < tpl.payload.size(); i++) {
+    tpl.payload[i] = static_cast<uint8_t>(i);
+  }
+  tpl.slot_count = 3;
+  tpl.slots[0] = {1, 8};
+  tpl.slots[1] = {10, 3};
+  tpl.slots[2] = {32, 1};
+  SessionConfig& session = config.sessions[5];
+  session.installed = true;
+  session.port = 1;
+  session.local_port = 40000;
+  session.remote_ip = 0x0A000102;
+  session.remote_port = 9000;
+  session.snd_una = 0xFFFFFFF0u;
+  session.snd_nxt = 0xFFFFFFF0u;
+  session.rcv_nxt = 1000;
+  session.rcv_wnd_raw = 8192;
+  return config;
+}
+
+Bytes trigger_frame(const BlockConfig& config, const Trigger& trigger,
+                    bool vlan = false) {
+  Packet packet;
+  packet.eth.tci = 0x0456;
+  packet.eth.destination = multicast_mac(config.groups[3].ip);
+  packet.eth.source = mac_from_u64(0x020000001111ull);
+  packet.eth.vlan = vlan;
+  packet.ip.source = 0x0A090909;
+  packet.ip.destination = config.groups[3].ip;
+  packet.ip.protocol = kProtocolUdp;
+  packet.ip.flags_fragment = 0;
+  packet.udp.source_port = 1234;
+  packet.udp.destination_port = config.groups[3].udp_port;
+  packet.payload = encode_trigger(trigger);
+  return build_frame(packet);
+}
+
+Trigger sample_trigger(uint64_t id) {
+  Trigger trigger;
+  trigger.id = id;
+  trigger.session_byte = 5;
+  trigger.template_byte = 7;
+  trigger.patch_count = 3;
+  trigger.patches[0] = 0x1122334455667788ull;
+  trigger.patches[1] = 0xFFFFFFFFFFABCDEFull;
+  trigger.patches[2] = 0x00000000000000C3ull;
+  return trigger;
+}
+
+void test_template() {
+  BlockConfig config = make_config();
+  Trigger trigger = sample_trigger(1);
+  Bytes payload = apply_template(config.templates[7], trigger);
+  Bytes expected = config.templates[7].payload;
+  const uint8_t first[8] = {0x11, 0x22, 0x33, 0x44, 0x55, 0x66, 0x77, 0x88};
+  std::memcpy(&expected[1], first, 8);
+  expected[10] = 0xAB;
+  expected[11] = 0xCD;
+  expected[12] = 0xEF;
+  expected[32] = 0xC3;
+  EXPECT(payload == expected);
+
+  trigger.patch_count = 1;
+  payload = apply_template(config.templates[7], trigger);
+  EXPECT(payload[10] == 10 && payload[32] == 32 && payload[1] == 0x11);
+}
+
+void test_classify() {
+  BlockConfig config = make_config();
+  Trigger trigger = sample_trigger(42);
+  Bytes frame = trigger_frame(config, trigger);
+  CopyClass cls = classify_copy(config, 0, frame, {});
+  EXPECT(cls.is_trigger && cls.good && !cls.malformed);
+  EXPECT(cls.trigger.id == 42 && cls.trigger.patches[1] == trigger.patches[1]);
+
+  Bytes bad_fcs = frame;
+  bad_fcs.back() ^= 1;
+  cls = classify_copy(config, 1, bad_fcs, {});
+  EXPECT(cls.is_trigger && !cls.good && cls.reason == VerdictReason::kFcs);
+
+  LineFlags error;
+  error.error_char = true;
+  cls = classify_copy(config, 0, frame, error);
+  EXPECT(cls.is_trigger && cls.reason == VerdictReason::kErrorChar);
+
+  Bytes truncated(frame.begin(), frame.end() - 6);
+  cls = classify_copy(config, 0, truncated, {});
+  EXPECT(cls.is_trigger && cls.reason == VerdictReason::kTruncated);
+
+  Trigger wrong_count = trigger;
+  wrong_count.patch_count = 5;
+  cls = classify_copy(config, 0, trigger_frame(config, wrong_count), {});
+  EXPECT(cls.is_trigger && cls.good && cls.malformed);
+
+  Trigger long_tail = trigger;
+  long_tail.trail.assign(32, 0xEE);
+  cls = classify_copy(config, 0, trigger_frame(config, long_tail), {});
+  EXPECT(cls.good && !cls.malformed);
+  long_tail.trail.push_back(0);
+  cls = classify_copy(config, 0, trigger_frame(config, long_tail), {});
+  EXPECT(cls.good && cls.malformed);
+
+  Trigger reserved = trigger;
+  reserved.reserved = 1;
+  EXPECT(classify_copy(config, 0, trigger_frame(config, reserved), {}).malformed);
+
+  config.groups[3].feed_enable[1] = false;
+  EXPECT(!classify_copy(config, 1, frame, {}).is_trigger);
+  EXPECT(classify_copy(config, 0, frame, {}).is_trigger);
+
+  // a tagged copy passes only with the feed's VLAN
+  Bytes tagged = trigger_frame(config, trigger, true);
+  EXPECT(!classify_copy(config, 0, tagged, {}).is_trigger);
+  config.feed_vlan[0].vlan_id = 0x456;
+  EXPECT(classify_copy(config, 0, tagged, {}).is_trigger);
+}
+
+FeedCopy copy_at(const Bytes& frame, int feed, uint64_t header, bool good) {
+  FeedCopy copy;
+  copy.feed = feed;
+  copy.frame = frame;
+  if (!good) copy.frame.back() ^= 0x40;
+  copy.start_cycle = header - 13;
+  copy.header_cycle = header;
+  copy.fields_cycle = header + 6;
+  copy.end_cycle = header + 8;
+  return copy;
+}
+
+void test_dedup() {
+  BlockConfig config = make_config();
+  Bytes first = trigger_frame(config, sample_trigger(100));
+  Bytes second = trigger_frame(config, sample_trigger(200));
+  Bytes third = trigger_frame(config, sample_trigger(300));
+  Bytes fourth = trigger_frame(config, sample_trigger(400));
+
+  DedupModel model(config);
+  int a0 = model.add(copy_at(first, 0, 1000, true));
+  int b0 = model.add(copy_at(first, 1, 1000, true));
+  int a1 = model.add(copy_at(second, 0, 2000, false));
+  int b1 = model.add(copy_at(second, 1, 2003, true));
+  int a2 = model.add(copy_at(third, 0, 3000, false));
+  int b2 = model.add(copy_at(third, 1, 3001, false));
+  int a3 = model.add(copy_at(fourth, 0, 4000, false));
+  int b3 = model.add(copy_at(fourth, 1, 4500, true));
+  int again = model.add(copy_at(first, 1, 5000, true));
+  int same = model.add(copy_at(second, 1, 2010, true));
+  model.resolve();
+
+  const auto& results = model.results();
+  EXPECT(results[a0].fate == CopyFate::kWinner);
+  EXPECT(results[b0].fate == CopyFate::kDuplicate);
+  EXPECT(results[a1].fate == CopyFate::kBad);
+  EXPECT(results[b1].fate == CopyFate::kWinner);
+  EXPECT(results[a2].fate == CopyFate::kBad);
+  EXPECT(results[b2].fate == CopyFate::kBad);
+  EXPECT(results[a3].fate == CopyFate::kBad);
+  EXPECT(results[b3].fate == CopyFate::kWinner);
+  EXPECT(results[again].fate == CopyFate::kDuplicate);
+  EXPECT(results[same].fate == CopyFate::kDuplicate);
+  EXPECT(model.stimulus_errors().empty());
+
+  const auto& commits = model.commits();
+  EXPECT(commits.size() == 3);
+  if (commits.size() == 3) {
+    EXPECT(commits[0].id == 100 && commits[0].feed == 0);
+    EXPECT(commits[1].id == 200 && commits[1].feed == 1 &&
+           commits[1].queue_cycle == 2000);
+    EXPECT(commits[2].id == 400 && commits[2].queue_cycle == 4500);
+    EXPECT(commits[0].outcome == Outcome::kSent &&
+           commits[0].payload.size() == 33);
+  }
+
+  // a late copy near the free point is flagged once it could reorder
+  DedupModel close_call(config);
+  close_call.add(copy_at(second, 0, 2000, false));
+  close_call.add(copy_at(second, 1, 2020, true));
+  close_call.resolve();
+  EXPECT(close_call.stimulus_errors().empty());
+  close_call.add(copy_at(third, 0, 2015, true));
+  close_call.resolve();
+  EXPECT(!close_call.stimulus_errors().empty());
+
+  // reports after a good verdict
+  config.sessions[5].installed = false;
+  DedupModel reports(config);
+  reports.add(copy_at(first, 0, 1000, true));
+  reports.resolve();
+  EXPECT(reports.commits().size() == 1 &&
+         reports.commits()[0].outcome == Outcome::kNoSession);
+}
+
+void test_order_frame(PcapWriter& pcap) {
+  BlockConfig config = make_config();
+  OrderFields fields;
+  fields.session = 5;
+  fields.seq = 0xFFFFFFF0u;
+  fields.ack = 1000;
+  fields.window = 8192;
+  fields.payload = apply_template(config.templates[7], sample_trigger(9));
+  Bytes frame = build_order_frame(config, fields);
+  EXPECT(frame.size() == 18 + 20 + 20 + 33 + 4);
+
+  ParsedFrame parsed = parse_frame(frame);
+  EXPECT(parsed.fcs_ok && parsed.ip_checksum_ok && parsed.is_tcp &&
+         parsed.l4_checksum_ok);
+  EXPECT(parsed.packet.eth.vlan && parsed.packet.eth.tci == ((5 << 13) | 0x123));
+  EXPECT(parsed.packet.ip.flags_fragment == 0x4000 &&
+         parsed.packet.ip.identification == 0);
+  EXPECT(parsed.packet.tcp.flags == (kTcpAck | kTcpPsh));
+  EXPECT(parsed.packet.payload == fields.payload);
+  EXPECT(find_session(config, 1, parsed.packet) < 0);
+  pcap.write(1000, frame);
+
+  // one payload byte pads to the minimum frame
+  fields.payload = {0x5A};
+  config.sessions[5].port = 0;
+  frame = build_order_frame(config, fields);
+  EXPECT(frame.size() == kMinFrameBytes);
+  parsed = parse_frame(frame);
+  EXPECT(parsed.fcs_ok && parsed.l4_checksum_ok && parsed.packet.payload.size() == 1);
+  pcap.write(2000, frame);
+
+  fields.payload.clear();
+  fields.flags = kTcpAck;
+  pcap.write(3000, build_order_frame(config, fields));
+
+  // a peer frame maps back to its session
+  Packet reply;
+  reply.eth.destination = config.ports[0].local_mac;
+  reply.eth.source = config.ports[0].next_hop_mac;
+  reply.ip.protocol = kProtocolTcp;
+  reply.ip.source = config.sessions[5].remote_ip;
+  reply.ip.destination = config.ports[0].local_ip;
+  reply.tcp.source_port = 9000;
+  reply.tcp.destination_port = 40000;
+  reply.payload = {1, 2, 3};
+  Bytes reply_frame = build_frame(reply);
+  EXPECT(find_session(config, 0, parse_frame(reply_frame).packet) == 5);
+  pcap.write(4000, reply_frame);
+  pcap.write(5000, trigger_frame(config, sample_trigger(77)));
+  Trigger tail = sample_trigger(78);
+  tail.trail.assign(17, 0x3C);
+  pcap.write(6000, trigger_frame(config, tail, true));
+}
+
+void test_session() {
+  SessionConfig config;
+  config.snd_una = 0xFFFFFF00u;
+  config.snd_nxt = 0xFFFFFF00u;
+  config.snd_wnd_raw = 1000;
+  config.snd_wscale = 2;
+  config.rcv_nxt = 0xFFFFFFFEu;
+  config.rcv_wnd_raw = 100;
+  SessionModel session(config);
+  EXPECT(session.snd_wnd == 4000);
+  session.snd_nxt += 0x200;
+  EXPECT(session.snd_nxt == 0x100);
+
+  TcpFields tcp;
+  tcp.flags = kTcpAck;
+  tcp.seq = 0xFFFFFFFEu;
+  tcp.ack = 0xFFFFFF80u;
+  tcp.window = 500;
+  Bytes data = {1, 2, 3, 4};
+  SegmentAction action = session.receive(tcp, data);
+  EXPECT(action.accepted && action.delivered == data && !action.duplicate_ack);
+  EXPECT(session.rcv_nxt == 2 && session.snd_una == 0xFFFFFF80u);
+  EXPECT(session.snd_wnd == 2000);
+
+  // retransmitted front is trimmed
+  Bytes more = {3, 4, 5, 6};
+  tcp.seq = 0;
+  action = session.receive(tcp, more);
+  EXPECT(action.accepted && action.trimmed && action.delivered_seq == 2 &&
+         action.delivered == Bytes({5, 6}));
+
+  tcp.seq = 10;
+  action = session.receive(tcp, more);
+  EXPECT(action.out_of_order && action.duplicate_ack && !action.accepted);
+
+  tcp.seq = 0;
+  action = session.receive(tcp, more);
+  EXPECT(action.out_of_order && action.duplicate_ack);
+
+  // acknowledgment of data never sent drops the whole segment
+  tcp.seq = 4;
+  tcp.ack = 0x101;
+  action = session.receive(tcp, more);
+  EXPECT(action.ack_ahead && !action.accepted && session.rcv_nxt == 4);
+
+  // an old segment cannot reopen the window
+  tcp.ack = 0x100;
+  tcp.seq = 10;
+  tcp.window = 0;
+  session.receive(tcp, {});
+  EXPECT(session.snd_wnd == 0 && session.snd_una == 0x100);
+  tcp.seq = 4;
+  tcp.window = 900;
+  session.receive(tcp, {});
+  EXPECT(session.snd_wnd == 0);
+
+  // a segment without ACK carries nothing
+  tcp.flags = kTcpPsh;
+  tcp.seq = 4;
+  action = session.receive(tcp, more);
+  EXPECT(action.dropped && !action.accepted && session.rcv_nxt == 4);
+
+  // duplicates as RFC 5681 counts them
+  SessionModel sender(config);
+  sender.snd_nxt = 0xFFFFFF40u;
+  TcpFields ack;
+  ack.seq = config.rcv_nxt;
+  ack.ack = config.snd_una;
+  ack.window = 1000;
+  sender.receive(ack, {});
+  sender.receive(ack, {});
+  EXPECT(sender.duplicate_acks == 2);
+  sender.receive(ack, {9});
+  EXPECT(sender.duplicate_acks == 2);
+
+  // RST outside the window is ignored, inside it halts
+  tcp.flags = kTcpRst;
+  tcp.seq = 4 + 100;
+  action = session.receive(tcp, {});
+  EXPECT(action.dropped && action.event == SessionEvent::kNone && !session.halted);
+  tcp.seq = 4 + 99;
+  action = session.receive(tcp, {});
+  EXPECT(action.event == SessionEvent::kRst && session.halted);
+
+  // FIN at rcv_nxt takes one sequence number
+  SessionModel closing(config);
+  TcpFields fin;
+  fin.flags = kTcpAck | kTcpFin;
+  fin.seq = config.rcv_nxt;
+  fin.ack = config.snd_una;
+  action = closing.receive(fin, {7, 7});
+  EXPECT(action.accepted && action.event == SessionEvent::kFin &&
+         closing.rcv_nxt == config.rcv_nxt + 3);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::string folder = argc > 1 ? argv[1] : ".";
+  PcapWriter pcap;
+  if (!pcap.open(folder + "/model_frames.pcap")) {
+    std::printf("FAIL cannot write %s/model_frames.pcap\n", folder.c_str());
+    return 1;
+  }
+  test_vectors();
+  test_template();
+  test_classify();
+  test_dedup();
+  test_order_frame(pcap);
+  test_session();
+  pcap.close();
+  std::printf("model self-check: %d checks, %d failed\n", checks, failures);
+  std::printf("%s\n", failures == 0 && checks > 0 ? "PASS" : "FAIL");
+  return failures == 0 ? 0 : 1;
+}

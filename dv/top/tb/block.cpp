@@ -1,0 +1,146 @@
+#include "block.h"
+
+#include "regs.h"
+
+namespace tb {
+
+bool BlockDriver::expect_ok(uint8_t response, const std::string& what) {
+  env_.check.expect(response == reg::kOkay,
+                    what + " answered " + std::to_string(response) + ", not OKAY");
+  return response == reg::kOkay;
+}
+
+bool BlockDriver::wait_init(uint64_t limit) {
+  uint64_t end = env_.cycle + limit;
+  while (env_.cycle < end) {
+    if (env_.read(reg::kStatus) & reg::kStatusInitDone) return true;
+  }
+  env_.check.fail("INIT_DONE not set " + std::to_string(limit) +
+                  " cycles after reset");
+  return false;
+}
+
+uint32_t BlockDriver::ctrl_value() const {
+  const gsk::BlockConfig& config = env_.config;
+  uint32_t value = 0;
+  if (config.enable) value |= reg::kCtrlEnable;
+  if (config.speculation) value |= reg::kCtrlSpecEnable;
+  if (config.raw_forward[0]) value |= reg::kCtrlRawForwardA;
+  if (config.raw_forward[1]) value |= reg::kCtrlRawForwardB;
+  if (config.sent_reports) value |= reg::kCtrlSentReports;
+  if (config.compact_reports) value |= reg::kCtrlCompactReports;
+  return value;
+}
+
+void BlockDriver::program_globals() {
+  const gsk::BlockConfig& config = env_.config;
+  expect_ok(env_.write(reg::kIpTtl, config.ip_ttl), "IP_TTL write");
+  for (int f = 0; f < gsk::kNumFeeds; f++) {
+    const gsk::FeedVlanConfig& vlan = config.feed_vlan[f];
+    uint32_t value = (vlan.vlan_id & 0xFFF) | (vlan.untagged_ok ? 1u << 12 : 0) |
+                     (vlan.tag_required ? 1u << 13 : 0);
+    expect_ok(env_.write(reg::feed_vlan(f), value), "FEED_VLAN write");
+  }
+  for (int p = 0; p < gsk::kNumPorts; p++) {
+    const gsk::PortConfig& port = config.ports[p];
+    uint32_t base = reg::port_base(p);
+    uint64_t local = gsk::mac_to_u64(port.local_mac);
+    uint64_t next_hop = gsk::mac_to_u64(port.next_hop_mac);
+    expect_ok(env_.write(base + reg::kLocalMacLo, static_cast<uint32_t>(local)), "LOCAL_MAC_LO");
+    expect_ok(env_.write(base + reg::kLocalMacHi, static_cast<uint32_t>(local >> 32)), "LOCAL_MAC_HI");
+    expect_ok(env_.write(base + reg::kLocalIp, port.local_ip), "LOCAL_IP");
+    expect_ok(env_.write(base + reg::kNextHopMacLo, static_cast<uint32_t>(next_hop)), "NEXT_HOP_MAC_LO");
+    expect_ok(env_.write(base + reg::kNextHopMacHi, static_cast<uint32_t>(next_hop >> 32)),
+              "NEXT_HOP_MAC_HI");
+    uint32_t vlan = (port.vlan_id & 0xFFF) | ((port.vlan_pcp & 7u) << 12) |
+                    (port.vlan_enable ? 1u << 15 : 0);
+    expect_ok(env_.write(base + reg::kPortVlan, vlan), "PORT_VLAN");
+  }
+  for (int g = 0; g < gsk::kNumGroups; g++) {
+    const gsk::GroupConfig& group = config.groups[g];
+    if (!group.valid) continue;
+    expect_ok(env_.write(reg::group_ip(g), group.ip), "GROUP_IP");
+    uint32_t value = group.udp_port | (group.feed_enable[0] ? 1u << 16 : 0) |
+                     (group.feed_enable[1] ? 1u << 17 : 0);
+    expect_ok(env_.write(reg::group_port(g), value), "GROUP_PORT");
+  }
+  expect_ok(env_.write(reg::kCtrl, ctrl_value()), "CTRL write");
+}
+
+bool BlockDriver::write_template(int tpl, bool enable) {
+  const gsk::TemplateConfig& config = env_.config.templates[tpl];
+  bool ok = true;
+  for (size_t b = 0; b < config.payload.size(); b += 4) {
+    uint32_t word = 0;
+    for (size_t i = 0; i < 4 && b + i < config.payload.size(); i++) {
+      word |= static_cast<uint32_t>(config.payload[b + i]) << (8 * i);
+    }
+    ok &= expect_ok(env_.write(reg::template_byte_word(tpl, static_cast<int>(b)), word),
+                    "template byte write");
+  }
+  uint32_t slots[2] = {0, 0};
+  for (int k = 0; k < gsk::kNumSlots; k++) {
+    const gsk::SlotConfig& slot = config.slots[k];
+    uint32_t field = (slot.offset & 0xFFu) | ((slot.width & 0xFu) << 8) |
+                     (k < config.slot_count ? 1u << 15 : 0);
+    slots[k / 2] |= field << (16 * (k % 2));
+  }
+  uint32_t base = reg::template_descriptor(tpl);
+  ok &= expect_ok(env_.write(base + reg::kTemplateLength,
+                             static_cast<uint32_t>(config.payload.size())),
+                  "TPL_LEN write");
+  ok &= expect_ok(env_.write(base + reg::kTemplateSlot01, slots[0]), "TPL_SLOT01 write");
+  ok &= expect_ok(env_.write(base + reg::kTemplateSlot23, slots[1]), "TPL_SLOT23 write");
+  if (enable) {
+    ok &= expect_ok(env_.write(base + reg::kTemplateControl, 1), "template enable");
+  }
+  return ok;
+}
+
+void BlockDriver::stage_session(const gsk::SessionConfig& session) {
+  expect_ok(env_.write(reg::kStagePorts, session.local_port |
+                                             (static_cast<uint32_t>(session.remote_port) << 16)),
+            "S_PORTS");
+  expect_ok(env_.write(reg::kStageRemoteIp, session.remote_ip), "S_REMOTE_IP");
+  expect_ok(env_.write(reg::kStageSndUna, session.snd_una), "S_SND_UNA");
+  expect_ok(env_.write(reg::kStageSndNxt, session.snd_nxt), "S_SND_NXT");
+  expect_ok(env_.write(reg::kStageSndWnd, session.snd_wnd_raw |
+                                              (static_cast<uint32_t>(session.snd_wscale) << 16)),
+            "S_SND_WND");
+  expect_ok(env_.write(reg::kStageRcvNxt, session.rcv_nxt), "S_RCV_NXT");
+  expect_ok(env_.write(reg::kStageRcvWnd, session.rcv_wnd_raw |
+                                              (static_cast<uint32_t>(session.rcv_wscale) << 16)),
+            "S_RCV_WND");
+  expect_ok(env_.write(reg::kStageMss, session.mss | (static_cast<uint32_t>(session.port) << 16)),
+            "S_MSS");
+  expect_ok(env_.write(reg::kStageToken, session.token_rate |
+                                             (static_cast<uint32_t>(session.token_burst) << 8)),
+            "S_TOKEN");
+  expect_ok(env_.write(reg::kStageDeadline, session.deadline), "S_DEADLINE");
+  expect_ok(env_.write(reg::kStageRto, session.rto_init |
+                                           (static_cast<uint32_t>(session.rto_max) << 16)),
+            "S_RTO");
+  expect_ok(env_.write(reg::kStageLimits, (session.retry_limit & 0xFu) |
+                                              ((session.entry_cap & 0x7Fu) << 8) |
+                                              ((session.block_cap & 0xFFFu) << 16)),
+            "S_LIMITS");
+}
+
+uint8_t BlockDriver::session_command(int session, int operation) {
+  return env_.write(reg::kSessionCommand,
+                    (session & 0x3F) | (static_cast<uint32_t>(operation & 3) << 8));
+}
+
+bool BlockDriver::install_session(int session) {
+  stage_session(env_.config.sessions[session]);
+  bool ok = expect_ok(session_command(session, 0),
+                      "install of session " + std::to_string(session));
+  env_.run(8);
+  uint32_t state = env_.read(reg::session_word(session, 0));
+  env_.check.expect((state & 1) == 1, "session " + std::to_string(session) +
+                                          " reads as not installed after install");
+  if (ok) env_.peers[env_.config.sessions[session].port]->start_session(session);
+  return ok;
+}
+
+}  // namespace tb

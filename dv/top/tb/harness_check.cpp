@@ -1,0 +1,272 @@
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "check.h"
+#include "../model/gsk_model.h"
+#include "../model/gsk_records.h"
+#include "peer.h"
+#include "scoreboard.h"
+#include "xgmii.h"
+
+using namespace tb;
+using gsk::Bytes;
+
+namespace {
+
+Checker check;
+
+Bytes random_bytes(Random& random, size_t size) {
+  Bytes bytes(size);
+  for (uint8_t& byte : bytes) byte = static_cast<uint8_t>(random());
+  return bytes;
+}
+
+gsk::BlockConfig make_config() {
+  gsk::BlockConfig config;
+  config.ports[0].local_mac = gsk::mac_from_u64(0x02000000AA00ull);
+  config.ports[0].next_hop_mac = gsk::mac_from_u64(0x06000000BB00ull);
+  config.ports[0].local_ip = 0x0A000001;
+  gsk::SessionConfig& session = config.sessions[3];
+  session.installed = true;
+  session.port = 0;
+  session.local_port = 40003;
+  session.remote_ip = 0x0A000064;
+  session.remote_port = 9009;
+  session.snd_una = 0xFFFFFF00u;
+  session.snd_nxt = 0xFFFFFF00u;
+  session.snd_wnd_raw = 0xFFFF;
+  session.rcv_nxt = 5000;
+  session.rcv_wnd_raw = 4096;
+  return config;
+}
+
+// a source's frames come out of a sink unchanged, with the gaps the
+// deficit idle count allows
+void check_xgmii(Random& random) {
+  XgmiiSource source("source");
+  XgmiiSink sink("sink");
+  std::vector<ReceivedFrame> received;
+  sink.on_frame = [&](const ReceivedFrame& frame) { received.push_back(frame); };
+  std::vector<ScheduledFrame> sent;
+  uint64_t earliest = 1;
+  for (int i = 0; i < 400; i++) {
+    Bytes frame = random_bytes(random, 64 + random() % 300);
+    LineFault fault;
+    if (i % 37 == 5) fault.error_char_at = static_cast<int>(frame.size() / 2 & ~3u);
+    if (i % 5 == 0) earliest = source.next_free() + random() % 9;
+    sent.push_back(source.enqueue(frame, earliest, fault));
+  }
+  for (uint64_t cycle = 0; cycle < sent.back().end_cycle + 10; cycle++) {
+    XgmiiWord word = source.word(cycle);
+    sink.sample(cycle, word.data, word.control);
+  }
+  check.expect(received.size() == sent.size(), "loopback frame count");
+  for (size_t i = 0; i < received.size() && i < sent.size(); i++) {
+    bool faulted = sent[i].fault.error_char_at >= 0;
+    check.expect(received[i].error_char == faulted, "error character seen");
+    if (!faulted) check.expect(received[i].bytes == sent[i].bytes, "loopback bytes");
+    check.expect(received[i].start_cycle == sent[i].start_cycle, "start cycle");
+    check.expect(received[i].end_cycle == sent[i].end_cycle, "end cycle");
+  }
+  for (const std::string& error : sink.errors) {
+    // the error character inside a data word is reported as not a whole word
+    if (error.find("whole word") == std::string::npos) check.fail(error);
+  }
+  check.expect(sink.min_gap >= 9 && sink.max_gap >= 12, "gap range");
+
+  // a short gap is caught
+  XgmiiSink strict("strict");
+  auto put = [&](uint64_t cycle, uint32_t data, uint8_t control) { strict.sample(cycle, data, control); };
+  uint64_t cycle = 0;
+  for (int frame = 0; frame < 2; frame++) {
+    put(cycle++, 0x555555FBu, 0x1);
+    put(cycle++, 0xD5555555u, 0x0);
+    for (int i = 0; i < 16; i++) put(cycle++, 0x01020304u, 0x0);
+    put(cycle++, 0x070707FDu, 0xF);
+  }
+  check.expect(!strict.errors.empty(), "a four-byte gap is reported");
+}
+
+// the peer takes order frames as a TCP receiver and acknowledges them
+void check_peer(Random& random) {
+  gsk::BlockConfig config = make_config();
+  XgmiiSource line("peer line");
+  ExchangePeer peer(0, config, line, random);
+  peer.start_session(3);
+  XgmiiSink acks("acks");
+  std::vector<gsk::ParsedFrame> replies;
+  acks.on_frame = [&](const ReceivedFrame& frame) { replies.push_back(gsk::parse_frame(frame.bytes)); };
+
+  Bytes stream;
+  uint32_t seq = config.sessions[3].snd_nxt;
+  uint64_t cycle = 0;
+  for (int i = 0; i < 20; i++) {
+    gsk::OrderFields fields;
+    fields.session = 3;
+    fields.seq = seq;
+    fields.ack = config.sessions[3].rcv_nxt;
+    fields.window = 4096;
+    fields.payload = random_bytes(random, 1 + random() % 256);
+    ReceivedFrame frame;
+    frame.bytes = gsk::build_order_frame(config, fields);
+    frame.end_cycle = cycle;
+    peer.on_frame(frame);
+    stream.insert(stream.end(), fields.payload.begin(), fields.payload.end());
+    seq += static_cast<uint32_t>(fields.payload.size());
+    for (int step = 0; step < 100; step++, cycle++) {
+      peer.step(cycle);
+      XgmiiWord word = line.word(cycle);
+      acks.sample(cycle, word.data, word.control);
+    }
+  }
+  check.expect(peer.sessions[3].delivered == stream, "peer stream");
+  check.expect(peer.errors.empty(), "peer found no fault");
+  check.expect(!replies.empty() && replies.back().is_tcp &&
+                   replies.back().packet.tcp.ack == seq && replies.back().l4_checksum_ok,
+               "peer acknowledged the whole stream");
+
+  // a damaged frame is refused
+  gsk::OrderFields fields;
+  fields.session = 3;
+  fields.seq = seq;
+  fields.ack = config.sessions[3].rcv_nxt;
+  fields.payload = {1, 2, 3};
+  ReceivedFrame frame;
+  frame.bytes = gsk::build_order_frame(config, fields);
+  frame.bytes[40] ^= 1;
+  frame.bytes.resize(frame.bytes.size() - 4);
+  uint32_t fcs = gsk::crc32(frame.bytes);
+  for (int i = 0; i < 4; i++) frame.bytes.push_back(static_cast<uint8_t>(fcs >> (8 * i)));
+  peer.on_frame(frame);
+  check.expect(!peer.errors.empty(), "peer reports a bad checksum");
+}
+
+// the scoreboard passes ideal traffic and fails damaged traffic
+void check_scoreboard(Random& random) {
+  gsk::BlockConfig config = make_config();
+  std::vector<gsk::Commit> commits;
+  for (int i = 0; i < 10; i++) {
+    gsk::Commit commit;
+    commit.id = 100 + i;
+    commit.session = 3;
+    commit.payload = random_bytes(random, 1 + random() % 200);
+    commits.push_back(commit);
+  }
+
+  auto traffic = [&](int damage, bool acknowledge, std::vector<ReceivedFrame>& block,
+                     std::vector<ScheduledFrame>& peer) {
+    uint32_t seq = config.sessions[3].snd_nxt;
+    uint32_t rcv = config.sessions[3].rcv_nxt;
+    uint64_t cycle = 100;
+    for (size_t i = 0; i < commits.size(); i++) {
+      gsk::OrderFields fields;
+      fields.session = 3;
+      fields.seq = seq;
+      fields.ack = rcv;
+      fields.window = config.sessions[3].rcv_wnd_raw;
+      fields.payload = commits[i].payload;
+      ReceivedFrame frame;
+      frame.bytes = gsk::build_order_frame(config, fields);
+      if (damage == static_cast<int>(i)) frame.bytes[20] ^= 0x80;
+      frame.start_cycle = cycle;
+      frame.end_cycle = cycle + 30;
+      block.push_back(frame);
+      seq += static_cast<uint32_t>(fields.payload.size());
+      cycle += 100;
+      if (i == 4) {
+        // peer data, owed an acknowledgment
+        gsk::Packet packet;
+        packet.eth.destination = config.ports[0].local_mac;
+        packet.eth.source = config.ports[0].next_hop_mac;
+        packet.ip.protocol = gsk::kProtocolTcp;
+        packet.ip.source = config.sessions[3].remote_ip;
+        packet.ip.destination = config.ports[0].local_ip;
+        packet.tcp.source_port = config.sessions[3].remote_port;
+        packet.tcp.destination_port = config.sessions[3].local_port;
+        packet.tcp.seq = rcv;
+        packet.tcp.ack = seq;
+        packet.tcp.flags = gsk::kTcpAck | gsk::kTcpPsh;
+        packet.tcp.window = 1000;
+        packet.payload = {9, 8, 7};
+        ScheduledFrame in;
+        in.bytes = gsk::build_frame(packet);
+        in.start_cycle = cycle;
+        in.end_cycle = cycle + 20;
+        peer.push_back(in);
+        if (acknowledge) rcv += 3;
+        cycle += 40;
+        if (acknowledge) {
+          gsk::OrderFields pure;
+          pure.session = 3;
+          pure.seq = seq;
+          pure.ack = rcv;
+          pure.window = config.sessions[3].rcv_wnd_raw;
+          pure.flags = gsk::kTcpAck;
+          ReceivedFrame ack;
+          ack.bytes = gsk::build_order_frame(config, pure);
+          ack.start_cycle = cycle;
+          ack.end_cycle = cycle + 16;
+          block.push_back(ack);
+          cycle += 40;
+        }
+      }
+    }
+  };
+
+  for (int variant = 0; variant < 3; variant++) {
+    Checker local;
+    local.quiet = true;
+    Scoreboard scoreboard(config, local);
+    scoreboard.expect_commits(commits);
+    std::vector<ReceivedFrame> block;
+    std::vector<ScheduledFrame> peer;
+    traffic(variant == 1 ? 6 : -1, variant != 2, block, peer);
+    scoreboard.check_port(0, block, peer);
+    scoreboard.finish();
+    if (variant == 0) {
+      check.expect(local.failures.empty() && scoreboard.orders_compared == commits.size() &&
+                       scoreboard.tracks[3].host_payload == Bytes({9, 8, 7}),
+                   "scoreboard passes ideal traffic");
+      for (const std::string& text : local.failures) std::printf("  %s\n", text.c_str());
+    } else {
+      check.expect(!local.failures.empty(), variant == 1 ? "scoreboard fails a damaged byte"
+                                                         : "scoreboard fails a missing ACK");
+    }
+  }
+}
+
+void check_records() {
+  Bytes body;
+  gsk::put_word_le(body, 0x01234567);
+  gsk::put_word_le(body, 0x89ABCDEF);
+  gsk::put_word_le(body, 0x0000010A);
+  for (int i = 0; i < 5; i++) gsk::put_word_le(body, 7 + i);
+  gsk::HostRecord record = gsk::decode_record(gsk::encode_record(gsk::RecordType::kTriggerFull, 9, body));
+  gsk::TriggerReport report;
+  check.expect(record.error.empty() && gsk::parse_trigger_report(record, report), "report decodes");
+  check.expect(report.id == 0x0123456789ABCDEFull && report.session == 9 &&
+                   report.outcome == gsk::Outcome::kPossibleDuplicate && report.feed == 1 &&
+                   report.seq == 7 && report.arrival_ns == ((8ull << 32) | 9),
+               "report fields");
+  Bytes stream = gsk::encode_record(gsk::RecordType::kPayload, 3, {1, 2});
+  check.expect(stream[0] == 2 && stream[2] == 3 && stream[3] == 0x30, "header word in lane order");
+  stream.pop_back();
+  check.expect(!gsk::decode_record(stream).error.empty(), "length mismatch caught");
+  check.expect(gsk::counter_ns(1) == 3 && gsk::counter_ns(5) == 15 && gsk::counter_ns(10) == 31,
+               "nanosecond counter");
+}
+
+}  // namespace
+
+int main() {
+  Random random(12345);
+  check_xgmii(random);
+  check_peer(random);
+  check_scoreboard(random);
+  check_records();
+  std::printf("harness self-check: %llu checks, %zu failed\n",
+              static_cast<unsigned long long>(check.checks), check.failures.size());
+  std::printf("%s\n", check.failures.empty() && check.checks > 0 ? "PASS" : "FAIL");
+  return check.failures.empty() ? 0 : 1;
+}

@@ -1,0 +1,106 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "check.h"
+#include "../model/gsk_model.h"
+#include "xgmii.h"
+
+namespace tb {
+
+struct ExpectedSegment {
+  uint64_t id = 0;
+  bool host_segment = false;
+  gsk::Bytes payload;
+};
+
+// an acknowledgment the block owes the peer
+struct AckDue {
+  int session = 0;
+  uint32_t ack = 0;
+  uint64_t after = 0;
+  bool pure = false;
+  bool met = false;
+  std::string reason;
+};
+
+struct SentOrder {
+  int session = 0;
+  int port = 0;
+  uint32_t seq = 0;
+  uint64_t start_cycle = 0;
+};
+
+struct SessionTrack {
+  gsk::SessionModel model;
+  std::deque<ExpectedSegment> queue;
+  uint32_t stream_end = 0;
+  uint32_t previous_end = 0;
+  std::map<uint32_t, gsk::Bytes> sent;
+  std::vector<std::pair<uint64_t, uint32_t>> rcv_history;
+  uint32_t last_ack = 0;
+  bool control_seen = false;
+  gsk::Bytes host_payload;
+  uint64_t orders = 0;
+  uint64_t retransmits = 0;
+  uint64_t pure_acks = 0;
+  std::vector<uint64_t> order_start_cycles;
+};
+
+class Scoreboard {
+ public:
+  Scoreboard(const gsk::BlockConfig& config, Checker& check)
+      : config_(config), check_(check) {}
+
+  void expect_commits(const std::vector<gsk::Commit>& commits);
+  void expect_host_segment(int session, const gsk::Bytes& payload);
+  void expect_raw_frame(int port, const gsk::Bytes& frame) {
+    raw_expected_[port].push_back(frame);
+  }
+  void check_port(int port, const std::vector<ReceivedFrame>& block,
+                  const std::vector<ScheduledFrame>& peer);
+  void finish();
+
+  std::function<uint16_t(int)> expected_window;
+  uint64_t ack_bound = 3000;
+  // payload refused for lack of FIFO room is acknowledged only after the
+  // peer sends it again
+  uint64_t data_ack_bound = 20000;
+  bool allow_aborts = false;
+
+  uint64_t orders_compared = 0;
+  uint64_t frames_compared = 0;
+  uint64_t retransmits = 0;
+  uint64_t pure_acks = 0;
+  uint64_t aborted = 0;
+  uint64_t out_of_order = 0;
+  uint64_t trimmed = 0;
+  uint64_t ack_ahead = 0;
+  uint64_t data_segments = 0;
+  uint64_t ip_checksum_drops = 0;
+  uint64_t tcp_checksum_drops = 0;
+  std::vector<std::pair<int, int>> events;
+  std::map<int, SessionTrack> tracks;
+  std::map<uint64_t, SentOrder> sent_orders;
+  std::vector<AckDue> acks_due;
+  // peer frames the block must hand to the host raw, per port
+  std::vector<gsk::Bytes> raw_to_host[gsk::kNumPorts];
+
+ private:
+  SessionTrack& track(int session);
+  void block_frame(int port, const ReceivedFrame& frame);
+  void peer_frame(int port, const ScheduledFrame& frame);
+  bool compare(const gsk::Bytes& expected, const gsk::Bytes& observed,
+               const std::string& what);
+
+  const gsk::BlockConfig& config_;
+  Checker& check_;
+  std::deque<gsk::Bytes> raw_expected_[gsk::kNumPorts];
+};
+
+}  // namespace tb

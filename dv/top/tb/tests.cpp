@@ -1,0 +1,1095 @@
+#include "tests.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <functional>
+#include <map>
+
+#include "regs.h"
+#include "toptest.h"
+
+namespace tb {
+
+using gsk::Bytes;
+
+namespace {
+
+constexpr int kSkewMax = 8;
+
+int random_skew(Env& env) { return static_cast<int>(env.random() % (2 * kSkewMax + 1)) - kSkewMax; }
+
+// bad copies of a trigger frame, each with the verdict reason it must get
+enum class Damage { kFcs, kErrorChar, kTruncated, kNeverEnds, kUdpChecksum, kPreamble, kLength, kLong };
+constexpr int kDamageKinds = 8;
+
+Bytes damage_frame(Bytes frame, Damage kind, LineFault& fault) {
+  gsk::ParsedFrame parsed = gsk::parse_frame(frame);
+  size_t udp = parsed.l4_offset;
+  auto refresh_fcs = [](Bytes& bytes) {
+    bytes.resize(bytes.size() - 4);
+    uint32_t fcs = gsk::crc32(bytes);
+    for (int i = 0; i < 4; i++) bytes.push_back(static_cast<uint8_t>(fcs >> (8 * i)));
+  };
+  switch (kind) {
+    case Damage::kFcs:
+      frame[frame.size() - 2] ^= 0x10;
+      break;
+    case Damage::kErrorChar:
+      fault.error_char_at = static_cast<int>(frame.size() - 7);
+      break;
+    case Damage::kTruncated:
+      fault.truncate_to = static_cast<int>(frame.size() - 5);
+      break;
+    case Damage::kNeverEnds:
+      fault.never_ends_bytes = 2100;
+      break;
+    case Damage::kUdpChecksum:
+      frame[udp + 6] ^= 0x01;
+      if (frame[udp + 6] == 0 && frame[udp + 7] == 0) frame[udp + 7] = 1;
+      refresh_fcs(frame);
+      break;
+    case Damage::kPreamble:
+      fault.bad_preamble = true;
+      break;
+    case Damage::kLength:
+      frame[udp + 5] += 2;
+      refresh_fcs(frame);
+      break;
+    case Damage::kLong:
+      frame.insert(frame.end() - 4, 40, 0);
+      refresh_fcs(frame);
+      break;
+  }
+  return frame;
+}
+
+gsk::VerdictReason damage_reason(Damage kind) {
+  switch (kind) {
+    case Damage::kFcs: return gsk::VerdictReason::kFcs;
+    case Damage::kErrorChar: return gsk::VerdictReason::kErrorChar;
+    case Damage::kTruncated: return gsk::VerdictReason::kTruncated;
+    case Damage::kNeverEnds: return gsk::VerdictReason::kLong;
+    case Damage::kUdpChecksum: return gsk::VerdictReason::kUdpChecksum;
+    case Damage::kPreamble: return gsk::VerdictReason::kPreamble;
+    case Damage::kLength: return gsk::VerdictReason::kLength;
+    case Damage::kLong: return gsk::VerdictReason::kLong;
+  }
+  return gsk::VerdictReason::kGood;
+}
+
+// send a prepared pair of frames so that byte 11 of B trails A by skew cycles
+void send_frames(TopTest& test, const Bytes& frame_a, const Bytes& frame_b, int skew,
+                 const LineFault& fault_a, const LineFault& fault_b, uint64_t earliest) {
+  Env& env = test.env;
+  auto offset_of = [](const Bytes& frame) {
+    return static_cast<int64_t>((kPreambleBytes + gsk::parse_frame(frame).l4_offset + 19) / 4);
+  };
+  int64_t free_a = std::max({env.feeds[0]->next_free(), env.cycle + 1, earliest});
+  int64_t free_b = std::max({env.feeds[1]->next_free(), env.cycle + 1, earliest});
+  int64_t offset = offset_of(frame_a) + skew - offset_of(frame_b);
+  int64_t start_a = std::max(free_a, free_b - offset);
+  test.send_one(0, frame_a, start_a, fault_a);
+  test.send_one(1, frame_b, start_a + offset, fault_b);
+}
+
+void check_counter(Env& env, uint32_t address, uint64_t expected, const std::string& name) {
+  uint32_t value = env.read(address);
+  env.check.expect(value == static_cast<uint32_t>(expected),
+                   name + " reads " + std::to_string(value) + ", expected " + std::to_string(expected));
+}
+
+}  // namespace
+
+bool tc_basic_sf(Env& env) {
+  TopTest test(env);
+  test.default_config(8);
+  if (!test.bring_up()) return false;
+
+  constexpr int kTriggers = 300;
+  std::vector<std::pair<uint64_t, Bytes>> late;
+  uint64_t slot = test.feeds_free();
+  for (int i = 0; i < kTriggers; i++) {
+    gsk::Trigger trigger = test.random_trigger();
+    slot += 30 + env.random() % 50;
+    if (env.random() % 10 == 0) {
+      // second copy well after the first has committed, so the Bloom filter
+      // and the exact table decide it
+      test.send_one(0, test.trigger_frame(0, trigger), slot);
+      late.push_back({slot + 400 + env.random() % 1200, test.trigger_frame(1, trigger)});
+    } else {
+      test.send_pair(trigger, random_skew(env), {}, {}, true, true, slot);
+    }
+    std::sort(late.begin(), late.end(),
+              [](const auto& a, const auto& b) { return a.first < b.first; });
+    while (!late.empty() && late.front().first <= slot) {
+      test.send_one(1, late.front().second, late.front().first);
+      late.erase(late.begin());
+    }
+  }
+  for (const auto& [when, frame] : late) test.send_one(1, frame, when);
+  test.min_orders = kTriggers;
+  bool ok = test.finish();
+
+  // every second copy is dropped on one of the dedup paths
+  uint32_t attached = env.read(reg::dedup_counter(3));
+  uint32_t same_feed = env.read(reg::dedup_counter(4));
+  uint32_t by_compare = env.read(reg::dedup_counter(5));
+  uint32_t by_table = env.read(reg::dedup_counter(6));
+  size_t duplicates = test.dedup->count(gsk::CopyFate::kDuplicate) + test.dedup->count(gsk::CopyFate::kLoser);
+  env.check.expect(attached + same_feed + by_compare + by_table == duplicates,
+                   "DST_ATTACH, DST_SAME_FEED, DST_DUP_COMPARE and DST_DUP_EXACT sum to " +
+                       std::to_string(attached + same_feed + by_compare + by_table) + ", model " +
+                       std::to_string(duplicates));
+  env.check.expect(by_table > 0, "no late copy was dropped by the exact table");
+  return ok && env.check.failures.empty();
+}
+
+bool tc_bad_copy(Env& env) {
+  TopTest test(env);
+  test.default_config(6);
+  if (!test.bring_up()) return false;
+  test.check_feed_pcaps = false;
+
+  uint64_t bad_copies[gsk::kNumFeeds] = {0, 0};
+  std::vector<std::pair<size_t, Damage>> damaged;
+  auto mark = [&](int feed, Damage kind) {
+    for (size_t i = env.sent_copies.size(); i-- > 0;) {
+      if (env.sent_copies[i].feed == feed) {
+        damaged.push_back({i, kind});
+        return;
+      }
+    }
+  };
+  int triggers = 0;
+  for (int round = 0; round < 2; round++) {
+    for (int k = 0; k < kDamageKinds; k++) {
+      Damage kind = static_cast<Damage>(k);
+      for (int scenario = 0; scenario < 6; scenario++) {
+        gsk::Trigger trigger = test.random_trigger();
+        Bytes frame_a = test.trigger_frame(0, trigger);
+        Bytes frame_b = test.trigger_frame(1, trigger);
+        LineFault fault_a;
+        LineFault fault_b;
+        uint64_t slot = test.feeds_free() + 40;
+        // a bad preamble is known before byte 11, so the other copy comes
+        // clearly after that entry is gone
+        int gap = kind == Damage::kPreamble ? 24 : 0;
+        switch (scenario) {
+          case 0:  // A fails while B is mid-frame
+            frame_a = damage_frame(frame_a, kind, fault_a);
+            send_frames(test, frame_a, frame_b, 2 + gap, fault_a, fault_b, slot);
+            mark(0, kind);
+            bad_copies[0]++;
+            break;
+          case 1:  // B fails, A stands
+            frame_b = damage_frame(frame_b, kind, fault_b);
+            send_frames(test, frame_a, frame_b, 1 + static_cast<int>(env.random() % 8), fault_a,
+                        fault_b, slot);
+            mark(1, kind);
+            bad_copies[1]++;
+            break;
+          case 2:  // B first and bad, A takes over
+            frame_b = damage_frame(frame_b, kind, fault_b);
+            send_frames(test, frame_a, frame_b, -3 - gap, fault_a, fault_b, slot);
+            mark(1, kind);
+            bad_copies[1]++;
+            break;
+          case 3:  // both bad
+            frame_a = damage_frame(frame_a, kind, fault_a);
+            frame_b = damage_frame(frame_b, static_cast<Damage>((k + 1) % kDamageKinds), fault_b);
+            send_frames(test, frame_a, frame_b, static_cast<int>(env.random() % 5) + gap, fault_a,
+                        fault_b, slot);
+            mark(0, kind);
+            mark(1, static_cast<Damage>((k + 1) % kDamageKinds));
+            bad_copies[0]++;
+            bad_copies[1]++;
+            break;
+          case 4:  // A bad and gone before B arrives
+            frame_a = damage_frame(frame_a, kind, fault_a);
+            test.send_one(0, frame_a, slot, fault_a);
+            mark(0, kind);
+            test.send_one(1, frame_b, test.env.feeds[0]->next_free() + 700);
+            bad_copies[0]++;
+            break;
+          case 5:  // a second copy on the active copy's feed
+            test.send_one(0, frame_a, slot);
+            test.send_one(0, frame_a, slot + 2);
+            test.send_one(1, damage_frame(frame_b, kind, fault_b), slot + 3, fault_b);
+            mark(1, kind);
+            bad_copies[1]++;
+            break;
+        }
+        triggers++;
+      }
+    }
+  }
+
+  // the stimulus must be bad for the intended reasons
+  gsk::DedupModel& model = test.model();
+  for (size_t i = 0; i < model.copies().size(); i++) {
+    const gsk::CopyClass& cls = model.results()[i].copy_class;
+    if (!cls.is_trigger) env.check.fail("stimulus copy " + std::to_string(i) + " is not a trigger");
+  }
+  for (const auto& [index, kind] : damaged) {
+    const gsk::CopyClass& cls = model.results()[index].copy_class;
+    env.check.expect(!cls.good && cls.reason == damage_reason(kind),
+                     "stimulus copy " + std::to_string(index) + " has verdict reason " +
+                         std::to_string(static_cast<int>(cls.reason)) + ", meant " +
+                         std::to_string(static_cast<int>(damage_reason(kind))));
+  }
+
+  test.min_orders = static_cast<uint64_t>(triggers) * 5 / 6;
+  bool ok = test.finish();
+  uint64_t model_bad[gsk::kNumFeeds] = {0, 0};
+  for (size_t i = 0; i < test.dedup->copies().size(); i++) {
+    const gsk::CopyClass& cls = test.dedup->results()[i].copy_class;
+    if (cls.is_trigger && !cls.good) model_bad[test.dedup->copies()[i].feed]++;
+  }
+  std::map<int, uint64_t> reasons[gsk::kNumFeeds];
+  for (size_t i = 0; i < test.dedup->copies().size(); i++) {
+    const gsk::CopyClass& cls = test.dedup->results()[i].copy_class;
+    if (cls.is_trigger && !cls.good) reasons[test.dedup->copies()[i].feed][static_cast<int>(cls.reason)]++;
+  }
+  for (int f = 0; f < gsk::kNumFeeds; f++) {
+    std::printf("feed %d model verdicts:", f);
+    for (const auto& [reason, count] : reasons[f]) {
+      std::printf(" reason %d x%llu", reason, static_cast<unsigned long long>(count));
+    }
+    std::printf("\nfeed %d counters FCS %u ERR_CHAR %u PREAMBLE %u LONG %u SHORT %u UDP_LEN %u UDP_CSUM %u\n",
+                f, env.read(reg::feed_counter(f, 3)), env.read(reg::feed_counter(f, 4)),
+                env.read(reg::feed_counter(f, 5)), env.read(reg::feed_counter(f, 6)),
+                env.read(reg::feed_counter(f, 7)), env.read(reg::feed_counter(f, 11)),
+                env.read(reg::feed_counter(f, 12)));
+  }
+  for (int f = 0; f < gsk::kNumFeeds; f++) {
+    env.check.expect(model_bad[f] == bad_copies[f], "model counts " + std::to_string(model_bad[f]) +
+                                                        " bad copies on feed " + std::to_string(f) +
+                                                        ", stimulus made " + std::to_string(bad_copies[f]));
+    check_counter(env, reg::feed_counter(f, reg::kFeedBadVerdict), bad_copies[f],
+                  "FST_BAD_VERDICT of feed " + std::to_string(f));
+  }
+  check_counter(env, reg::dedup_counter(11), test.dedup->entries_without_outcome(), "DST_DROP");
+  return ok && env.check.failures.empty();
+}
+
+bool tc_skew(Env& env) {
+  TopTest test(env);
+  test.default_config(8);
+  if (!test.bring_up()) return false;
+  int triggers = 0;
+  for (int repeat = 0; repeat < 6; repeat++) {
+    for (int skew = -kSkewMax; skew <= kSkewMax; skew++) {
+      test.send_pair(test.random_trigger(), skew, {}, {}, true, true, test.feeds_free() + 30);
+      triggers++;
+    }
+  }
+  test.min_orders = static_cast<uint64_t>(triggers);
+  bool ok = test.finish();
+
+  // byte 11 decides which feed wins
+  for (const gsk::Commit& commit : test.dedup->commits()) {
+    const gsk::FeedCopy& winner = test.dedup->copies()[commit.copy_index];
+    for (size_t i = 0; i < test.dedup->copies().size(); i++) {
+      const gsk::FeedCopy& other = test.dedup->copies()[i];
+      if (i == static_cast<size_t>(commit.copy_index) ||
+          test.dedup->results()[i].copy_class.trigger.id != commit.id) {
+        continue;
+      }
+      bool first = winner.header_cycle < other.header_cycle ||
+                   (winner.header_cycle == other.header_cycle && winner.feed == 0);
+      env.check.expect(first, "trigger " + std::to_string(commit.id) + " won by the later copy");
+    }
+  }
+  return ok && env.check.failures.empty();
+}
+
+bool tc_patch(Env& env) {
+  TopTest test(env);
+  test.default_config(6);
+  env.config.compact_reports = true;
+
+  // lengths 1 to 256 with slots of every width at odd and even offsets
+  const int lengths[] = {1, 2, 3, 4, 5, 6, 7, 8, 9, 15, 16, 17, 31, 33,
+                         63, 64, 65, 127, 128, 129, 200, 254, 255, 256};
+  int tpl = 10;
+  for (int length : lengths) {
+    std::vector<gsk::SlotConfig> slots;
+    int position = length > 1 ? 1 : 0;
+    for (int k = 0; k < gsk::kNumSlots; k++) {
+      int width = ((tpl + 3 * k) % 8) + 1;
+      if (position >= length || position > 255) break;
+      width = std::min(width, length - position);
+      slots.push_back({static_cast<uint16_t>(position), static_cast<uint8_t>(width)});
+      position += width + static_cast<int>(env.random() % 3);
+    }
+    if (length == 256) slots.back() = {248, 8};
+    test.set_template(tpl++, length, slots);
+  }
+
+  // a template left disabled and a session never installed get reports
+  int disabled = tpl;
+  test.set_template(disabled, 24, {{5, 4}});
+  env.config.templates[disabled].enabled = false;
+  int absent = 62;
+  if (!test.bring_up()) return false;
+  for (int i = 0; i < 4; i++) {
+    test.send_pair(test.random_trigger(-1, disabled), random_skew(env), {}, {}, true, true,
+                   test.feeds_free() + 60);
+    test.send_pair(test.random_trigger(absent, 1), random_skew(env), {}, {}, true, true,
+                   test.feeds_free() + 60);
+  }
+
+  int sent = 0;
+  for (int t : test.templates) {
+    int slots = env.config.templates[t].slot_count;
+    for (int count = 0; count <= gsk::kNumSlots + 1; count++) {
+      for (int repeat = 0; repeat < (count <= slots ? 2 : 1); repeat++) {
+        gsk::Trigger trigger = test.random_trigger(-1, t);
+        trigger.patch_count = static_cast<uint8_t>(count);
+        trigger.trail.resize(env.random() % 4 == 0 ? 32 : env.random() % 5);
+        test.send_pair(trigger, random_skew(env), {}, {}, true, true, test.feeds_free() + 60);
+        sent += count <= slots && t != disabled;
+      }
+    }
+  }
+  test.min_orders = static_cast<uint64_t>(sent);
+  return test.finish();
+}
+
+bool tc_seq_wrap(Env& env) {
+  TopTest test(env);
+  test.default_config(4);
+  for (int session : test.sessions) {
+    gsk::SessionConfig& config = env.config.sessions[session];
+    config.snd_una = 0xFFFFFFFFu - static_cast<uint32_t>(env.random() % 700);
+    config.snd_nxt = config.snd_una;
+    config.rcv_nxt = 0xFFFFFF00u + static_cast<uint32_t>(env.random() % 200);
+  }
+  if (!test.bring_up()) return false;
+
+  constexpr int kTriggers = 160;
+  for (int i = 0; i < kTriggers; i++) {
+    gsk::Trigger trigger = test.random_trigger(-1, 2 + static_cast<int>(env.random() % 2));
+    test.send_pair(trigger, random_skew(env), {}, {}, true, true, test.feeds_free() + 60);
+  }
+  for (int round = 0; round < 3; round++) {
+    env.run(3000);
+    for (int session : test.sessions) {
+      Bytes data(120 + env.random() % 200);
+      for (uint8_t& byte : data) byte = static_cast<uint8_t>(env.random());
+      env.peers[env.config.sessions[session].port]->send_data(session, data);
+    }
+  }
+  test.min_orders = kTriggers;
+  bool ok = test.finish();
+  for (int session : test.sessions) {
+    const SessionTrack& track = test.scoreboard->tracks[session];
+    env.check.expect(track.stream_end < env.config.sessions[session].snd_nxt,
+                     "session " + std::to_string(session) + " never wrapped its sequence");
+    uint32_t una = env.read(reg::session_word(session, 1));
+    uint32_t nxt = env.read(reg::session_word(session, 2));
+    env.check.expect(nxt == track.stream_end, "session " + std::to_string(session) +
+                                                  " snd_nxt reads " + std::to_string(nxt));
+    env.check.expect(una == track.stream_end, "session " + std::to_string(session) +
+                                                  " snd_una reads " + std::to_string(una));
+  }
+  return ok && env.check.failures.empty();
+}
+
+bool tc_ack_ahead(Env& env) {
+  TopTest test(env);
+  test.default_config(2);
+  if (!test.bring_up()) return false;
+  test.allowed_flags = {"tcp.analysis.duplicate_ack", "tcp.analysis.ack_lost_segment",
+                        "tcp.analysis.retransmission", "tcp.analysis.fast_retransmission"};
+
+  for (int i = 0; i < 12; i++) {
+    test.send_pair(test.random_trigger(), random_skew(env), {}, {}, true, true, test.feeds_free() + 40);
+  }
+  env.drain(100000);
+
+  int aheads = 0;
+  for (int session : test.sessions) {
+    ExchangePeer& peer = *env.peers[env.config.sessions[session].port];
+    PeerSession& state = peer.sessions[session];
+    uint32_t una_before = env.read(reg::session_word(session, 1));
+
+    // with payload, then a bare acknowledgment
+    gsk::TcpFields tcp;
+    tcp.seq = state.snd_nxt;
+    tcp.ack = state.rcv_nxt + 100000;
+    tcp.flags = gsk::kTcpAck | gsk::kTcpPsh;
+    tcp.window = state.window_raw;
+    peer.send_segment(session, tcp, Bytes(20, 0xA5));
+    env.run(400);
+    tcp.flags = gsk::kTcpAck;
+    tcp.ack = state.rcv_nxt + 7;
+    peer.send_segment(session, tcp, {});
+    aheads += 2;
+    env.drain(20000);
+    uint32_t una_after = env.read(reg::session_word(session, 1));
+    env.check.expect(una_before == una_after, "session " + std::to_string(session) +
+                                                  ": snd_una moved on an acknowledgment of unsent data");
+    peer.send_data(session, Bytes(33, 0x5A));
+  }
+  for (int i = 0; i < 12; i++) {
+    test.send_pair(test.random_trigger(), random_skew(env), {}, {}, true, true, test.feeds_free() + 40);
+  }
+  test.min_orders = 24;
+  bool ok = test.finish();
+  env.check.expect(test.scoreboard->ack_ahead == static_cast<uint64_t>(aheads),
+                   "model saw " + std::to_string(test.scoreboard->ack_ahead) + " ACKs ahead");
+  check_counter(env, reg::tcp_tx_counter(reg::kTcpTxAckAhead), aheads, "CST_ACK_AHEAD");
+  return ok && env.check.failures.empty();
+}
+
+bool tc_peer_data(Env& env) {
+  TopTest test(env);
+  test.default_config(4);
+  if (!test.bring_up()) return false;
+  test.allowed_flags = {"tcp.analysis.duplicate_ack", "tcp.analysis.out_of_order",
+                        "tcp.analysis.retransmission", "tcp.analysis.spurious_retransmission",
+                        "tcp.analysis.fast_retransmission", "tcp.analysis.lost_segment",
+                        "tcp.analysis.ack_lost_segment"};
+  std::map<int, Bytes> sent;
+  auto fresh = [&](size_t size) {
+    Bytes data(size);
+    for (uint8_t& byte : data) byte = static_cast<uint8_t>(env.random());
+    return data;
+  };
+
+  // in order, several segment sizes, one session at a time so that the
+  // payload FIFO, whose size is not specified, is not the subject here
+  for (int session : test.sessions) {
+    ExchangePeer& peer = *env.peers[env.config.sessions[session].port];
+    for (size_t size : {1, 17, 600, 1460, 2000}) {
+      Bytes data = fresh(size);
+      peer.send_data(session, data);
+      sent[session].insert(sent[session].end(), data.begin(), data.end());
+    }
+    env.drain(50000);
+  }
+
+  for (int session : test.sessions) {
+    ExchangePeer& peer = *env.peers[env.config.sessions[session].port];
+    PeerSession& state = peer.sessions[session];
+    const Bytes& history = sent[session];
+    gsk::TcpFields tcp;
+    tcp.flags = gsk::kTcpAck | gsk::kTcpPsh;
+    tcp.ack = state.rcv_nxt;
+    tcp.window = state.window_raw;
+
+    // a retransmission overlapping new data is trimmed
+    Bytes overlap(history.end() - 10, history.end());
+    Bytes extra = fresh(25);
+    overlap.insert(overlap.end(), extra.begin(), extra.end());
+    tcp.seq = state.snd_nxt - 10;
+    peer.send_segment(session, tcp, overlap);
+    if (state.sent_segments.empty()) state.retransmit_due = env.cycle + peer.faults.retransmit_cycles;
+    state.sent_segments[state.snd_nxt] = extra;
+    state.snd_nxt += 25;
+    sent[session].insert(sent[session].end(), extra.begin(), extra.end());
+    env.run(300);
+
+    // a full duplicate
+    tcp.seq = state.snd_nxt - 25;
+    peer.send_segment(session, tcp, extra);
+    env.run(300);
+
+    // out of order, then the gap, then the piece again
+    Bytes gap = fresh(50);
+    Bytes later = fresh(30);
+    tcp.seq = state.snd_nxt + 50;
+    peer.send_segment(session, tcp, later);
+    env.run(300);
+    peer.send_data(session, gap);
+    peer.send_data(session, later);
+    env.run(300);
+  }
+
+  // data that arrives while an order is on the wire
+  int armed = 0;
+  int session_on_wire = test.sessions[0];
+  int port = env.config.sessions[session_on_wire].port;
+  env.port_tx[port]->on_start = [&](uint64_t) {
+    if (armed > 0) {
+      armed--;
+      env.peers[port]->send_data(session_on_wire, fresh(6));
+    }
+  };
+  for (int i = 0; i < 6; i++) {
+    armed = 1;
+    test.send_pair(test.random_trigger(session_on_wire, 3), 0, {}, {}, true, true,
+                   test.feeds_free() + 20);
+    env.drain(20000);
+  }
+  env.port_tx[port]->on_start = nullptr;
+  for (int i = 0; i < 20; i++) {
+    test.send_pair(test.random_trigger(), random_skew(env), {}, {}, true, true, test.feeds_free() + 40);
+  }
+  test.min_orders = 26;
+  bool ok = test.finish();
+  env.check.expect(test.scoreboard->trimmed >= test.sessions.size(), "no trimmed segment seen");
+
+  // every data segment for a session is passed, dropped or refused, and a
+  // refusal for lack of room is legal, so only the sum is exact
+  uint64_t passed = 0;
+  uint64_t dropped = 0;
+  uint64_t refused = 0;
+  uint64_t trimmed = 0;
+  for (int p = 0; p < gsk::kNumPorts; p++) {
+    passed += env.read(reg::port_rx_counter(p, 6));
+    dropped += env.read(reg::port_rx_counter(p, reg::kPortRxOutOfOrder));
+    trimmed += env.read(reg::port_rx_counter(p, 8));
+    refused += env.read(reg::port_rx_counter(p, 9));
+  }
+  uint64_t segments = test.scoreboard->data_segments;
+  std::printf("peer data segments %llu: passed %llu, dropped %llu, refused %llu, trimmed %llu\n",
+              static_cast<unsigned long long>(segments), static_cast<unsigned long long>(passed),
+              static_cast<unsigned long long>(dropped), static_cast<unsigned long long>(refused),
+              static_cast<unsigned long long>(trimmed));
+  env.check.expect(passed + dropped + refused == segments,
+                   "RST_IN_ORDER, RST_OUT_OF_ORDER and RST_NO_ROOM sum to " +
+                       std::to_string(passed + dropped + refused) + " for " +
+                       std::to_string(segments) + " data segments");
+  env.check.expect(trimmed >= 1, "RST_TRIMMED did not count the overlapping segments");
+  return ok && env.check.failures.empty();
+}
+
+bool tc_unknown_session(Env& env) {
+  TopTest test(env);
+  test.default_config(4);
+  if (!test.bring_up()) return false;
+  test.check_feed_pcaps = false;
+
+  for (int p = 0; p < gsk::kNumPorts; p++) {
+    ExchangePeer& peer = *env.peers[p];
+    int session = -1;
+    int other = -1;
+    for (int s : test.sessions) {
+      if (env.config.sessions[s].port == p && session < 0) session = s;
+      if (env.config.sessions[s].port != p && other < 0) other = s;
+    }
+    std::vector<gsk::Packet> packets;
+    gsk::Packet base = peer.packet_for(session);
+    base.tcp.flags = gsk::kTcpAck;
+    base.tcp.ack = env.config.sessions[session].snd_nxt;
+    base.tcp.seq = env.config.sessions[session].rcv_nxt;
+    base.payload = Bytes(11, 0x3C);
+
+    gsk::Packet changed = base;
+    changed.tcp.destination_port ^= 0x0100;
+    packets.push_back(changed);
+    changed = base;
+    changed.tcp.source_port ^= 0x0001;
+    packets.push_back(changed);
+    changed = base;
+    changed.ip.source ^= 0x00010000;
+    packets.push_back(changed);
+    changed = base;
+    changed.eth.destination[5] ^= 0x40;
+    packets.push_back(changed);
+    changed = base;
+    changed.eth.vlan = !changed.eth.vlan;
+    packets.push_back(changed);
+    changed = env.peers[1 - p]->packet_for(other);
+    changed.eth = base.eth;
+    changed.ip.destination = base.ip.destination;
+    packets.push_back(changed);
+    changed = base;
+    changed.ip.protocol = gsk::kProtocolUdp;
+    changed.udp.source_port = 1111;
+    changed.udp.destination_port = 2222;
+    packets.push_back(changed);
+    for (gsk::Packet& packet : packets) {
+      peer.send_frame(gsk::build_frame(packet));
+      env.run(50);
+    }
+
+    // other ethertype, then frames that must be dropped
+    Bytes other_type = gsk::build_frame(base);
+    other_type[base.eth.vlan ? 16 : 12] = 0x88;
+    other_type[base.eth.vlan ? 17 : 13] = 0xB5;
+    other_type.resize(other_type.size() - 4);
+    uint32_t fcs = gsk::crc32(other_type);
+    for (int i = 0; i < 4; i++) other_type.push_back(static_cast<uint8_t>(fcs >> (8 * i)));
+    peer.send_frame(other_type);
+    Bytes bad_tcp = gsk::build_frame(base);
+    size_t tcp_at = gsk::parse_frame(bad_tcp).l4_offset;
+    bad_tcp[tcp_at + 16] ^= 0x01;
+    bad_tcp.resize(bad_tcp.size() - 4);
+    fcs = gsk::crc32(bad_tcp);
+    for (int i = 0; i < 4; i++) bad_tcp.push_back(static_cast<uint8_t>(fcs >> (8 * i)));
+    peer.send_frame(bad_tcp);
+    Bytes bad_fcs = gsk::build_frame(changed);
+    bad_fcs.back() ^= 0xFF;
+    peer.send_frame(bad_fcs);
+
+    // raw frames from the host leave as they are, padded and with an FCS
+    for (size_t length : {14, 40, 61, 300}) {
+      Bytes frame(length);
+      for (uint8_t& byte : frame) byte = static_cast<uint8_t>(env.random());
+      env.host_tx->send(gsk::encode_record(gsk::RecordType::kRawPort, p, frame));
+      Bytes wire = frame;
+      if (wire.size() < 60) wire.resize(60, 0);
+      uint32_t crc = gsk::crc32(wire);
+      for (int i = 0; i < 4; i++) wire.push_back(static_cast<uint8_t>(crc >> (8 * i)));
+      test.raw_from_host[p].push_back(wire);
+    }
+    env.drain(20000);
+  }
+
+  for (int i = 0; i < 10; i++) {
+    test.send_pair(test.random_trigger(), random_skew(env), {}, {}, true, true, test.feeds_free() + 40);
+  }
+  test.check_pcaps = false;
+  test.min_orders = 10;
+  bool ok = test.finish();
+  check_counter(env, reg::port_rx_counter(0, 3), 1, "RST_TCP_CSUM_ERR of port 0");
+  check_counter(env, reg::port_rx_counter(1, 3), 1, "RST_TCP_CSUM_ERR of port 1");
+  check_counter(env, reg::port_rx_counter(0, 1), 1, "RST_FCS_ERR of port 0");
+  check_counter(env, reg::port_rx_counter(1, 1), 1, "RST_FCS_ERR of port 1");
+  return ok && env.check.failures.empty();
+}
+
+bool tc_reset_mid(Env& env) {
+  TopTest test(env);
+  test.default_config(4);
+  if (!test.bring_up()) return false;
+
+  // traffic, then reset while frames are on every interface
+  for (int i = 0; i < 40; i++) {
+    test.send_pair(test.random_trigger(-1, 3), random_skew(env), {}, {}, true, true,
+                   test.feeds_free() + 10);
+  }
+  for (int session : test.sessions) {
+    env.peers[env.config.sessions[session].port]->send_data(session, Bytes(900, 0x11));
+  }
+  env.run_until([&] { return env.port_tx[0]->in_frame() && env.port_tx[1]->in_frame(); }, 20000,
+                "both order ports sending");
+
+  // the reset lasts until every line has finished the frame it was sending
+  env.begin_reset();
+  env.cancel_pending(env.cycle + 1);
+  uint64_t first = env.cycle + 40;
+  for (const auto& line : env.feeds) first = std::max(first, line->next_free() + 4);
+  for (const auto& line : env.port_rx) first = std::max(first, line->next_free() + 4);
+  env.run(first - 1 - env.cycle);
+
+  // frames that start in cycle 0 and frames that span the end of reset
+  gsk::Trigger early = test.random_trigger();
+  const ScheduledFrame& placed_a = env.feeds[0]->enqueue(test.trigger_frame(0, early), first);
+  bool feed_a_exact = placed_a.start_cycle == first;
+  env.feeds[1]->enqueue(test.trigger_frame(1, early), first - 3);
+  gsk::Packet probe = env.peers[0]->packet_for(test.sessions[0]);
+  probe.payload = Bytes(10, 0x22);
+  bool port_exact = env.port_rx[0]->enqueue(gsk::build_frame(probe), first).start_cycle == first;
+  env.port_rx[1]->enqueue(gsk::build_frame(env.peers[1]->packet_for(test.sessions[1])), first - 2);
+
+  // register and stream accesses ready for cycle 0
+  env.axil->max_delay = 0;
+  int status_read = env.axil->post_read(reg::kStatus);
+  int ttl_write = env.axil->post_write(reg::kIpTtl, 0x22);
+  int command = env.axil->post_write(reg::kSessionCommand, static_cast<uint32_t>(test.sessions[0]));
+  Bytes raw(46, 0x77);
+  env.host_tx->valid_probability = 1.0;
+  env.host_tx->send(gsk::encode_record(gsk::RecordType::kRawPort, 0, raw));
+  env.run(1);
+  env.end_reset();
+  env.check.expect(env.cycle == first, "reset bookkeeping off by " +
+                                           std::to_string(static_cast<int64_t>(env.cycle - first)));
+  for (int p = 0; p < gsk::kNumPorts; p++) test.frames_from_index[p] = env.block_frames[p].size();
+  test.host_records_from = env.host_rx->records.size();
+
+  // the host transmit stream stays not ready while STATUS reads INIT_DONE clear
+  uint64_t first_ready = 0;
+  uint64_t last_clear_read = 0;
+  env.run_until([&] { return env.axil->done(command); }, 3000, "cycle 0 accesses");
+  env.check.expect(env.axil->done(status_read) && env.axil->result(status_read).response == reg::kOkay &&
+                       (env.axil->result(status_read).data & reg::kStatusInitDone) == 0,
+                   "STATUS read in cycle 0 must answer OKAY with INIT_DONE clear");
+  env.check.expect(env.axil->done(ttl_write) && env.axil->result(ttl_write).response == reg::kOkay,
+                   "plain write in cycle 0 must answer OKAY");
+  env.check.expect(env.axil->done(command) &&
+                       env.axil->result(command).response == reg::kSlaveError,
+                   "command during the sweep must answer SLVERR");
+  env.axil->max_delay = 3;
+  uint64_t limit = first + 2100;
+  bool done = false;
+  while (!done && env.cycle < limit) {
+    int id = env.axil->post_read(reg::kStatus);
+    while (!env.axil->done(id) && env.cycle < limit + 300) {
+      if (env.top->o_htx_tready && first_ready == 0) first_ready = env.cycle;
+      if (env.top->o_hrx_tvalid && first_ready == 0) first_ready = env.cycle;
+      env.step();
+    }
+    if (!env.axil->done(id)) break;
+    done = env.axil->result(id).data & reg::kStatusInitDone;
+    if (!done) last_clear_read = env.axil->result(id).cycle;
+  }
+  env.check.expect(done, "INIT_DONE not set by cycle 2048 after reset");
+  if (!done) return false;
+  test.copies_from_cycle = env.cycle;
+  env.check.expect(first_ready == 0 || first_ready + 4 > last_clear_read,
+                   "host stream active at cycle " + std::to_string(first_ready) +
+                       " while STATUS still read INIT_DONE clear at " + std::to_string(last_clear_read));
+  env.check.expect(env.read(reg::kIpTtl) == 0x22, "IP_TTL written in cycle 0 did not take effect");
+  check_counter(env, reg::feed_counter(0, reg::kFeedInitDrop), 1, "FST_INIT_DROP of feed A");
+  check_counter(env, reg::feed_counter(1, reg::kFeedInitDrop), 0, "FST_INIT_DROP of feed B");
+  check_counter(env, reg::feed_counter(1, reg::kFeedFrames), 0, "FST_FRAMES of feed B");
+  check_counter(env, reg::port_rx_counter(0, reg::kPortRxInitDrop), 1, "RST_INIT_DROP of port 0");
+  check_counter(env, reg::port_rx_counter(1, reg::kPortRxInitDrop), 0, "RST_INIT_DROP of port 1");
+  env.check.expect(feed_a_exact && port_exact, "cycle 0 frames could not be placed");
+
+  // second life: reprogram and run checked traffic
+  Bytes wire = raw;
+  wire.resize(60, 0);
+  uint32_t crc = gsk::crc32(wire);
+  for (int i = 0; i < 4; i++) wire.push_back(static_cast<uint8_t>(crc >> (8 * i)));
+  test.raw_from_host[0].push_back(wire);
+  if (!test.program_after_reset()) return false;
+  for (int i = 0; i < 40; i++) {
+    test.send_pair(test.random_trigger(), random_skew(env), {}, {}, true, true, test.feeds_free() + 30);
+  }
+  test.min_orders = 40;
+  test.check_pcaps = false;
+  return test.finish();
+}
+
+bool tc_axil_errors(Env& env) {
+  TopTest test(env);
+  test.default_config(2);
+  if (!test.bring_up()) return false;
+  Checker& check = env.check;
+  auto expect_read = [&](uint32_t address, uint8_t response) {
+    uint8_t got = 0;
+    uint32_t data = env.read(address, &got);
+    check.expect(got == response, "read of " + std::to_string(address) + " answered " +
+                                      std::to_string(got) + ", expected " + std::to_string(response));
+    if (response != reg::kOkay) {
+      check.expect(data == 0, "error read of " + std::to_string(address) + " returned data");
+    }
+    return data;
+  };
+  auto expect_write = [&](uint32_t address, uint32_t value, uint8_t response, uint8_t strobe = 0xF) {
+    uint8_t got = env.write(address, value, strobe);
+    check.expect(got == response, "write of " + std::to_string(address) + " answered " +
+                                      std::to_string(got) + ", expected " + std::to_string(response));
+  };
+
+  // unmapped addresses, including holes inside blocks
+  const uint32_t holes[] = {0x00C, 0x02C, 0x03C, 0x040, 0x0FC, 0x104, 0x114, 0x120, 0x130,
+                            0x17C, 0x1A4, 0x1BC, 0x1E4, 0x1FC, 0x200, 0x3FC, 0x450, 0x47C,
+                            0x4D0, 0x53C, 0x594, 0x62C, 0x68C, 0x71C, 0x790, 0x838, 0x8B8,
+                            0x91C, 0x99C, 0xA24, 0xB00, 0x1200, 0x2004, 0x2008, 0x200C,
+                            0x2040, 0x3800, 0x4000, 0x18800, 0x20000, 0x3FFFC};
+  uint32_t ctrl = env.read(reg::kCtrl);
+  uint32_t ttl = env.read(reg::kIpTtl);
+  for (uint32_t address : holes) {
+    expect_read(address, reg::kDecodeError);
+    expect_write(address, 0xFFFFFFFFu, reg::kDecodeError);
+  }
+  check.expect(env.read(reg::kCtrl) == ctrl && env.read(reg::kIpTtl) == ttl,
+               "a refused write changed a register");
+  check.expect(env.read(reg::kCtrl | 2) == ctrl, "address bits 1:0 are not ignored");
+  check.expect(expect_read(reg::kId, reg::kOkay) == 0x47534B54u, "ID value");
+  check.expect(expect_read(reg::kCaps, reg::kOkay) == 0x00804040u, "CAPS value");
+
+  // read-only registers, counters and readback words
+  for (uint32_t address : {reg::kId, reg::kVersion, reg::kCaps, reg::kStatus,
+                           reg::feed_counter(0, 0), reg::dedup_counter(1), reg::host_counter(8),
+                           reg::session_word(test.sessions[0], 0), reg::session_word(5, 7)}) {
+    uint32_t before = env.read(address);
+    expect_write(address, ~before, reg::kSlaveError);
+    if (address != reg::kStatus) {
+      check.expect(env.read(address) == before, "read-only word changed by a write");
+    }
+  }
+
+  // install refusals, one staging fault at a time
+  int idle = 40;
+  gsk::SessionConfig good = test.session_defaults(idle, 0);
+  std::vector<std::function<void(gsk::SessionConfig&)>> faults = {
+      [](gsk::SessionConfig& s) { s.snd_wscale = 15; },
+      [](gsk::SessionConfig& s) { s.rcv_wscale = 15; },
+      [](gsk::SessionConfig& s) { s.mss = 255; },
+      [](gsk::SessionConfig& s) { s.mss = 1461; },
+      [](gsk::SessionConfig& s) { s.token_burst = 0; },
+      [](gsk::SessionConfig& s) { s.rto_init = 0; },
+      [](gsk::SessionConfig& s) { s.rto_init = s.rto_max + 1; },
+      [](gsk::SessionConfig& s) { s.retry_limit = 0; },
+      [](gsk::SessionConfig& s) { s.entry_cap = 0; },
+      [](gsk::SessionConfig& s) { s.entry_cap = 65; },
+      [](gsk::SessionConfig& s) { s.block_cap = 0; },
+      [](gsk::SessionConfig& s) { s.block_cap = 2049; },
+  };
+  for (size_t i = 0; i < faults.size(); i++) {
+    gsk::SessionConfig staged = good;
+    faults[i](staged);
+    test.driver.stage_session(staged);
+    check.expect(test.driver.session_command(idle, 0) == reg::kSlaveError,
+                 "install fault " + std::to_string(i) + " not refused");
+    check.expect((env.read(reg::session_word(idle, 0)) & 1) == 0,
+                 "refused install left the session installed");
+  }
+  test.driver.stage_session(env.config.sessions[test.sessions[0]]);
+  check.expect(test.driver.session_command(test.sessions[0], 0) == reg::kSlaveError,
+               "install of an installed session not refused");
+  check.expect(test.driver.session_command(idle, 1) == reg::kSlaveError,
+               "remove of an idle session not refused");
+  check.expect(test.driver.session_command(idle, 2) == reg::kSlaveError, "operation 2 not refused");
+  check.expect(test.driver.session_command(idle, 3) == reg::kSlaveError, "operation 3 not refused");
+  expect_write(reg::kSessionCommand, static_cast<uint32_t>(idle), reg::kSlaveError, 0x7);
+  check.expect((env.read(reg::session_word(idle, 0)) & 1) == 0, "partial-strobe install took effect");
+
+  // template writes while enabled, and enable refusals
+  int enabled = test.templates[1];
+  uint32_t word = env.read(reg::template_byte_word(enabled, 4));
+  expect_write(reg::template_byte_word(enabled, 4), ~word, reg::kSlaveError);
+  check.expect(env.read(reg::template_byte_word(enabled, 4)) == word, "enabled template changed");
+  expect_write(reg::template_descriptor(enabled) + reg::kTemplateLength, 3, reg::kSlaveError);
+  expect_write(reg::template_descriptor(enabled) + reg::kTemplateControl, 1, reg::kSlaveError);
+  expect_write(reg::template_descriptor(enabled) + reg::kTemplateControl, 0, reg::kSlaveError, 0xE);
+  int spare = 50;
+  uint32_t base = reg::template_descriptor(spare);
+  struct Refusal {
+    uint32_t length;
+    uint32_t slot01;
+    uint32_t slot23;
+  };
+  const Refusal refusals[] = {
+      {0, 0, 0},                                    // length zero
+      {257, 0, 0},                                  // length above 256
+      {16, 0x8000u | (0 << 8) | 2, 0},              // width zero
+      {16, 0x8000u | (9 << 8) | 2, 0},              // width above 8
+      {16, 0x8000u | (4 << 8) | 13, 0},             // ends past the length
+      {16, 0x8000u | (4 << 8) | 2 | ((0x8000u | (4 << 8) | 4) << 16), 0},  // overlap
+      {16, ((0x8000u | (2 << 8) | 4) << 16), 0},    // slot 1 without slot 0
+      {16, 0x8000u | (2 << 8) | 1, 0x8000u | (2 << 8) | 8},  // slot 2 without slot 1
+  };
+  for (const Refusal& refusal : refusals) {
+    expect_write(base + reg::kTemplateLength, refusal.length, reg::kOkay);
+    expect_write(base + reg::kTemplateSlot01, refusal.slot01, reg::kOkay);
+    expect_write(base + reg::kTemplateSlot23, refusal.slot23, reg::kOkay);
+    expect_write(base + reg::kTemplateControl, 1, reg::kSlaveError);
+    if (env.read(base + reg::kTemplateControl) & 1) {
+      check.fail("template enabled with length " + std::to_string(refusal.length) + ", slots " +
+                 std::to_string(refusal.slot01) + " and " + std::to_string(refusal.slot23));
+      env.write(base + reg::kTemplateControl, 0);
+    }
+  }
+  expect_write(base + reg::kTemplateControl, 0, reg::kOkay);
+
+  // a command while another is busy: remove a session with an order on the wire
+  expect_write(reg::kIrqStatus, 0xFF, reg::kOkay);
+  check.expect((env.read(reg::kIrqStatus) & 0xFE) == 0, "IRQ_STATUS not cleared by W1C");
+  int victim = test.sessions[0];
+  int port = env.config.sessions[victim].port;
+  env.peers[port]->faults.drop_ack = 1.0;
+  int busy_reply = -1;
+  int second = -1;
+  env.port_tx[port]->on_start = [&](uint64_t) {
+    if (busy_reply < 0) {
+      env.axil->max_delay = 0;
+      busy_reply = env.axil->post_write(reg::kSessionCommand, static_cast<uint32_t>(victim) | (1u << 8));
+      second = env.axil->post_write(reg::kSessionCommand, static_cast<uint32_t>(test.sessions[1]) | (1u << 8));
+    }
+  };
+  test.send_pair(test.random_trigger(victim, 3), 0, {}, {}, true, true, test.feeds_free() + 20);
+  env.run_until([&] { return second >= 0 && env.axil->done(second); }, 20000, "remove during an order");
+  env.port_tx[port]->on_start = nullptr;
+  env.axil->max_delay = 3;
+  if (second >= 0 && env.axil->done(second)) {
+    check.expect(env.axil->result(busy_reply).response == reg::kOkay, "remove answered an error");
+    check.expect(env.axil->result(second).response == reg::kSlaveError,
+                 "command while CMD_BUSY not refused");
+  }
+  env.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusCommandBusy) == 0; }, 20000,
+                "remove completing");
+  check.expect((env.read(reg::session_word(test.sessions[1], 0)) & 1) == 1,
+               "refused remove took effect");
+  check.expect((env.read(reg::session_word(victim, 0)) & 1) == 0, "removed session still installed");
+  check.expect(env.read(reg::kSessionCommand) == (static_cast<uint32_t>(victim) | (1u << 8)),
+               "SESS_CMD does not read back the last accepted command");
+  test.expected_events[victim].push_back({static_cast<int>(gsk::SessionEvent::kRemoved), 0});
+
+  // the removal raises CMD_DONE and SESSION_EVENT, and the interrupt follows the mask
+  uint32_t pending = env.read(reg::kIrqStatus);
+  check.expect((pending & 0x6) == 0x6, "IRQ_STATUS after a removal reads " + std::to_string(pending));
+  check.expect(!env.top->o_irq, "interrupt high while every bit is masked");
+  expect_write(reg::kIrqMask, ~0x2u, reg::kOkay);
+  env.run(3);
+  check.expect(env.top->o_irq, "interrupt low with CMD_DONE pending and unmasked");
+  expect_write(reg::kIrqStatus, 0x2, reg::kOkay);
+  env.run(3);
+  check.expect(!env.top->o_irq, "interrupt high after CMD_DONE was cleared");
+  check.expect((env.read(reg::kIrqStatus) & 0x6) == 0x4, "W1C cleared the wrong bits");
+  expect_write(reg::kIrqMask, 0xFF, reg::kOkay);
+  test.min_orders = 1;
+  test.check_pcaps = false;
+  return test.finish();
+}
+
+bool tm_feed_line_rate(Env& env) {
+  TopTest test(env);
+  test.default_config(8);
+  env.watchdog_cycles = 3000000;
+  if (!test.bring_up()) return false;
+  constexpr int kTriggers = 2000;
+  for (int i = 0; i < kTriggers; i++) {
+    gsk::Trigger trigger = test.random_trigger(-1, 0);
+    trigger.patch_count = 0;
+    trigger.trail.clear();
+    test.send_pair(trigger, 0);
+  }
+  uint64_t first = env.sent_copies.front().frame.start_cycle;
+  uint64_t last = env.sent_copies.back().frame.end_cycle;
+  test.min_orders = kTriggers;
+  bool ok = test.finish();
+  double cycles_per_trigger = static_cast<double>(last - first) / kTriggers;
+  uint32_t triggers_a = env.read(reg::feed_counter(0, reg::kFeedTriggers));
+  uint32_t triggers_b = env.read(reg::feed_counter(1, reg::kFeedTriggers));
+  uint32_t overload = env.read(reg::dedup_counter(reg::kDedupOverload));
+  uint64_t dropped = (2ull * kTriggers - triggers_a - triggers_b) + overload +
+                     (kTriggers - test.scoreboard->orders_compared);
+  std::printf("feed line use: %.2f cycles per trigger\n", cycles_per_trigger);
+  test.figure("feed_triggers_dropped", static_cast<double>(dropped), "triggers", "0");
+  env.check.expect(cycles_per_trigger < 21.5, "feeds not at line rate");
+  env.check.expect(triggers_a == kTriggers && triggers_b == kTriggers, "feed trigger counters");
+  env.check.expect(dropped == 0, "triggers dropped at line rate");
+  return ok && env.check.failures.empty();
+}
+
+bool tm_bloom_fp(Env& env) {
+  TopTest test(env);
+  test.default_config(8);
+  env.watchdog_cycles = 4000000;
+  if (!test.bring_up()) return false;
+  constexpr int kTriggers = 4 * 4096 + 2000;
+  for (int i = 0; i < kTriggers; i++) {
+    gsk::Trigger trigger = test.random_trigger(-1, 0);
+    trigger.id = env.random();
+    trigger.patch_count = 0;
+    trigger.trail.clear();
+    test.send_pair(trigger, 0);
+  }
+  test.min_orders = kTriggers;
+  test.check_feed_pcaps = false;
+  test.rebuild_frames = false;
+  bool ok = test.finish();
+  double lookups = env.read(reg::exact_counter(reg::kExactLookup));
+  double found = env.read(reg::exact_counter(reg::kExactFound));
+  double fresh = env.read(reg::dedup_counter(reg::kDedupNew));
+  uint32_t swaps = env.read(reg::dedup_counter(12));
+  double fraction = fresh > 0 ? 100.0 * (lookups - found) / fresh : 100.0;
+  std::printf("exact lookups %.0f, found %.0f, new entries %.0f, generation closes %u\n", lookups,
+              found, fresh, swaps);
+  test.figure("bloom_exact_path", fraction, "%", "<=0.1");
+  env.check.expect(fresh == kTriggers, "DST_NEW differs from the unique IDs sent");
+  env.check.expect(swaps >= 4, "fewer than four generation closes");
+  env.check.expect(fraction <= 0.1, "exact-table path above 0.1% of first copies");
+  return ok && env.check.failures.empty();
+}
+
+bool tm_throughput(Env& env) {
+  TopTest test(env);
+  test.default_config(8);
+  env.watchdog_cycles = 4000000;
+  if (!test.bring_up()) return false;
+  test.check_feed_pcaps = false;
+
+  constexpr uint64_t kWindow = 200000;
+  constexpr int kQueued = 14;
+  std::vector<int> by_port[gsk::kNumPorts];
+  for (int session : test.sessions) by_port[env.config.sessions[session].port].push_back(session);
+  uint64_t requested[gsk::kNumPorts] = {0, 0};
+  uint64_t start = 0;
+  while (start == 0 || env.cycle < start + kWindow + 1000) {
+    for (int p = 0; p < gsk::kNumPorts; p++) {
+      uint64_t carried = env.block_frames[p].size();
+      if (requested[p] < carried + kQueued && env.feeds[0]->next_free() <= env.cycle + 30) {
+        int session = by_port[p][env.random() % by_port[p].size()];
+        gsk::Trigger trigger = test.random_trigger(session, 3);
+        test.send_pair(trigger, 0);
+        requested[p]++;
+      }
+    }
+    if (start == 0 && !env.block_frames[0].empty() && !env.block_frames[1].empty()) {
+      start = env.cycle + 3000;
+    }
+    env.step();
+  }
+  test.min_orders = 4000;
+  test.rebuild_frames = false;
+  bool ok = test.finish();
+  for (int p = 0; p < gsk::kNumPorts; p++) {
+    // whole frames from the first start in the window to the first start past it
+    uint64_t bytes = 0;
+    uint64_t first = 0;
+    uint64_t last = 0;
+    for (const ReceivedFrame& frame : env.block_frames[p]) {
+      if (frame.start_cycle < start) continue;
+      if (first == 0) first = frame.start_cycle;
+      last = frame.start_cycle;
+      if (frame.start_cycle >= first + kWindow) break;
+      bytes += frame.bytes.size() + kPreambleBytes + kNominalGap;
+    }
+    double cycles = last > first ? static_cast<double>(last - first) : 1.0;
+    double percent = 100.0 * static_cast<double>(bytes) / (4.0 * cycles);
+    test.figure("throughput_port" + std::to_string(p), percent, "%", ">=98");
+    env.check.expect(percent >= 98.0, "port " + std::to_string(p) + " below 98% of line rate");
+  }
+  return ok && env.check.failures.empty();
+}
+
+bool tm_latency(Env& env) {
+  TopTest test(env);
+  test.default_config(4);
+  env.config.speculation = true;
+  if (!test.bring_up()) return false;
+  for (int count = 0; count <= gsk::kNumSlots; count++) {
+    for (int tail : {0, 9, 32}) {
+      for (int session : test.sessions) {
+        gsk::Trigger trigger = test.random_trigger(session, count == 0 ? 0 : 2);
+        trigger.patch_count = static_cast<uint8_t>(count);
+        trigger.trail.assign(tail, 0x6B);
+        test.send_pair(trigger, 0, {}, {}, true, true, test.feeds_free() + 2500);
+      }
+    }
+  }
+  test.min_orders = 5 * 3 * test.sessions.size();
+  test.allow_aborts = false;
+  bool ok = test.finish();
+  uint64_t worst = 0;
+  for (const gsk::Commit& commit : test.dedup->commits()) {
+    auto order = test.scoreboard->sent_orders.find(commit.id);
+    if (order == test.scoreboard->sent_orders.end()) continue;
+    uint64_t latency = order->second.start_cycle - commit.fields_cycle;
+    worst = std::max(worst, latency);
+  }
+  test.figure("trigger_to_order_latency", static_cast<double>(worst), "cycles", "<=12");
+  env.check.expect(worst <= 12, "latency target missed: " + std::to_string(worst) + " cycles");
+  return ok && env.check.failures.empty();
+}
+
+const std::map<std::string, TestFunction>& test_table() {
+  static const std::map<std::string, TestFunction> table = {
+      {"tc_basic_sf", tc_basic_sf},
+      {"tc_bad_copy", tc_bad_copy},
+      {"tc_skew", tc_skew},
+      {"tc_patch", tc_patch},
+      {"tc_seq_wrap", tc_seq_wrap},
+      {"tc_ack_ahead", tc_ack_ahead},
+      {"tc_peer_data", tc_peer_data},
+      {"tc_unknown_session", tc_unknown_session},
+      {"tc_reset_mid", tc_reset_mid},
+      {"tc_axil_errors", tc_axil_errors},
+      {"tm_feed_line_rate", tm_feed_line_rate},
+      {"tm_bloom_fp", tm_bloom_fp},
+      {"tm_throughput", tm_throughput},
+      {"tm_latency", tm_latency},
+  };
+  return table;
+}
+
+}  // namespace tb

@@ -1,0 +1,81 @@
+#pragma once
+
+#include <cstdint>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "block.h"
+#include "env.h"
+#include "../model/gsk_model.h"
+#include "../model/gsk_records.h"
+#include "scoreboard.h"
+
+namespace tb {
+
+// one copy pair as placed on the feeds
+struct PairTiming {
+  int index_a = -1;
+  int index_b = -1;
+};
+
+class TopTest {
+ public:
+  explicit TopTest(Env& env) : env(env), driver(env) {}
+
+  // setup
+  void default_config(int sessions);
+  gsk::SessionConfig session_defaults(int session, int port);
+  void set_template(int tpl, int length, std::vector<gsk::SlotConfig> slots);
+  bool bring_up();
+  bool program_after_reset();
+
+  // stimulus
+  gsk::Trigger random_trigger(int session = -1, int tpl = -1);
+  gsk::Bytes trigger_frame(int feed, const gsk::Trigger& trigger, int group = -1,
+                           bool zero_udp_checksum = false);
+  PairTiming send_pair(const gsk::Trigger& trigger, int skew, const LineFault& fault_a = {},
+                       const LineFault& fault_b = {}, bool send_a = true, bool send_b = true,
+                       uint64_t earliest = 0);
+  int send_one(int feed, const gsk::Bytes& frame, uint64_t earliest = 0,
+               const LineFault& fault = {});
+  uint64_t feeds_free() const;
+  void run_until_quiet(uint64_t limit = 200000);
+
+  // checking
+  gsk::DedupModel& model();
+  bool finish();
+  void figure(const std::string& name, double value, const std::string& unit,
+              const std::string& target);
+  uint64_t cycle0() const { return env.reset_end_cycle; }
+
+  Env& env;
+  BlockDriver driver;
+  std::unique_ptr<gsk::DedupModel> dedup;
+  std::unique_ptr<Scoreboard> scoreboard;
+  uint64_t min_orders = 0;
+  uint64_t copies_from_cycle = 0;
+  uint64_t frames_from_index[gsk::kNumPorts] = {0, 0};
+  uint64_t host_records_from = 0;
+  bool check_pcaps = true;
+  bool check_feed_pcaps = true;
+  bool rebuild_frames = true;
+  std::vector<std::string> allowed_flags;
+  std::vector<std::string> figures;
+  bool allow_aborts = false;
+  std::vector<int> sessions;
+  std::vector<int> templates;
+  std::vector<int> groups;
+  uint64_t id_counter = 0x1000;
+  std::map<int, std::vector<std::pair<int, uint32_t>>> expected_events;
+  std::vector<gsk::Bytes> raw_from_host[gsk::kNumPorts];
+
+ private:
+  void check_host_records();
+  void check_peer_streams();
+  void run_packet_checks();
+  std::vector<gsk::Bytes> expected_raw_feed(int feed);
+};
+
+}  // namespace tb
