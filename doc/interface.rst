@@ -747,9 +747,11 @@ port's ``LOCAL_MAC`` and ``LOCAL_IP``, an unfragmented IPv4 packet with a
 5-word header and a correct header checksum, and a TCP segment with a correct
 checksum whose 4-tuple matches an installed session of that port. TCP options
 are skipped. When two installed sessions share a 4-tuple, the lower session
-index receives. A good frame that goes to no session is forwarded raw to the
-host. A bad frame, or one whose IPv4 or TCP checksum is wrong, is dropped and
-counted.
+index receives. A good frame whose destination MAC is neither ``LOCAL_MAC``
+nor broadcast, or whose tagging does not match the port's VLAN setting, is
+not for the block: it is dropped and counted (``RST_NOT_OURS``). Any other
+good frame that goes to no session is forwarded raw to the host. A bad frame,
+or one whose IPv4 or TCP checksum is wrong, is dropped and counted.
 
 A segment for a session is handled in this order:
 

@@ -27,9 +27,6 @@ Failing tests
        the specification asks for DECERR, and the order builder accepts an
        enable of an enabled template and a layout whose enabled slots are not
        slots 0 to n - 1.
-   * - ``xfail: tc_unknown_session``
-     - Frames on an order port for another MAC address or VLAN are dropped
-       and counted, while the test expects them raw at the host.
    * - ``xfail: tc_bad_copy``
      - Feed receive loses a ``FST_BAD_VERDICT`` pulse when a verdict and the
        end of a following one-word bad frame fall in the same cycle, so the

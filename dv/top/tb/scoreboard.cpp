@@ -221,6 +221,15 @@ void Scoreboard::peer_frame(int port, const ScheduledFrame& frame) {
     tcp_checksum_drops++;
     return;
   }
+  // frames for another MAC address or VLAN are not for the block and are dropped
+  bool broadcast = packet.eth.destination == gsk::MacAddress{0xFF, 0xFF, 0xFF, 0xFF, 0xFF, 0xFF};
+  bool ours = (packet.eth.destination == settings.local_mac || broadcast) &&
+              packet.eth.vlan == settings.vlan_enable &&
+              (!packet.eth.vlan || (packet.eth.tci & 0xFFF) == settings.vlan_id);
+  if (!ours) {
+    not_ours_drops++;
+    return;
+  }
   int session = addressed && parsed.is_tcp ? gsk::find_session(config_, port, packet) : -1;
   if (session < 0) {
     raw_to_host[port].push_back(frame.bytes);

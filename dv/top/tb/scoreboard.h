@@ -84,6 +84,7 @@ class Scoreboard {
   uint64_t data_segments = 0;
   uint64_t ip_checksum_drops = 0;
   uint64_t tcp_checksum_drops = 0;
+  uint64_t not_ours_drops = 0;
   std::vector<std::pair<int, int>> events;
   std::map<int, SessionTrack> tracks;
   std::map<uint64_t, SentOrder> sent_orders;

@@ -649,6 +649,9 @@ bool tc_unknown_session(Env& env) {
   check_counter(env, reg::port_rx_counter(1, 3), 1, "RST_TCP_CSUM_ERR of port 1");
   check_counter(env, reg::port_rx_counter(0, 1), 1, "RST_FCS_ERR of port 0");
   check_counter(env, reg::port_rx_counter(1, 1), 1, "RST_FCS_ERR of port 1");
+  // one frame for another MAC address and one with the wrong tagging per port
+  check_counter(env, reg::port_rx_counter(0, 14), 2, "RST_NOT_OURS of port 0");
+  check_counter(env, reg::port_rx_counter(1, 14), 2, "RST_NOT_OURS of port 1");
   return ok && env.check.failures.empty();
 }
 
