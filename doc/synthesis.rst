@@ -96,44 +96,28 @@ the macros that were removed, which happens when nothing reads a memory.
 Results
 -------
 
-The unit figures below were produced by ``make synth-UNIT`` and the full
-design by ``make synth``, at the slow corner. Slack is in ps, area in um2.
+The full design was synthesized by ``make synth`` at the slow corner from
+the current RTL. Slack is in ps, area in um2, and the figures are taken
+before placement.
 
 ==========  ===================  =======  ========  ======  ============
-Unit        Top                  Cells    Area      Macros  Worst slack
+Top         Cells                Area     Macros    TNS     Worst slack
 ==========  ===================  =======  ========  ======  ============
-feed_rx     gsk_feed_rx          12,234   1,718     0       43
-dedup       gsk_dedup            80,003   31,601    28      139
-exact       gsk_exact_table      5,363    47,700    14      1,225
-sched       gsk_trigger_sched    258,234  33,506    0       -308
-build       gsk_order_build      39,046   17,308    11      -261
-tcp_tx      gsk_tcp_tx           97,901   14,740    4       -266
-retx        gsk_retx             46,670   33,083    96      189
-tcp_rx      gsk_tcp_rx           70,706   14,780    16      -35
-mac_tx      gsk_mac_tx           2,157    294       0       256
-host_if     gsk_host_if          89,870   30,281    64      168
-Full        gsk_toe              711,320  226,118   233     -594
+gsk_toe     705,928              225,854  233       0       +28
 ==========  ===================  =======  ========  ======  ============
 
-The full design misses the clock. Its worst paths, by unit, are these:
+The three worst paths of that run are the scheduler's registered head action
+into its queue lengths (+28, 54 cells), the dedup front's entry status into
+its report path (+76, 36 cells) and the scheduler's ready bits into its
+in-flight count (+128, 41 cells). The margin is small, so placement may still
+open these paths, and the layout run has not been made.
 
-=======  ===========  =====  ========================  ===========================
-Unit     Worst slack  Cells  Start                     End
-=======  ===========  =====  ========================  ===========================
-sched    -594         67     ``act_r``                 ``u_queues.next_r``,
-                                                       ``sess_ent_r``,
-                                                       ``port_ent_r``
-build    -250         73     ``u_sum.term_r``          ``u_sum.o_psum``
-tcp_tx   -220         52     ``u_event.s1_event``      ``u_event.s1_event``
-feed_rx  -194         57     ``u_xgmii.o_sof``         ``u_trig.udp_sum_r``
-tcp_rx   -166         57     ``u_xgmii_rx.o_sof``      ``u_parse.tcp_sum_r``
-=======  ===========  =====  ========================  ===========================
-
-Paths inside a unit lose more in the full design than in the unit run,
-because the wire and clock tree estimates grow with the design. The paths
-from unit inputs that miss in the unit runs of ``gsk_order_build``
-(``i_fld_rd_data``) and ``gsk_tcp_tx`` (``i_rcv_nxt``) are not among the
-worst in the full design.
+The unit runs by ``make synth-UNIT`` after the pipelining of the builder,
+feed receive, TCP receive, TCP transmit and scheduler gave these worst
+slacks for the units alone: feed receive +751, order builder +700, TCP
+receive +725, TCP transmit +572 and trigger scheduler +136. The other units
+are as first synthesized: dedup front +139, exact table +1,225, retransmit
+manager +189, MAC transmit +256, host interface +168.
 
 In ``gsk_retx`` the data RAM of each order port (``u_data_ram``, 4,096 x
 256 bits) is written but never read, so synthesis removes its 32
