@@ -240,9 +240,10 @@ map is given below.
        in use, bits 31:16 base sum
 
 A write of template bytes or of a descriptor of an enabled or in-use template
-is refused with ``err``. An enable with an empty or out-of-range slot layout
-(offset plus width above the length, or two enabled slots overlapping) is
-refused with ``err``. The base sum and the default-byte sum of every slot are
+is refused with ``err``. An enable is refused with ``err`` when the template
+is already enabled, or when its slot layout is empty or out of range (offset
+plus width above the length, two enabled slots overlapping, or enabled slots
+that are not slots 0 to n - 1). The base sum and the default-byte sum of every slot are
 computed at enable.
 
 Statistics are pulse vectors, one bit per counter, indexed by the enums in

@@ -129,6 +129,9 @@ module gsk_build_cfg
     layout_ok = len != '0 && len <= TPL_LEN_W'(TPL_BYTES);
     for (int k = 0; k < NUM_SLOTS; k++) begin
       layout_ok = layout_ok && slot_legal(i_desc_rdata.slot[k], len);
+      if (k > 0) begin
+        layout_ok = layout_ok && (i_desc_rdata.slot[k-1].enable || !i_desc_rdata.slot[k].enable);
+      end
       for (int j = k + 1; j < NUM_SLOTS; j++) begin
         layout_ok = layout_ok && slots_apart(i_desc_rdata.slot[k], i_desc_rdata.slot[j]);
       end
@@ -206,7 +209,10 @@ module gsk_build_cfg
           end else if (field == DESC_CTRL && req_r.write) begin
             if (!req_r.wdata[0]) begin
               enabled_r[tpl] <= 1'b0;
-            end else if (!enabled_r[tpl]) begin
+            end else if (enabled_r[tpl]) begin
+              o_cfg_rsp.err <= 1'b1;
+              o_refused     <= 1'b1;
+            end else begin
               enable_cmd_r <= 1'b1;
               state_r      <= CFG_DESC_READ;
             end
@@ -418,6 +424,9 @@ module gsk_build_cfg
   enable_only_with_legal_layout :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == CFG_DESC_WRITE && enable_cmd_r |-> layout_ok_r);
+
+  enable_walk_only_when_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == CFG_WALK |-> !enabled_r[tpl]);
 
   no_template_write_while_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tpl_req && o_tpl_we |-> !locked);

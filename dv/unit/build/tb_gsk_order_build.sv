@@ -226,7 +226,7 @@ module tb_gsk_order_build;
         for (int j = 0; j < k; j++)
         if (slot_en[t][j] && off < slot_off[t][j] + slot_width[t][j] && slot_off[t][j] < off + width)
           clash = 1'b1;
-        if (!clash && $urandom_range(0, 5) != 0) begin
+        if (!clash && (k == 0 || slot_en[t][k-1]) && $urandom_range(0, 5) != 0) begin
           slot_en[t][k] = 1'b1;
           slot_off[t][k] = off;
           slot_width[t][k] = width;
@@ -528,6 +528,12 @@ module tb_gsk_order_build;
     cfg_write('h8004 + 5 * 16, 32'h0, 1'b1);
     cfg_write('h9000, 32'h0, 1'b1);
 
+    // enable of an enabled template
+    cfg_write('h800c + 5 * 16, 32'd1, 1'b1);
+    cfg_read('h800c + 5 * 16, rdata);
+    if (rdata[0] !== 1'b1 || rdata[31:16] !== base_sum(5))
+      $fatal(1, "refused enable changed template 5, status %h", rdata);
+
     // refused while in use: disable with an order stalled in the pipeline
     ready_percent = 0;
     wait_port(0);
@@ -571,6 +577,20 @@ module tb_gsk_order_build;
     cfg_write('h8008 + 7 * 16, slot_pair(7, 2), 1'b0);
     cfg_write('h800c + 7 * 16, 32'd1, 1'b1);
     slot_width[7][2] = 5;
+    cfg_write('h8008 + 7 * 16, slot_pair(7, 2), 1'b0);
+
+    // enabled slots must be slots 0 to n - 1
+    slot_en[7][1] = 1'b0;
+    cfg_write('h8004 + 7 * 16, slot_pair(7, 0), 1'b0);
+    cfg_write('h800c + 7 * 16, 32'd1, 1'b1);
+    slot_en[7] = '{1'b0, 1'b1, 1'b0, 1'b0};
+    cfg_write('h8004 + 7 * 16, slot_pair(7, 0), 1'b0);
+    cfg_write('h8008 + 7 * 16, slot_pair(7, 2), 1'b0);
+    cfg_write('h800c + 7 * 16, 32'd1, 1'b1);
+    cfg_read('h800c + 7 * 16, rdata);
+    if (rdata[0] !== 1'b0) $fatal(1, "template 7 enabled with a gap in its slots");
+    slot_en[7] = '{1'b1, 1'b1, 1'b1, 1'b0};
+    cfg_write('h8004 + 7 * 16, slot_pair(7, 0), 1'b0);
     cfg_write('h8008 + 7 * 16, slot_pair(7, 2), 1'b0);
     cfg_write('h800c + 7 * 16, 32'd1, 1'b0);
     cfg_read('h800c + 7 * 16, rdata);
@@ -616,7 +636,7 @@ module tb_gsk_order_build;
     for (int w = 1; w <= 8; w++) if (widths_seen[w] == 0) $fatal(1, "width %0d never used", w);
     if (refused_pulses != refusals)
       $fatal(1, "%0d refusal pulses for %0d refusals", refused_pulses, refusals);
-    if (odd_offsets == 0 || default_used == 0 || !both_ports_seen || refusals != 9)
+    if (odd_offsets == 0 || default_used == 0 || !both_ports_seen || refusals != 12)
       $fatal(
           1,
           "coverage holes: odd %0d default %0d both %0d refusals %0d",

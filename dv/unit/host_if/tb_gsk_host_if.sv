@@ -768,6 +768,19 @@ module tb_gsk_host_if;
       axi_write(counter_base[b], 32'h1, 4'hf, resp);
       check(resp == SLVERR, "counter write answers SLVERR");
     end
+
+    // every word past the last counter of a block
+    for (int b = 0; b < 13; b++) begin
+      for (int i = counter_size[b]; i < 32; i++) begin
+        int address;
+        address = counter_base[b] + 4 * i;
+        axi_read(address, data, resp);
+        check(resp == DECERR && data == '0, $sformatf("read 0x%05h answers DECERR", address));
+        axi_write(address, 32'hffff_ffff, 4'hf, resp);
+        check(resp == DECERR, $sformatf("write 0x%05h answers DECERR", address));
+      end
+    end
+
     axi_write('h3004, 32'h1, 4'hf, resp);
     check(resp == SLVERR, "readback write answers SLVERR");
     read_expect('h2000, 32'h0, "SESS_CMD reset");
