@@ -131,25 +131,18 @@ endif
 
 # protocol models, outside CI
 
-MODELS := $(wildcard dv/model/*.m)
-
-define model_rule
-.PHONY: model-$(basename $(notdir $(1)))
-model: model-$(basename $(notdir $(1)))
-model-$(basename $(notdir $(1))):
-	@mkdir -p $(BUILD)/model
-	$(RUMUR) --output $(BUILD)/model/$(basename $(notdir $(1))).c $(1)
-	$(MODEL_CC) -O2 -mcx16 -o $(BUILD)/model/$(basename $(notdir $(1))) $(BUILD)/model/$(basename $(notdir $(1))).c -lpthread
-	timeout $(MODEL_TIMEOUT) $(BUILD)/model/$(basename $(notdir $(1))) > $(BUILD)/model/$(basename $(notdir $(1))).log 2>&1; \
-	  status=$$$$?; tail -n 20 $(BUILD)/model/$(basename $(notdir $(1))).log; \
-	  if [ $$$$status -eq 124 ]; then echo "error: $(1) ran past $(MODEL_TIMEOUT) s"; fi; exit $$$$status
-endef
-
-$(foreach model,$(MODELS),$(eval $(call model_rule,$(model))))
+# every configuration of the protocol models, each run limited to MODEL_TIMEOUT seconds
+.PHONY: model
 
 model:
-	@test -n "$(MODELS)" || { echo "error: no model in dv/model"; exit 1; }
-	@echo "models passed: $(MODELS)"
+	MODEL_TIME_LIMIT=$(MODEL_TIMEOUT) dv/model/run_models.sh $(BUILD)/model
+
+# planted faults, outside CI
+
+.PHONY: mutants
+
+mutants:
+	$(PYTHON) dv/mutants/mutate.py run -j $(JOBS)
 
 # continuous integration
 

@@ -1,0 +1,194 @@
+Design review
+=============
+
+The architecture was reviewed before design work by engineers who had no part
+in it. They worked concrete cases through it and reported only faults they
+could show. DR-12 to DR-18 come from a second pass over the fixed
+architecture, and DR-19 from the session model. The
+table lists each failing case, its severity, the fix that the architecture now
+carries, and the model run or test that covers it. Model runs are those of
+``dv/model/run_models.sh`` (see the protocol models document), and a test that
+does not exist yet is marked "not yet covered".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Copies A and B of one ID reach the dedup front in the same cycle or one
+       cycle apart. The entry was written only with the Bloom result, and the
+       second copy missed both the compare and the Bloom sets and was sent too.
+     - duplicate order
+     - A compare miss allocates the entry in the compare cycle, in state
+       lookup-pending, where the next header event meets it.
+     - trigger_pipe, trigger_pipe_late_allocate. dedup_unit (copies at skews
+       0 to 8 cycles either way) and tc_skew (same cycle and skews 1 to 8 at
+       the pins). The dedup formal proof, not yet covered.
+   * - DR-2
+     - A late copy hits the previous Bloom set and starts an exact lookup. The
+       generation closes, and the scrub of the dying tag removes the ID before
+       the lookup reads it. The copy is judged new.
+     - duplicate order
+     - The standby clear and the exact-table scrub start only after every
+       lookup and insert that sampled the old roles is done with the arrays.
+     - trigger_pipe, trigger_pipe_early_scrub. dedup_unit (swaps during slow
+       exact lookups, with a testbench exact table that fails on an early
+       scrub). tc_model_swap_exact_lookup at the top level, not yet covered.
+   * - DR-3
+     - FIN or remove arrives while a speculative order is on the wire. The
+       queue is retired, the order aborts, and the takeover copy returns to a
+       queue that never issues again.
+     - lost outcome, leaked entry
+     - Remove, FIN and RST wait for the frame on the wire to commit or abort
+       before the queue is retired, and a takeover copy on a closing session is
+       retired to the host.
+     - tc_close_during_speculation, not yet covered. Outside the pipeline
+       model.
+   * - DR-4
+     - The peer reopens its window to less than the head segment and the
+       update is lost. Persist ran only at zero window and nothing was
+       outstanding, and the session hung.
+     - hang
+     - Persist runs whenever nothing is outstanding and the head does not fit
+       the usable window.
+     - tx_session, tx_session_zero_window_persist.
+       tc_model_short_window_persist, not yet covered.
+   * - DR-5
+     - Exchange messages with data and an unchanged acknowledgment counted as
+       duplicate ACKs and caused fast retransmits. The ACK event had no
+       sequence number for the window rule.
+     - spurious retransmit, stale window
+     - The ACK event carries sequence, length, flags, acknowledgment and
+       window, and a duplicate ACK is as RFC 5681 defines it.
+     - tx_session (duplicate ACK rule). tcp_tx_seed1 and tcp_tx_seed2
+       (data-bearing ACK with an unchanged acknowledgment, reordered old
+       segment with a larger window). tc_data_ack_not_duplicate at the top
+       level, not yet covered.
+   * - DR-6
+     - Data arrived while an order was on the wire, and the order's commit
+       cleared a shared ACK-pending flag, and the data was never acknowledged.
+     - missed ACK
+     - An ACK is due while ``ack_sent`` differs from ``rcv_nxt``, each with one
+       writer.
+     - tx_session. tc_peer_data (peer data arriving while an order is on the
+       wire is acknowledged) and tcp_tx_seed1.
+   * - DR-7
+     - Throttled, zero-window or overloaded sessions filled the in-flight
+       table. Triggers of healthy sessions were reported as overload.
+     - lost orders
+     - Per-session and per-port entry caps with a reserve. A trigger over a cap
+       is retired as session backlog with its ID recorded.
+     - sched_unit (session and port caps with backlog retirement while a
+       healthy session keeps sending). tc_cap_throttled_session at the top
+       level, not yet covered.
+   * - DR-8
+     - The retransmit ring freed only at its tail. One unacknowledged
+       segment stopped the whole port once other sessions wrapped the ring.
+     - throughput target missed
+     - 64-byte blocks from a per-port free-block ring, chained per segment and
+       returned in any order, with a per-session block cap.
+     - tx_session (block ownership). retx_withheld (one session never
+       acknowledged while the others keep sending). The ring formal proof,
+       not yet covered.
+   * - DR-9
+     - A padded minimum trigger made the promised verdict cycle early, and
+       unlimited trailing bytes pushed the verdict past the FCS of short
+       orders, which forced store-and-forward.
+     - latency target missed
+     - The verdict cycle uses the padded length, and a trigger carries at most
+       32 trailing bytes.
+     - feed_rx (verdict by the promised cycle for padded minimum frames and
+       0 to 32 trailing bytes). tc_latency_patch_tail, not yet covered.
+   * - DR-10
+     - Reports for every trigger plus session payload exceeded the host
+       stream, and a full FIFO dropped the only record of unsent triggers.
+     - lost outcome
+     - Sent-order reports are compact and can be switched off. Unsent-trigger
+       reports and session events have their own FIFO with strict priority.
+     - tc_host_report_line_rate, not yet covered.
+   * - DR-11
+     - The scheduler's pick chained two 32-bit adds, a compare and a 64-way
+       arbiter, about 3.3 ns against the 3.2 ns cycle.
+     - timing miss
+     - Registered usable window and speculation test per session head. The
+       pick is an arbiter over registered ready bits.
+     - make synth at the slow corner: the full design has no negative slack
+       before placement (worst +28 ps).
+   * - DR-12
+     - A retransmission is selected, an ACK frees its segment's blocks before
+       the ring read, and a new speculative segment reuses them. The
+       retransmission sends that segment's bytes, or a descriptor made of
+       payload, and the segment may still abort.
+     - data corruption
+     - A segment is pinned from selection until its last read. An ACK that
+       covers it advances ``snd_una`` but its blocks are freed after the read.
+     - tx_session, tx_session_no_pin. tc_model_retx_pin, not yet covered.
+   * - DR-13
+     - The host removes a session, or the peer sends FIN, while committed data
+       is unacknowledged. The segments are freed, and the data is neither
+       resent nor handed to the host.
+     - lost data
+     - New issues stop, but ACK processing and retransmission go on until
+       ``snd_una = snd_nxt``. At the retry limit the unacknowledged segments
+       go to the host.
+     - tx_session_close, tx_session_no_drain. tc_model_close_drain, not yet
+       covered.
+   * - DR-14
+     - An aborted order's header carried a new acknowledgment. ``ack_sent``
+       took ``rcv_nxt`` and no ACK was due, but none had left.
+     - missed ACK, peer resends
+     - An abort makes an ACK due again until a frame with the current
+       acknowledgment has left with a good FCS.
+     - tx_session, tx_session_no_abort_ack. tcp_tx_seed1 (an aborted frame
+       makes an ACK due again). tc_model_abort_ack at the top level, not yet
+       covered.
+   * - DR-15
+     - The peer reopens its window to less than the head segment and the
+       update is lost, checked again against the fixed architecture.
+     - hang
+     - None beyond the DR-4 rule, which the session model confirms.
+     - tx_session, tx_session_zero_window_persist.
+       tc_model_short_window_persist, not yet covered.
+   * - DR-16
+     - The first copy's session byte is corrupted, and the entry is queued on
+       the wrong session. The good copy takes over and the order leaves on
+       that session.
+     - order on the wrong session
+     - Each copy slot holds its own session, and a takeover by a copy of
+       another session requeues the entry at the head of that session's queue.
+     - trigger_pipe, trigger_pipe_entry_session. sched_unit (a takeover copy
+       of another session moves the entry to that session's queue).
+       tc_model_takeover_session at the top level, not yet covered.
+   * - DR-17
+     - A copy arrives while a dropped entry is being unlinked, matches it in
+       the compare and is freed with it. The valid trigger has no outcome.
+     - lost order
+     - A drop removes the entry from the compare in the drop cycle, and the
+       late copy allocates a new entry.
+     - trigger_pipe, trigger_pipe_slow_drop. tc_model_drop_late_copy, not yet
+       covered.
+   * - DR-18
+     - A trigger with fewer patches than the template's enabled slots leaves
+       the slots' default bytes in the payload, but the base sum counts them
+       as zero, so the TCP checksum is wrong and the peer drops the order.
+     - corrupt order
+     - Each slot's default-byte sum is stored when the template is enabled and
+       added for every enabled slot at or above the patch count.
+     - build_unit (fewer patches than enabled slots with non-zero default
+       bytes, payload sum checked byte by byte). Outside the models.
+   * - DR-19
+     - The peer sends two ACKs with the same acknowledgment and growing
+       windows, and they arrive in reverse order. The window rule of RFC 9293
+       takes the older, smaller window, and ``snd_nxt`` exceeds
+       ``snd_una + snd_wnd`` although the peer never moved its edge back.
+     - broken send-window invariant, false shrink count
+     - The model passes when the right edge ``snd_una + snd_wnd`` never moves
+       back. The RTL still follows RFC 9293 and counts the shrink, so the
+       sender only sends less. Listed in the known issues.
+     - tx_session, tx_session_rfc_window. tc_model_window_reorder, not yet
+       covered.
