@@ -22,11 +22,6 @@ Failing tests
        seven-stage budget: feed receive to the fields event, the dedup status
        update, three cycles from a ready head to the offer, and a MAC that
        starts a frame only once its first payload beat is valid.
-   * - ``xfail: tc_axil_errors``
-     - Counter addresses past the last counter of a block answer OKAY where
-       the specification asks for DECERR, and the order builder accepts an
-       enable of an enabled template and a layout whose enabled slots are not
-       slots 0 to n - 1.
    * - ``xfail: tc_bad_copy``
      - Feed receive loses a ``FST_BAD_VERDICT`` pulse when a verdict and the
        end of a following one-word bad frame fall in the same cycle, so the
@@ -54,12 +49,21 @@ Features not built
      - Remove and FIN stop issuing and free the session's buffered segments.
        Committed data that the peer has not acknowledged is not kept for the
        host, and the retry-limit handoff does not exist.
+   * - Reordered window updates
+     - Two ACKs with the same acknowledgment and different windows that
+       arrive in reverse order make the RFC 9293 window rule take the older,
+       smaller window (the session model's DR-19). The block then sends less
+       than the peer allows and counts a shrink. The fix the model passes
+       with, a right edge that never moves back, is not in the RTL.
    * - ``SEV_WND_BACK``
      - A right edge moved back is counted (``CST_WND_BACK``) but not reported
        as a session event, because TCP transmit has no event output.
    * - Coverage, formal, layout
      - Line and branch coverage, the formal proofs, ``make pnr`` and the
        equivalence check of routed netlists have not been run.
+   * - Model counterexample tests
+     - The top-level tests that the protocol models' counterexamples call for
+       (the ``tc_model_*`` tests of the models document) are not written.
 
 Timing
 ------
@@ -76,8 +80,9 @@ Timing
        choice between session queue and backlog, the head action arbiter,
        and the token update from a grant.
    * - Full design
-     - The last full-design synthesis missed 312.5 MHz by 594 ps before the
-       unit fixes and has not been rerun on the current RTL.
+     - Synthesis of the full design meets 312.5 MHz at the slow corner with
+       only +28 ps before placement, so layout may open the scheduler's and
+       the dedup front's worst paths. Layout has not been run.
 
 Weaknesses
 ----------
