@@ -19,6 +19,8 @@ the block, and the unit interfaces give the signals between them.
    architecture
    unit_interfaces
    dedup
+   sched
+   tcp_tx
    retx
    tcp_rx
    synthesis

@@ -1,0 +1,101 @@
+# Gusset-TOE
+
+Gusset-TOE is a trigger-to-order bridge for colocated trading, written in
+SystemVerilog for one 312.5 MHz clock on the ASAP7 PDK. Two 10 Gb/s multicast
+UDP trigger feeds come in on 32-bit XGMII. Triggers are deduplicated across the
+feeds on their 64-bit ID by a two-generation partitioned Bloom filter backed by
+an exact table, and the first valid copy of each ID becomes an order on one of
+64 hardware TCP sessions, sent on one of two 10 Gb/s order ports. Host software
+configures the block over AXI4-Lite and exchanges records with it over a pair
+of 32-bit AXI4-Stream channels.
+
+```
+  feed A (XGMII) --> feed rx --+
+                               +--> dedup front --> trigger   --> order builder --+
+  feed B (XGMII) --> feed rx --+    Bloom sets      scheduler     TCP transmit ---+--> MAC tx 0 --> port 0 (XGMII)
+                                    exact table      ^     ^      retransmit -----+--> MAC tx 1 --> port 1 (XGMII)
+                                                     |     |         ^
+  port 0/1 rx (XGMII) --> TCP receive ---------------+-----+---------+
+                              (ACK events, rcv_nxt, FIN and RST)
+
+  host interface: AXI4-Lite registers, host receive and transmit streams, counters, interrupt
+```
+
+## Features
+
+- Feed receive on both feeds: delineation, FCS, one 802.1Q tag with a per-feed
+  filter, IPv4 and UDP checks, a 64-entry group table, trigger parsing with the
+  malformed rules, header, fields and verdict events with a promised verdict
+  cycle, raw forwarding of frames that are not triggers.
+- Dedup front: 64 in-flight entries allocated in the compare cycle, so copies
+  in the same cycle or any skew meet, standby copies and takeover, Bloom filter
+  of four H3 hashes over three sets of four 32 Kbit partitions with background
+  clear and generation swap, exact table of 16,384 entries in two d-left banks
+  with generation tags, overflow marks and scrub.
+- Trigger scheduler: per-session queues shared by orders and host segments,
+  registered ready bits, usable windows, entry caps with backlog retirement,
+  token buckets, staleness, and speculative issue under the speculation
+  enable.
+- Order builder: 128 templates of 256 bytes, four patch slots, base and
+  default-byte sums computed at enable, payload sum in a pipelined adder tree.
+- TCP transmit and receive per RFC 9293 and RFC 5681 without a congestion
+  window: one event pipeline for commits, rollbacks, ACK events and session
+  commands, header pipelines per port, pure ACKs, in-order payload to the host,
+  duplicate ACKs for out-of-order segments.
+- Retransmit buffer: 2,048 blocks of 64 bytes per port, free-block rings,
+  per-session segment lists freed on acknowledgment.
+- MAC transmit: deficit round robin over new segments, retransmits, pure ACKs
+  and raw host frames, deficit idle count, abort with error characters and a
+  complemented FCS.
+- Host interface: registers and commands, counters, 64-bit nanosecond counter,
+  typed host receive records with strict priority for unsent-trigger reports,
+  host transmit staging.
+
+Not built yet: retransmission on RTO and on duplicate ACKs, persist probes, and
+the host handoff that drains a removed or closed session. The list of known
+issues is `doc/known_issues.rst`.
+
+## Layout
+
+| Folder | Content |
+| --- | --- |
+| `rtl/` | the design, one folder per unit, file lists `rtl/*.f` (`rtl/gsk_toe.f` is the whole design) |
+| `dv/unit/` | unit testbenches |
+| `dv/top/` | transaction-level reference model and the top-level C++ harness |
+| `dv/model/` | protocol models |
+| `dv/tests/cases/` | test inputs written by the project |
+| `dv/mutants/` | planted-fault table and runner |
+| `doc/` | specification (`interface.rst`), architecture, unit pages, review table, known issues |
+| `sw/gsk_regs.h` | register header for host software |
+| `syn/` | constraints and synthesis settings, macro simulation models |
+| `tools/` | everything that names the team's synthesis, layout, simulation and equivalence tools |
+
+## Build and test
+
+The test command is:
+
+```
+make ci
+```
+
+It runs `make lint` (Verilator `-Wall` and slang on the whole design and on
+every unit), `make test` (every test in `dv/tests.list`, ending with a line
+`N passed, N failed`) and `make elab` (synthesis reads the whole design and
+refuses latches, combinational loops, undriven and multiply driven nets).
+`.ci/run` installs what the checks need and calls `make ci`. Other targets:
+`make synth` (full design at the slow corner), `make synth-UNIT`, `make model`
+(protocol models, outside CI). Which tool runs each step is in
+`tools/README.rst`.
+
+## Measured results
+
+| Figure | Value | Target | Make target |
+| --- | --- | --- | --- |
+| Triggers dropped, both feeds at line rate with minimum triggers on A and B (`tm_feed_line_rate`) | 0 of 2,000 | 0 | `make test` |
+| First copies on the exact-table path, random IDs, 4,096 per generation (`tm_bloom_fp`) | 0.0054 % | at most 0.1 % | `make test` |
+| Order-port throughput with more orders than a port can carry, 200,000 cycles (`tm_throughput`) | 100 % on both ports | at least 98 % | `make test` |
+| Idle-port latency, last trigger field byte to the order's start character (`tm_latency`) | 19 cycles | at most 12 cycles | `make test` (missed, see `doc/known_issues.rst`) |
+| Worst setup slack of the full design at the slow corner, before placement | +28 ps, 705,928 cells | no negative slack at 312.5 MHz | `make synth` |
+
+Every figure comes from a fixed seed. Layout (`make pnr`), equivalence of
+routed netlists, coverage and formal proofs have not been run yet.
