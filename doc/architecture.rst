@@ -238,6 +238,15 @@ the retransmit class, and a third duplicate ACK queues the first one. A
 retransmission reads payload and payload sum from the buffer, and TCP
 transmit gives it a fresh header.
 
+A segment selected for resending is pinned from its selection until its last
+payload read and its link read are done. An ACK that covers a pinned segment
+still advances ``snd_una``, but the walk frees the segment's blocks only once
+the pin drops, and a resend walk whose segment was acknowledged meanwhile
+starts again from the head of the session's list. Without the pin, freed
+blocks could be taken by a new segment and resent under the old sequence
+number. A removed or closed session keeps its segments until the peer has
+acknowledged them or the retry limit hands them to the host.
+
 Host interface
 --------------
 

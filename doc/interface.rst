@@ -1938,11 +1938,15 @@ is refused with SLVERR when the session is not installed or is already being
 removed. An operation code of 2 or 3 is refused with SLVERR.
 
 A remove stops the session's issues, waits for its frame on the wire to
-commit or abort, retires its queue as ``OUT_REMOVED``, releases its
-retransmit blocks and timers and uninstalls it. Its unacknowledged data is
-dropped, and the final ``snd_una`` and ``snd_nxt`` tell the host what the
-peer has not acknowledged. The removal completes with a ``SEV_REMOVED`` event
-and ``IRQ_STATUS.CMD_DONE``. ``STATUS.CMD_BUSY`` is high meanwhile.
+commit or abort and retires its queue as ``OUT_REMOVED``. Committed data is
+never discarded: ACK processing and retransmission go on until ``snd_una``
+equals ``snd_nxt``, and if the retry limit is reached first, the
+unacknowledged bytes are passed to the host before their retransmit blocks
+are released. Then the session's timers are released and it is uninstalled,
+and the final ``snd_una`` and ``snd_nxt`` stay readable. The removal completes
+with a ``SEV_REMOVED`` event and ``IRQ_STATUS.CMD_DONE``.
+``STATUS.CMD_BUSY`` is high meanwhile. A FIN follows the same rule for its
+committed data.
 
 Session ``s`` has eight read-only words at 0x3000 + 32 × ``s``. Each word is
 read from the session's current state, but two words are not read in the same
