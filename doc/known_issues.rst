@@ -22,14 +22,6 @@ Failing tests
        seven-stage budget: feed receive to the fields event, the dedup status
        update, three cycles from a ready head to the offer, and a MAC that
        starts a frame only once its first payload beat is valid.
-   * - ``xfail: tc_bad_copy``
-     - Feed receive loses a ``FST_BAD_VERDICT`` pulse when a verdict and the
-       end of a following one-word bad frame fall in the same cycle, so the
-       counter reads low.
-   * - ``xfail: tc_seq_wrap``
-     - A pure ACK can leave right after a data segment that already carried
-       the same acknowledgment, which the packet check flags as a duplicate
-       ACK.
 
 Features not built
 ------------------
@@ -112,6 +104,10 @@ Weaknesses
    * - Macro timing
      - The platform gives macro timing at the typical corner only, so macro
        paths in the slow-corner synthesis are timed typical.
+   * - Redundant pure ACK
+     - A pure ACK already offered to the MAC cannot be withdrawn. If a data
+       segment of the same session is granted ahead of it, the pure ACK
+       still leaves and repeats the acknowledgment the segment carried.
    * - DWRR quantum
      - A quantum of 0 is not refused, and a backlogged class with quantum 0 is
        never granted.

@@ -147,8 +147,9 @@ is set by an ACK event above ``snd_nxt``, by ``i_ack_force_valid`` and by a
 frame that did not end good. It is cleared by a frame that ends good and
 carries the current ``rcv_nxt``, or by an install.
 
-The due vector is registered. Each port picks among its due sessions round
-robin and raises ``o_ack_req_valid``. The offer stays up until it is granted.
+The due vector is registered, so the pick also leaves out every session
+that has a data segment offered in the current cycle. Each port picks among
+its due sessions round robin and raises ``o_ack_req_valid``. The offer stays up until it is granted.
 The picked session is kept while it is still due, and it is replaced by
 another due session when it no longer is. The session picked at the grant is
 the one that gets the pure ACK.

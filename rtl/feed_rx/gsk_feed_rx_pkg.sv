@@ -10,6 +10,7 @@ package gsk_feed_rx_pkg;
   localparam int MAX_FRAME_BYTES = 2000;
 
   localparam logic [7:0] CHAR_START = 8'hFB;
+  localparam logic [7:0] CHAR_TERM = 8'hFD;
 
   // gsk_xgmii_rx o_err_kind bits
   localparam int KIND_PREAMBLE = 0;

@@ -56,6 +56,7 @@ module gsk_feed_rx_trig
   logic                                trig_frame_r;
   logic                                at_hdr_word;
   logic                                ahead_ok;
+  logic                                ahead_end;
   logic                                hdr_fire;
   logic                                early_end;
 
@@ -132,6 +133,9 @@ module gsk_feed_rx_trig
 
   logic                                fwd_r;
   logic        [  FST_COUNT-1:0]       stat_nxt;
+  logic        [  FST_COUNT-1:0]       stat_vrd;
+  logic        [  FST_COUNT-1:0]       stat_carry_nxt;
+  logic        [  FST_COUNT-1:0]       stat_carry_r;
 
   assign word = i_sof ? '0 : word_nxt_r;
   assign frame_on = i_sof ? start_init : frame_on_r;
@@ -152,7 +156,13 @@ module gsk_feed_rx_trig
   assign ahead_ok = i_ahead_ctrl == 2'b00;
   assign at_hdr_word = i_valid && !i_eof && frame_on && !decided && !i_tag_word &&
       i_pos == pos_t'(HDR_WORD);
-  assign hdr_fire = at_hdr_word && i_check == CHK_PASS && ahead_ok;
+
+  // A frame that ends in trigger bytes 10 and 11 is not a trigger. An error
+  // or other control character there leaves a trigger, malformed by its byte
+  // values, that gets a bad verdict at its end.
+  assign ahead_end = (i_ahead_ctrl[0] && (i_ahead_data[7:0] == CHAR_TERM ||
+      i_ahead_data[7:0] == CHAR_START)) || (i_ahead_ctrl[1] && i_ahead_data[15:8] == CHAR_TERM);
+  assign hdr_fire = at_hdr_word && i_check == CHK_PASS && !ahead_end;
   assign early_end = i_valid && i_eof && frame_on && !decided;
 
   assign session_byte = i_data[23:16];
@@ -494,25 +504,41 @@ module gsk_feed_rx_trig
         stat_nxt[FST_NOT_TRIGGER] = 1'b1;
       end
     end
+  end
+
+  always_comb begin
+    stat_vrd = '0;
     if (end2_valid_r && reason != VRD_GOOD) begin
-      stat_nxt[FST_BAD_VERDICT] = 1'b1;
+      stat_vrd[FST_BAD_VERDICT] = 1'b1;
       case (reason)
-        VRD_ERR_CHAR: stat_nxt[FST_ERR_CHAR] = 1'b1;
-        VRD_PREAMBLE: stat_nxt[FST_PREAMBLE_ERR] = 1'b1;
-        VRD_LONG: stat_nxt[FST_LONG] = 1'b1;
-        VRD_TRUNC: stat_nxt[FST_SHORT] = 1'b1;
-        VRD_FCS: stat_nxt[FST_FCS_ERR] = 1'b1;
-        VRD_LEN: stat_nxt[FST_UDP_LEN_ERR] = 1'b1;
-        default: stat_nxt[FST_UDP_CSUM_ERR] = 1'b1;
+        VRD_ERR_CHAR: stat_vrd[FST_ERR_CHAR] = 1'b1;
+        VRD_PREAMBLE: stat_vrd[FST_PREAMBLE_ERR] = 1'b1;
+        VRD_LONG: stat_vrd[FST_LONG] = 1'b1;
+        VRD_TRUNC: stat_vrd[FST_SHORT] = 1'b1;
+        VRD_FCS: stat_vrd[FST_FCS_ERR] = 1'b1;
+        VRD_LEN: stat_vrd[FST_UDP_LEN_ERR] = 1'b1;
+        default: stat_vrd[FST_UDP_CSUM_ERR] = 1'b1;
       endcase
+    end
+  end
+
+  // A verdict can fall in the cycle in which a following short frame ends
+  // with the same counter. The second pulse is carried to the next cycle so
+  // that both are counted.
+  always_comb begin
+    for (int i = 0; i < FST_COUNT; i++) begin
+      stat_carry_nxt[i] = (stat_nxt[i] && stat_vrd[i]) ||
+          (stat_carry_r[i] && (stat_nxt[i] || stat_vrd[i]));
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_stat <= '0;
+      o_stat       <= '0;
+      stat_carry_r <= '0;
     end else begin
-      o_stat <= stat_nxt;
+      o_stat       <= stat_nxt | stat_vrd | stat_carry_r;
+      stat_carry_r <= stat_carry_nxt;
     end
   end
 
@@ -562,6 +588,10 @@ module gsk_feed_rx_trig
 
   no_raw_for_trigger :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fwd_r |-> !trig_frame_r);
+
+  stat_carry_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (stat_carry_r & stat_nxt & stat_vrd) == '0);
 
   fields_within_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fld_fire |-> !fld_now);

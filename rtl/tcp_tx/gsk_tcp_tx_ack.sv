@@ -38,6 +38,7 @@ module gsk_tcp_tx_ack
   logic  [NUM_SESSIONS-1:0]                   forced_r;
   logic  [NUM_SESSIONS-1:0]                   force_set;
   logic  [NUM_SESSIONS-1:0]                   force_clear;
+  logic  [NUM_SESSIONS-1:0]                   offered;
   logic  [NUM_SESSIONS-1:0]                   held;
   logic  [NUM_SESSIONS-1:0]                   due;
   logic  [NUM_SESSIONS-1:0]                   due_r;
@@ -117,12 +118,13 @@ module gsk_tcp_tx_ack
   // A session with a new segment offered, or with a frame granted and not
   // yet ended, gets no pure ACK, because that frame's header carries one.
   always_comb begin
-    held = i_busy[0] | i_busy[1];
+    offered = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (i_offer_valid[p]) begin
-        held[i_offer_session[p]] = 1'b1;
+        offered[i_offer_session[p]] = 1'b1;
       end
     end
+    held = i_busy[0] | i_busy[1] | offered;
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       due[s] = i_installed[s] && !held[s] && (ack_sent_r[s] != i_rcv_nxt[s] || forced_r[s]);
     end
@@ -138,8 +140,12 @@ module gsk_tcp_tx_ack
 
   // pick per port
 
+  // The registered due vector is a cycle late for a segment offered now, so
+  // the current offers are masked again. Otherwise a pure ACK could be picked
+  // for a session whose segment is granted ahead of it and already carries
+  // the acknowledgment.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign port_due[p] = due_r & (p == 0 ? ~i_port : i_port);
+    assign port_due[p] = due_r & ~offered & (p == 0 ? ~i_port : i_port);
 
     gsk_rr_arb #(
         .N(NUM_SESSIONS)

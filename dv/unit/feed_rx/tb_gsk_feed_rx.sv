@@ -272,7 +272,6 @@ module tb_gsk_feed_rx;
     int term_word;
     bit decided;
     bit pass;
-    bit control;
     bit err_char;
     logic [15:0] sum;
     trig_expect_t item;
@@ -292,7 +291,6 @@ module tb_gsk_feed_rx;
     // decision needs a whole header word and two data bytes after it
     decided = n > trig + 11 && (wire_cfg.start_at < 0 || wire_cfg.start_at > trig + 11) &&
         term_word > (trig + 10) / 4 - 1;
-    control = wire_cfg.err_at == trig + 10 || wire_cfg.err_at == trig + 11;
     vlan_ok = is_tag ? {sent[14][3:0], sent[15]} == vlan.vlan_id : vlan.untagged_ok && !vlan.tag_required;
     sum = sum_bytes(sent, header, IP_HDR_BYTES, 16'h0000);
     dst_ip = {sent[header+16], sent[header+17], sent[header+18], sent[header+19]};
@@ -309,7 +307,7 @@ module tb_gsk_feed_rx;
     end
     err_char = wire_cfg.err_at >= 0 || wire_cfg.start_at >= 0;
 
-    if (!(decided && pass && !control)) begin
+    if (!(decided && pass)) begin
       if (decided && raw_fwd) begin
         raw_expect_t raw_item;
         for (int i = 0; i < n - 4; i++) raw_item.data.push_back(sent[i]);
@@ -673,6 +671,13 @@ module tb_gsk_feed_rx;
     wire_cfg = clean_wire();
     wire_cfg.preamble_bad = 1;
     send(random_trigger(1, 0), wire_cfg);
+
+    // an error character in the count or reserved byte leaves a bad trigger
+    for (int offset = 10; offset <= 11; offset++) begin
+      wire_cfg = clean_wire();
+      wire_cfg.err_at = ETH_HDR_BYTES + IP_HDR_BYTES + UDP_HDR_BYTES + offset;
+      send(random_trigger(offset - 10, 0), wire_cfg);
+    end
     cfg = random_trigger(2, 0);
     cfg.udp_csum_mode = 2;
     send(cfg, clean_wire());

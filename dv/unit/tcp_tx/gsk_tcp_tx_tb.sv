@@ -1301,6 +1301,19 @@ module gsk_tcp_tx_tb;
           f.seq + 32'(f.len)
       );
     drain();
+
+    // peer data a cycle ahead of the offer: the registered due vector still
+    // shows the session when the segment is offered, and its header acks it
+    for (int lead = 1; lead <= 2; lead++) begin
+      acks_before = pure_acks_of[4];
+      rcv_nxt[4] <= rcv_nxt[4] + 32'd21;
+      repeat (lead - 1) @(negedge clk);
+      f = queued_segment(4, 200, 10, 0);
+      expect_no_ack_offer(0, f, "a segment offered just after peer data is on its way");
+      drain();
+      if (pure_acks_of[4] != acks_before || model[4].ack_sent != rcv_nxt[4])
+        $fatal(1, "pure ACK sent for data that a segment header already acknowledged");
+    end
     check_all_readback();
     check_stats();
   endtask
