@@ -24,6 +24,7 @@ the block, and the unit interfaces give the signals between them.
    retx
    tcp_rx
    synthesis
+   mutants
    models
    design_review
    known_issues

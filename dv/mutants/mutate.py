@@ -229,13 +229,17 @@ def step(command, cwd, cores, limit):
 def run_row(root, row, tests, slots, limit):
     work = os.path.join(root, "build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(root, work, ignore=shutil.ignore_patterns(".git", "build", "obj_dir", "__pycache__", "*.pcap"))
+    skipped = shutil.ignore_patterns(".git", "obj_dir", "__pycache__", "*.pcap")
+    shutil.copytree(root, work, ignore=lambda folder, names: skipped(folder, names)
+                    | ({"build"} if os.path.samefile(folder, root) else set()))
     path = os.path.join(work, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    # a line that moved is followed, the copy nearest its old place is taken
+    places = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    if not places:
         return "line-gone"
+    index = min(places, key=lambda number: abs(number + 1 - int(row["line"])))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
@@ -304,7 +308,7 @@ def run(args):
             row = futures[future]
             verdict = future.result()
             verdicts[row["id"]] = verdict
-            good = verdict == "killed" or (verdict == "survived" and settled(row["status"]))
+            good = verdict == "killed" or (verdict in ("survived", "timeout") and settled(row["status"]))
             passed += good
             failed += not good
             print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{row['test']}\t{verdict}"
@@ -312,7 +316,7 @@ def run(args):
     if args.record:
         for row in rows:
             verdict = verdicts.get(row["id"])
-            if verdict and not (verdict == "survived" and settled(row["status"])):
+            if verdict and not (verdict in ("survived", "timeout") and settled(row["status"])):
                 row["status"] = verdict
         write_table(table, rows)
     print(f"{passed} passed, {failed} failed")

@@ -326,6 +326,21 @@ task automatic test_throttle();
   check_all_final();
 endtask
 
+// a bucket of 128 tokens, so the low six bits of the burst are zero
+task automatic test_deep_burst();
+  do_reset();
+  set_defaults();
+  install(34, 1'b0, 60000, 64, 0, 1, 128);
+  window_bytes = 60000;
+  for (int i = 0; i < 40; i++) begin
+    void'(add_trigger(simple_plan(34, 2)));
+  end
+  wait_quiet(8000);
+  check(sent_count == 40, "deep burst: all sent");
+  check(grant_log.size() == 40, "deep burst: grants");
+  check_all_final();
+endtask
+
 // one session alone on each port, with more orders than the port can carry
 task automatic test_throughput();
   int e;
@@ -440,6 +455,7 @@ initial begin
   test_rollback();
   test_speculation();
   test_throttle();
+  test_deep_burst();
   test_throughput();
   test_random();
   $display("checks %0d, errors %0d", checks, errors);

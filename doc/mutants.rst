@@ -1,0 +1,181 @@
+Planted faults
+==============
+
+The planted faults are deliberate test bugs. Each one changes a single line of
+unit RTL in a copy of the tree under ``build/mutants/<id>/`` and runs one unit
+test against that copy. The product itself holds no switch for them. A fault
+counts as killed when its test fails, which includes the cycle watchdog of the
+testbench.
+
+Drawing lines
+-------------
+
+``dv/mutants/mutate.py draw`` collects the candidate lines of every unit folder
+under ``rtl/`` (``common`` and ``top`` are left out). A candidate is a line of
+logic that one of the operators below fits. Comments, declarations, directives,
+assertions and everything inside the ```ifndef SYNTHESIS`` check block are
+skipped. On an assignment only the right-hand side is searched, so a
+nonblocking ``<=`` is never taken for a compare.
+
+A line is control when it holds a condition (``if``, ``case``, ``for``), when
+its target names control state (valid, ready, state, count, pointer, grant and
+similar words), or when its first fitting operator is logical, relational or a
+single-bit constant. Every other line is data, which leaves vector arithmetic
+and bitwise logic on data values.
+
+Each class is shuffled with ``shuf`` fed by a fixed random source
+(``gsk-mutants-<seed>``). The shuffled lines are then taken unit by unit, so
+every unit gets a line before any unit gets a second one. Half the count is
+drawn from each class. New draws skip lines already in the table and only add
+rows.
+
+The table, ``dv/mutants/mutants.tsv``, holds one row per fault with the file,
+line, class, operator, old text, new text, the test that must catch it and the
+status. It is committed before any run. A row leaves the table only when its
+mutant does not build or its line is gone.
+
+Operators
+---------
+
+The first operator of this list that fits the line is applied once, at its
+first match.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Change
+   * - eq-to-ne
+     - ``==`` becomes ``!=``
+   * - ne-to-eq
+     - ``!=`` becomes ``==``
+   * - and-to-or
+     - ``&&`` becomes ``||``
+   * - or-to-and
+     - ``||`` becomes ``&&``
+   * - lt-to-ge
+     - ``<`` becomes ``>=``
+   * - gt-to-le
+     - ``>`` becomes ``<=``
+   * - le-to-gt
+     - ``<=`` (compare) becomes ``>``
+   * - ge-to-lt
+     - ``>=`` becomes ``<``
+   * - one-to-zero
+     - ``1'b1`` becomes ``1'b0``
+   * - zero-to-one
+     - ``1'b0`` becomes ``1'b1``
+   * - plus-to-minus
+     - binary ``+`` becomes ``-``
+   * - minus-to-plus
+     - binary ``-`` becomes ``+``
+   * - drop-not
+     - a logical ``!`` is removed
+   * - drop-invert
+     - a bitwise ``~`` is removed
+   * - bitand-to-bitor
+     - binary ``&`` becomes ``|``
+   * - bitor-to-bitand
+     - binary ``|`` becomes ``&``
+
+Running
+-------
+
+``make mutants`` runs every row, as many at a time as there are cores, and
+gives each row its own share of the cores. ``mutate.py run M03 M17`` runs the
+named rows, and ``--record`` writes each verdict into the status column.
+
+For each row the copy is parsed with slang on the unit file list and
+elaborated with Verilator on the test sources. A failure of either is
+``no-build``. The row's test then runs in the simulator through the project
+test runner. A line that has moved is followed to its new place, and a row
+whose old text is no longer in its file is ``line-gone``. A wall-clock time-out
+is ``timeout`` and never counts as a kill.
+
+The run ends with ``N passed, N failed``. A row passes when it is killed, or
+when it survives and its status says ``equivalent:`` or ``waived:`` followed by
+the reason. At most two rows may be waived. On an eight-core machine the 30
+rows take about five minutes, most of it spent on the time-out of M06.
+
+Results
+-------
+
+The draw used seed 1, 30 rows, 15 of each class, over all ten units. The
+results below are from ``make mutants``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Class
+     - Test
+     - Result
+   * - M01 to M05, M07, M08, M10 to M15
+     - all ten
+     - control
+     - unit tests
+     - killed
+   * - M17 to M23, M25, M26, M28, M30
+     - all ten
+     - data
+     - unit tests
+     - killed
+   * - M06
+     - build
+     - control
+     - ``build_unit``
+     - waived (see below)
+   * - M09
+     - feed_rx
+     - control
+     - ``feed_rx``
+     - equivalent
+   * - M16
+     - tcp_rx
+     - data
+     - ``tcp_rx_unit``
+     - equivalent
+   * - M24
+     - sched
+     - data
+     - ``sched_unit``
+     - killed by ``test_deep_burst``
+   * - M27
+     - tcp_tx
+     - data
+     - ``tcp_tx_seed1``
+     - survives
+   * - M29
+     - retx
+     - data
+     - ``retx_unit``
+     - survives
+
+M06 turns the inner loop of the slot layout check into one that runs about
+2\ :sup:`31` times in each evaluation. The simulation then stalls at time zero
+and only the wall-clock limit ends it, so no test can kill it. Synthesis would
+refuse to unroll the loop.
+
+M09 sets ``fwd_r`` to one in reset. The register is rewritten at every frame
+start and read only ``RAW_DELAY`` cycles after a frame start, so its reset
+value is never seen at a port.
+
+M16 adds ``NUM_PORTS`` to the port candidate instead of taking it away. Only
+``candidate[PORT_W-1:0]`` is used, and both results have the same low bits.
+The original and the mutant of ``gsk_tcp_rx_sess`` were proven equal with
+Yosys (``equiv_make``, ``equiv_simple -seq 2`` and ``equiv_induct``), with all
+14,034 equivalence cells proven.
+
+M24 narrows the token burst of the scheduler to six bits. The scheduler test
+``test_deep_burst`` installs a session with a burst of 128 tokens and expects
+40 orders to leave, which the mutant never sends.
+
+M27 drops the inversion of ``force_clear`` in the forced ACK-due bits of the
+transmit unit, so a forced bit is kept only in the cycle that clears it. It was killed before the ACK pick was changed to skip sessions with a
+segment on offer, and it survives on the current RTL.
+
+M29 subtracts the unused blocks of an aborted segment from the free count of
+the retransmit buffer instead of adding them. The retransmit testbench does
+not yet retire an aborted segment that took fewer blocks than it reserved, so
+the fault survives until such a test is added.
