@@ -148,7 +148,7 @@ mutants:
 
 ci:
 	@failed=""; \
-	for target in lint test elab; do \
+	for target in lint test elab mutants; do \
 	  $(MAKE) --no-print-directory $$target || failed="$$failed $$target"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "ci failed:$$failed"; exit 1; fi; \

@@ -145,12 +145,12 @@ results below are from ``make mutants``.
      - tcp_tx
      - data
      - ``tcp_tx_seed1``
-     - survives
+     - killed by ``directed_forced``
    * - M29
      - retx
      - data
      - ``retx_unit``
-     - survives
+     - killed by ``test_short_abort``
 
 M06 turns the inner loop of the slot layout check into one that runs about
 2\ :sup:`31` times in each evaluation. The simulation then stalls at time zero
@@ -172,10 +172,13 @@ M24 narrows the token burst of the scheduler to six bits. The scheduler test
 40 orders to leave, which the mutant never sends.
 
 M27 drops the inversion of ``force_clear`` in the forced ACK-due bits of the
-transmit unit, so a forced bit is kept only in the cycle that clears it. It was killed before the ACK pick was changed to skip sessions with a
-segment on offer, and it survives on the current RTL.
+transmit unit, so a forced bit lasts one cycle. The directed case
+``directed_forced`` forces an ACK on one session while the port's pure ACK
+offer is held for another and the ACK grants are held back for 60 cycles, and
+it expects the forced ACK to leave.
 
 M29 subtracts the unused blocks of an aborted segment from the free count of
-the retransmit buffer instead of adding them. The retransmit testbench does
-not yet retire an aborted segment that took fewer blocks than it reserved, so
-the fault survives until such a test is added.
+the retransmit buffer instead of adding them. The directed case
+``test_short_abort`` aborts and cancels segments whose payload streams stop
+early, so they take fewer blocks than they reserved, and checks that the
+block counts return to the model's.

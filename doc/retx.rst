@@ -101,9 +101,10 @@ Requirements on the neighbours
 - The scheduler grants a segment only when the port and the session have
   the blocks it needs, and only after ``o_init_done``.
 - The payload sum of a segment arrives in grant order, after its grant.
-- Every granted new segment delivers its whole payload stream, ending with
-  ``last``, even when it is aborted or cancelled. The first beat comes after
-  the grant cycle.
+- Every granted new segment delivers its payload stream ending with
+  ``last``. A committed segment delivers all of it, while an aborted or
+  cancelled one may end early, and its unused reservation then goes back to
+  the ring. The first beat comes after the grant cycle.
 - A session is installed on the port that carries its segments.
 
 Verification

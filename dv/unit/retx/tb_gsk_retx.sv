@@ -19,6 +19,7 @@ module tb_gsk_retx;
     int        session;
     seq_t      seq;
     int        len;
+    int        pay_len;
     int        blocks;
     csum_t     psum;
     fate_e     fate;
@@ -124,6 +125,7 @@ module tb_gsk_retx;
   int         beat_index                   [   NUM_PORTS];
   longint     pay_start                    [   NUM_PORTS];
   longint     last_psum_due                [   NUM_PORTS];
+  frame_t     directed                     [   NUM_PORTS] [$];
   sess_cmd_t  cmd_queue                    [           $];
   int         ack_session                  [           $];
   seq_t       ack_una                      [           $];
@@ -200,6 +202,7 @@ module tb_gsk_retx;
       frames[p].delete();
       payloads[p].delete();
       psums[p].delete();
+      directed[p].delete();
       beat_index[p] = 0;
       last_psum_due[p] = 0;
     end
@@ -260,6 +263,48 @@ module tb_gsk_retx;
     return rand_range(1, max_len);
   endfunction
 
+  function automatic frame_t new_segment(int session, int len, fate_e fate);
+    frame_t frame;
+    frame.is_new = 1;
+    frame.class_id = CLS_NEW;
+    frame.session = session;
+    frame.seq = snd_nxt[session];
+    frame.len = len;
+    frame.pay_len = len;
+    frame.blocks = blocks_of(len);
+    frame.psum = csum_t'($urandom);
+    frame.fate = fate;
+    frame.data = new[len];
+    foreach (frame.data[k]) frame.data[k] = byte'($urandom);
+    return frame;
+  endfunction
+
+  task automatic grant_segment(int port, frame_t frame);
+    frame.grant_cycle = cycle;
+    frame.done_after = cycle + longint'(rand_range(2, 40));
+    busy[frame.session] = 1;
+    reserved[frame.session] += frame.blocks;
+    grant_valid[port] <= 1'b1;
+    grant[port].class_id <= CLS_NEW;
+    tx_req[port] <= '0;
+    tx_req[port].session <= sess_t'(frame.session);
+    tx_req[port].seq <= frame.seq;
+    tx_req[port].len <= seg_len_t'(frame.len);
+    frames[port].push_back(frame);
+    payloads[port].push_back(frame);
+    if (last_psum_due[port] < cycle) begin
+      last_psum_due[port] = cycle;
+    end
+    last_psum_due[port] = last_psum_due[port] + longint'(rand_range(1, 4));
+    if (last_psum_due[port] > cycle + 8) begin
+      last_psum_due[port] = cycle + 8;
+    end
+    psums[port].push_back('{due: last_psum_due[port], psum: frame.psum});
+    if (payloads[port].size() == 1) begin
+      pay_start[port] = cycle + longint'(rand_range(1, 12));
+    end
+  endtask
+
   // stimulus, one port
   task automatic drive_port(int port);
     frame_t frame;
@@ -271,7 +316,10 @@ module tb_gsk_retx;
     tx_done_valid[port] <= 1'b0;
 
     // grant
-    if (traffic_on && init_done && frames[port].size() < MAX_OUTSTANDING
+    if (init_done && directed[port].size() > 0 && frames[port].size() < MAX_OUTSTANDING
+        && payloads[port].size() < MAX_PAYLOADS) begin
+      grant_segment(port, directed[port].pop_front());
+    end else if (traffic_on && init_done && frames[port].size() < MAX_OUTSTANDING
         && payloads[port].size() < MAX_PAYLOADS && chance(
             grant_pct
         )) begin
@@ -289,40 +337,10 @@ module tb_gsk_retx;
         len = pick_len();
         session = pick_session(port, len);
         if (session >= 0) begin
-          frame.is_new = 1;
-          frame.class_id = CLS_NEW;
-          frame.session = session;
-          frame.seq = snd_nxt[session];
-          frame.len = len;
-          frame.blocks = blocks_of(len);
-          frame.psum = csum_t'($urandom);
-          frame.grant_cycle = cycle;
-          frame.fate = chance(abort_pct) ? FATE_ABORT :
-              chance(cancel_pct) ? FATE_CANCEL : FATE_COMMIT;
-          frame.done_after = cycle + longint'(rand_range(2, 40));
-          frame.data = new[len];
-          foreach (frame.data[k]) frame.data[k] = byte'($urandom);
-          busy[session] = 1;
-          reserved[session] += frame.blocks;
-          grant_valid[port] <= 1'b1;
-          grant[port].class_id <= CLS_NEW;
-          tx_req[port] <= '0;
-          tx_req[port].session <= sess_t'(session);
-          tx_req[port].seq <= frame.seq;
-          tx_req[port].len <= seg_len_t'(len);
-          frames[port].push_back(frame);
-          payloads[port].push_back(frame);
-          if (last_psum_due[port] < cycle) begin
-            last_psum_due[port] = cycle;
-          end
-          last_psum_due[port] = last_psum_due[port] + longint'(rand_range(1, 4));
-          if (last_psum_due[port] > cycle + 8) begin
-            last_psum_due[port] = cycle + 8;
-          end
-          psums[port].push_back('{due: last_psum_due[port], psum: frame.psum});
-          if (payloads[port].size() == 1) begin
-            pay_start[port] = cycle + longint'(rand_range(1, 12));
-          end
+          fate_e fate;
+          fate  = chance(abort_pct) ? FATE_ABORT : chance(cancel_pct) ? FATE_CANCEL : FATE_COMMIT;
+          frame = new_segment(session, len, fate);
+          grant_segment(port, frame);
         end
       end
     end
@@ -361,14 +379,14 @@ module tb_gsk_retx;
       int first;
       int count;
       first = beat_index[port] * 4;
-      count = payloads[port][0].len - first;
+      count = payloads[port][0].pay_len - first;
       if (count > 4) count = 4;
       pay_valid[port] <= 1'b1;
       for (int lane = 0; lane < 4; lane++) begin
         pay[port].data[lane*8+:8] <= lane < count ? payloads[port][0].data[first+lane] : 8'hxx;
         pay[port].keep[lane] <= lane < count;
       end
-      pay[port].last <= first + 4 >= payloads[port][0].len;
+      pay[port].last <= first + 4 >= payloads[port][0].pay_len;
     end else begin
       pay_valid[port] <= 1'b0;
     end
@@ -492,8 +510,8 @@ module tb_gsk_retx;
       if (sess_evt_valid && sess_evt_ready) begin
         if (sess_evt.kind != SEV_REMOVED || removed_expected.size() == 0
             || !(int'(sess_evt.session) inside {removed_expected})) begin
-          fail($sformatf("unexpected session event %0d for session %0d", sess_evt.kind,
-                         sess_evt.session));
+          fail($sformatf(
+               "unexpected session event %0d for session %0d", sess_evt.kind, sess_evt.session));
         end else begin
           foreach (removed_expected[i]) begin
             if (removed_expected[i] == int'(sess_evt.session)) begin
@@ -735,7 +753,34 @@ module tb_gsk_retx;
     checks++;
   endtask
 
+  // aborted and cancelled segments whose payload stream ends early, so they
+  // hand back blocks that were reserved and never taken
+  task automatic test_short_abort();
+    int lengths  [4] = '{1460, 1000, 700, 300};
+    int delivered[4] = '{4, 40, 250, 100};
+    for (int s = 0; s < 4; s++) begin
+      frame_t frame;
+      frame = new_segment(s, lengths[s], s < 2 ? FATE_ABORT : FATE_CANCEL);
+      frame.pay_len = delivered[s];
+      if (blocks_of(frame.pay_len) >= frame.blocks) fail("short stream takes every block");
+      directed[port_of(s)].push_back(frame);
+    end
+    while (directed[0].size() + directed[1].size() > 0) @(posedge clk);
+    checkpoint(0);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (int'(free_blocks[p]) != NUM_BLOCKS)
+        fail($sformatf("port %0d free %0d after short aborts", p, free_blocks[p]));
+    end
+    for (int s = 0; s < 4; s++) begin
+      if (sess_blocks[s] != '0)
+        fail($sformatf("session %0d holds %0d blocks after a short abort", s, sess_blocks[s]));
+    end
+    checks++;
+  endtask
+
   task automatic test_unit();
+    test_short_abort();
+
     // random traffic with aborts and acknowledgments
     set_knobs(60, 40, 15, MAX_SEG_BYTES);
     run_traffic(20_000);
@@ -757,8 +802,8 @@ module tb_gsk_retx;
     checkpoint(0);
     wait_cycles(50);
     if (removed_seen != 2 || removed_expected.size() != 0) begin
-      fail($sformatf("%0d removed events seen, %0d still owed", removed_seen,
-                     removed_expected.size()));
+      fail($sformatf(
+           "%0d removed events seen, %0d still owed", removed_seen, removed_expected.size()));
     end
     install(3, 32'hffff_fff0, NUM_BLOCKS);
     install(8, 32'h7fff_fff0, NUM_BLOCKS);

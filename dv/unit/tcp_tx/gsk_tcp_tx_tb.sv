@@ -83,6 +83,7 @@ module gsk_tcp_tx_tb;
   logic                                 sess_cmd_valid;
   sess_cmd_t                            sess_cmd;
   logic        [   NUM_PORTS-1:0]       tx_req_valid;
+  logic        [   NUM_PORTS-1:0]       offer_valid_now;
   tx_req_t     [   NUM_PORTS-1:0]       tx_req;
   rtx_req_t    [   NUM_PORTS-1:0]       rtx_req;
   logic        [   NUM_PORTS-1:0]       grant_valid;
@@ -712,9 +713,9 @@ module gsk_tcp_tx_tb;
   end
 
   task automatic drive_cycle();
-    // the whole vector is assigned here, because Verilator loses bit
-    // assignments made to it in a loop in the same cycle
-    tx_req_valid <= {offer[1] != null, offer[0] != null};
+    // the offer valid vector is assigned once at the end of the cycle, since
+    // bit assignments to it in the same cycle get lost under Verilator
+    offer_valid_now = {offer[1] != null, offer[0] != null};
 
     // ack events
     if (!(ack_evt_valid && !ack_evt_ready)) begin
@@ -748,6 +749,8 @@ module gsk_tcp_tx_tb;
         end
       end
     end
+
+    tx_req_valid <= offer_valid_now;
   endtask
 
   task automatic drive_psum(int p);
@@ -817,7 +820,7 @@ module gsk_tcp_tx_tb;
         hslot: '0,
         hsum: csum_t'($urandom)
     };
-    tx_req_valid[p] <= 1'b1;
+    offer_valid_now[p] = 1'b1;
   endtask
 
   // a hold of 0 grants in the first cycle of the offer
@@ -1314,8 +1317,47 @@ module gsk_tcp_tx_tb;
       if (pure_acks_of[4] != acks_before || model[4].ack_sent != rcv_nxt[4])
         $fatal(1, "pure ACK sent for data that a segment header already acknowledged");
     end
+    directed_forced();
     check_all_readback();
     check_stats();
+  endtask
+
+  // A forced ACK on a session with nothing new to acknowledge must outlast a
+  // long wait for the ACK-class grant while another session holds the offer.
+  task automatic directed_forced();
+    int forced_session = 6;
+    int other_session = 8;
+    int forced_before = pure_acks_of[forced_session];
+    int other_before = pure_acks_of[other_session];
+    int earlier = model_stat[CST_ACK_AHEAD];
+    int waited = 0;
+
+    if (model[forced_session].ack_sent != rcv_nxt[forced_session] ||
+        model[forced_session].port != model[other_session].port)
+      $fatal(1, "forced ACK case needs a quiet session beside another on its port");
+
+    rcv_nxt[other_session] <= rcv_nxt[other_session] + 32'd45;
+    while (!(ack_req_valid[0] && u_dut.u_ack.o_pick[0] == sess_t'(other_session))) begin
+      @(negedge clk);
+      if (++waited > HISTORY) $fatal(1, "no pure ACK offered for peer data");
+    end
+
+    send_ack(forced_session, model[forced_session].peer_seq, '0, 8'h10,
+             model[forced_session].nxt + 32'd7,
+             16'(model[forced_session].wnd >> model[forced_session].wscale));
+    repeat (60) begin
+      @(negedge clk);
+      if (!ack_req_valid[0]) $fatal(1, "ACK offer dropped while its grant was held back");
+    end
+    if (model_stat[CST_ACK_AHEAD] != earlier + 1 || !model[forced_session].forced)
+      $fatal(1, "ACK above snd_nxt did not force an ACK in the model");
+
+    drain();
+    if (pure_acks_of[other_session] != other_before + 1)
+      $fatal(1, "expected one pure ACK for the peer data");
+    if (pure_acks_of[forced_session] != forced_before + 1 ||
+        last_pure_ack[forced_session].ack != rcv_nxt[forced_session])
+      $fatal(1, "forced ACK was not sent after its grant was held back");
   endtask
 
   task automatic random_phase(int cycles, bit with_reset);
