@@ -22,6 +22,12 @@ Failing tests
        seven-stage budget: feed receive to the fields event, the dedup status
        update, three cycles from a ready head to the offer, and a MAC that
        starts a frame only once its first payload beat is valid.
+   * - ``xfail: tc_withheld_ack``
+     - The retransmit counter ``BST_CAP_HIT`` stays at zero while a session
+       waits at its block cap. The scheduler enforces the cap from the
+       exported block counts, so the retransmit manager never sees a segment
+       wait. The session itself stops at its cap and the other sessions keep
+       sending, as the test checks.
 
 Features not built
 ------------------

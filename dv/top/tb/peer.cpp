@@ -70,6 +70,7 @@ void ExchangePeer::send_segment(int session, const gsk::TcpFields& tcp,
 void ExchangePeer::send_ack(int session) {
   PeerSession& state = sessions[session];
   state.ack_scheduled = false;
+  if (state.withhold_acks) return;
   gsk::Packet packet = packet_for(session);
   packet.tcp.seq = state.snd_nxt;
   packet.tcp.ack = state.rcv_nxt;

@@ -35,6 +35,7 @@ struct PeerSession {
   uint8_t window_scale = 0;
   uint32_t right_edge = 0;
   bool ack_scheduled = false;
+  bool withhold_acks = false;
   uint64_t ack_due = 0;
   gsk::Bytes delivered;
   std::map<uint32_t, gsk::Bytes> out_of_order;

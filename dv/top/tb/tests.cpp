@@ -1075,6 +1075,285 @@ bool tm_latency(Env& env) {
   return ok && env.check.failures.empty();
 }
 
+bool tc_host_segments(Env& env) {
+  TopTest test(env);
+  test.default_config(4);
+  if (!test.bring_up()) return false;
+  test.allowed_flags = {"tcp.analysis.duplicate_ack"};
+
+  // the unspecified staging time of a record must stay well inside this gap
+  constexpr uint64_t kGap = 400;
+  const std::vector<size_t> sizes = {1, 1460, 3, 64, 700, 1459};
+  auto wait_for_feeds = [&] { env.run(test.feeds_free() - env.cycle + kGap); };
+  auto send_record = [&](int session) {
+    size_t size = test.host_segments.size() < sizes.size() ? sizes[test.host_segments.size()]
+                                                          : 1 + env.random() % 1460;
+    Bytes payload(size);
+    for (uint8_t& byte : payload) byte = static_cast<uint8_t>(env.random());
+    env.host_tx->send(gsk::encode_record(gsk::RecordType::kPayload, session, payload));
+    bool accepted = env.run_until([&] { return env.host_tx->idle(); }, 20000, "payload record accepted");
+    test.host_segments.push_back({session, payload, env.host_tx->accept_cycles.back()});
+    env.run(kGap);
+    return accepted;
+  };
+
+  int triggers = 0;
+  bool ok = true;
+  for (int round = 0; round < 5; round++) {
+    for (int session : test.sessions) {
+      ok &= send_record(session);
+      if (round % 2 == 1) ok &= send_record(session);
+      test.send_pair(test.random_trigger(session), random_skew(env), {}, {}, true, true,
+                     test.feeds_free() + 20);
+      triggers++;
+      wait_for_feeds();
+    }
+  }
+
+  // host records for every session in one burst, then triggers for all
+  for (int session : test.sessions) ok &= send_record(session);
+  for (int session : test.sessions) {
+    test.send_pair(test.random_trigger(session), random_skew(env), {}, {}, true, true,
+                   test.feeds_free() + 20);
+    triggers++;
+  }
+  wait_for_feeds();
+  for (int session : test.sessions) ok &= send_record(session);
+
+  test.min_orders = triggers;
+  ok &= test.finish();
+  check_counter(env, reg::build_counter(1), test.host_segments.size(), "OST_HSEGS");
+  return ok && env.check.failures.empty();
+}
+
+bool tc_data_ack_not_duplicate(Env& env) {
+  TopTest test(env);
+  test.default_config(2);
+  if (!test.bring_up()) return false;
+  test.allowed_flags = {"tcp.analysis.duplicate_ack"};
+  auto fresh = [&](size_t size) {
+    Bytes data(size);
+    for (uint8_t& byte : data) byte = static_cast<uint8_t>(env.random());
+    return data;
+  };
+
+  for (int i = 0; i < 8; i++) {
+    test.send_pair(test.random_trigger(), random_skew(env), {}, {}, true, true, test.feeds_free() + 40);
+  }
+  env.drain(100000);
+  uint32_t dup_before = env.read(reg::tcp_tx_counter(3));
+
+  int triggers = 8;
+  int pure_duplicates = 0;
+  for (int session : test.sessions) {
+    ExchangePeer& peer = *env.peers[env.config.sessions[session].port];
+    PeerSession& state = peer.sessions[session];
+    uint32_t una = env.read(reg::session_word(session, 1));
+
+    // orders outstanding and not acknowledged
+    state.withhold_acks = true;
+    for (int i = 0; i < 3; i++) {
+      test.send_pair(test.random_trigger(session), 0, {}, {}, true, true, test.feeds_free() + 40);
+      triggers++;
+    }
+    env.run(test.feeds_free() - env.cycle + 600);
+    uint32_t nxt = env.read(reg::session_word(session, 2));
+    env.check.expect(nxt != una && env.read(reg::session_word(session, 1)) == una,
+                     "session " + std::to_string(session) + ": no data outstanding");
+    uint64_t frames_before = state.data_frames;
+
+    // data segments repeating the acknowledgment, with orders in between
+    for (int i = 0; i < 5; i++) {
+      gsk::TcpFields tcp;
+      tcp.seq = state.snd_nxt;
+      tcp.ack = una;
+      tcp.flags = gsk::kTcpAck | gsk::kTcpPsh;
+      tcp.window = state.window_raw;
+      Bytes data = fresh(10 + 7 * i);
+      peer.send_segment(session, tcp, data);
+      if (state.sent_segments.empty()) state.retransmit_due = env.cycle + peer.faults.retransmit_cycles;
+      state.sent_segments[state.snd_nxt] = data;
+      state.snd_nxt += static_cast<uint32_t>(data.size());
+      env.run(150);
+      test.send_pair(test.random_trigger(session), 0, {}, {}, true, true, test.feeds_free() + 20);
+      triggers++;
+      env.run(test.feeds_free() - env.cycle + 300);
+    }
+    env.check.expect(state.data_frames - frames_before >= 5,
+                     "session " + std::to_string(session) + ": " +
+                         std::to_string(state.data_frames - frames_before) +
+                         " orders while the acknowledgment repeated, 5 expected");
+
+    // two true duplicates, fewer than the three that resend
+    for (int i = 0; i < 2; i++) {
+      gsk::TcpFields tcp;
+      tcp.seq = state.snd_nxt;
+      tcp.ack = una;
+      tcp.flags = gsk::kTcpAck;
+      tcp.window = state.window_raw;
+      peer.send_segment(session, tcp, {});
+      pure_duplicates++;
+      env.run(100);
+    }
+
+    state.withhold_acks = false;
+    peer.send_ack(session);
+    env.drain(100000);
+  }
+
+  test.min_orders = triggers;
+  bool ok = test.finish();
+  uint64_t modelled = 0;
+  for (const auto& [session, track] : test.scoreboard->tracks) modelled += track.model.duplicate_acks;
+  env.check.expect(modelled == static_cast<uint64_t>(pure_duplicates),
+                   "model counted " + std::to_string(modelled) + " duplicate ACKs, sent " +
+                       std::to_string(pure_duplicates));
+  check_counter(env, reg::tcp_tx_counter(3), dup_before + modelled, "CST_DUP_ACK");
+  env.check.expect(test.scoreboard->retransmits == 0,
+                   std::to_string(test.scoreboard->retransmits) + " segments sent again");
+  return ok && env.check.failures.empty();
+}
+
+bool tc_window_reorder(Env& env) {
+  TopTest test(env);
+  test.default_config(2);
+  if (!test.bring_up()) return false;
+  test.allowed_flags = {"tcp.analysis.duplicate_ack", "tcp.analysis.retransmission",
+                        "tcp.analysis.spurious_retransmission", "tcp.analysis.window_full",
+                        "tcp.analysis.window_update"};
+  auto fresh = [&](size_t size) {
+    Bytes data(size);
+    for (uint8_t& byte : data) byte = static_cast<uint8_t>(env.random());
+    return data;
+  };
+
+  for (int i = 0; i < 8; i++) {
+    test.send_pair(test.random_trigger(), random_skew(env), {}, {}, true, true, test.feeds_free() + 40);
+  }
+  env.drain(100000);
+
+  // 40 << 4 = 640 bytes holds at most two orders of the largest template
+  constexpr uint16_t kSmallWindow = 40;
+  std::map<int, uint64_t> frames_before;
+  for (int session : test.sessions) {
+    ExchangePeer& peer = *env.peers[env.config.sessions[session].port];
+    PeerSession& state = peer.sessions[session];
+    uint32_t older_seq = state.snd_nxt;
+    Bytes older = fresh(12);
+    peer.send_data(session, older);
+    env.run(300);
+
+    state.window_raw = kSmallWindow;
+    uint32_t newer_seq = state.snd_nxt;
+    peer.send_data(session, fresh(8));
+    state.right_edge = state.rcv_nxt + (static_cast<uint32_t>(kSmallWindow) << state.window_scale);
+    env.run(300);
+
+    // the first segment again, reordered, still advertising the large window
+    gsk::TcpFields tcp;
+    tcp.seq = older_seq;
+    tcp.ack = state.rcv_nxt;
+    tcp.flags = gsk::kTcpAck | gsk::kTcpPsh;
+    tcp.window = 0xFFFF;
+    peer.send_segment(session, tcp, older);
+    env.run(300);
+
+    uint32_t window = env.read(reg::session_word(session, 3));
+    uint32_t wl1 = env.read(reg::session_word(session, 4));
+    env.check.expect(window == (static_cast<uint32_t>(kSmallWindow) << state.window_scale),
+                     "session " + std::to_string(session) + ": snd_wnd reads " +
+                         std::to_string(window) + " after the reordered segment");
+    env.check.expect(wl1 == newer_seq, "session " + std::to_string(session) + ": snd_wl1 reads " +
+                                           std::to_string(wl1) + ", expected " +
+                                           std::to_string(newer_seq));
+    frames_before[session] = state.data_frames;
+  }
+
+  // the peer checks every data frame against its real right edge
+  constexpr int kTriggers = 30;
+  for (int i = 0; i < kTriggers; i++) {
+    test.send_pair(test.random_trigger(-1, 3), random_skew(env), {}, {}, true, true,
+                   test.feeds_free() + 4);
+  }
+  test.min_orders = 8 + kTriggers;
+  bool ok = test.finish();
+  uint64_t checked = 0;
+  for (int session : test.sessions) {
+    checked += env.peers[env.config.sessions[session].port]->sessions[session].data_frames -
+               frames_before[session];
+  }
+  env.check.expect(checked >= kTriggers, "only " + std::to_string(checked) +
+                                             " order frames checked against the small window");
+  return ok && env.check.failures.empty();
+}
+
+bool tc_withheld_ack(Env& env) {
+  TopTest test(env);
+  test.default_config(6);
+  int victim = test.sessions[0];
+  int port = env.config.sessions[victim].port;
+  // a low cap makes the withheld session run out of blocks early
+  env.config.sessions[victim].block_cap = 16;
+  if (!test.bring_up()) return false;
+  test.allowed_flags = {"tcp.analysis.duplicate_ack"};
+  ExchangePeer& peer = *env.peers[port];
+  std::vector<int> others;
+  for (int session : test.sessions) {
+    if (session != victim && env.config.sessions[session].port == port) others.push_back(session);
+  }
+
+  uint32_t stored_before = env.read(reg::retx_counter(0));
+  uint32_t freed_before = env.read(reg::retx_counter(1));
+  peer.sessions[victim].withhold_acks = true;
+  std::map<int, uint64_t> frames_before;
+  for (int session : test.sessions) {
+    frames_before[session] = env.peers[env.config.sessions[session].port]->sessions[session].data_frames;
+  }
+
+  // well under the retransmission timeout
+  constexpr uint64_t kBudget = 30000;
+  uint64_t end = env.cycle + kBudget;
+  std::map<int, int> sent;
+  int triggers = 0;
+  while (test.feeds_free() + 2000 < end) {
+    int session = triggers % 3 == 0 && sent[victim] < 10 ? victim : others[triggers % others.size()];
+    test.send_pair(test.random_trigger(session, 3), 0, {}, {}, true, true, test.feeds_free() + 120);
+    sent[session]++;
+    triggers++;
+  }
+  env.run(end - env.cycle);
+
+  int victim_frames = static_cast<int>(peer.sessions[victim].data_frames - frames_before[victim]);
+  std::printf("withheld session %d sent %d of %d orders\n", victim, victim_frames, sent[victim]);
+  env.check.expect(victim_frames < sent[victim], "the withheld session sent all " +
+                                                     std::to_string(victim_frames) +
+                                                     " orders, so its block cap was never reached");
+  for (int session : others) {
+    int frames = static_cast<int>(peer.sessions[session].data_frames - frames_before[session]);
+    env.check.expect(frames == sent[session], "session " + std::to_string(session) + " sent " +
+                                                  std::to_string(frames) + " of " +
+                                                  std::to_string(sent[session]) +
+                                                  " orders while another session was withheld");
+  }
+  env.check.expect(env.read(reg::retx_counter(3)) > 0, "BST_CAP_HIT did not count");
+
+  // acknowledge everything, then the session must send again
+  peer.sessions[victim].withhold_acks = false;
+  peer.send_ack(victim);
+  env.drain(100000);
+  for (int i = 0; i < 20; i++) {
+    test.send_pair(test.random_trigger(victim, 3), 0, {}, {}, true, true, test.feeds_free() + 120);
+    triggers++;
+  }
+  test.min_orders = triggers;
+  bool ok = test.finish();
+  uint32_t stored = env.read(reg::retx_counter(0)) - stored_before;
+  uint32_t freed = env.read(reg::retx_counter(1)) - freed_before;
+  env.check.expect(stored > 0 && stored == freed, "BST_SEGMENTS rose by " + std::to_string(stored) +
+                                                      ", BST_FREED by " + std::to_string(freed));
+  return ok && env.check.failures.empty();
+}
+
 const std::map<std::string, TestFunction>& test_table() {
   static const std::map<std::string, TestFunction> table = {
       {"tc_basic_sf", tc_basic_sf},
@@ -1087,6 +1366,10 @@ const std::map<std::string, TestFunction>& test_table() {
       {"tc_unknown_session", tc_unknown_session},
       {"tc_reset_mid", tc_reset_mid},
       {"tc_axil_errors", tc_axil_errors},
+      {"tc_host_segments", tc_host_segments},
+      {"tc_data_ack_not_duplicate", tc_data_ack_not_duplicate},
+      {"tc_window_reorder", tc_window_reorder},
+      {"tc_withheld_ack", tc_withheld_ack},
       {"tm_feed_line_rate", tm_feed_line_rate},
       {"tm_bloom_fp", tm_bloom_fp},
       {"tm_throughput", tm_throughput},

@@ -518,6 +518,34 @@ void TopTest::run_packet_checks() {
   env.check.expect(status == 0, "frame rebuild by scapy failed");
 }
 
+// orders and host segments join a session queue in arrival order, and the
+// tests keep the two far enough apart that the accept cycles decide it
+void TopTest::expect_session_queues() {
+  if (host_segments.empty()) {
+    scoreboard->expect_commits(dedup->commits());
+    return;
+  }
+  struct Arrival {
+    uint64_t cycle = 0;
+    const gsk::Commit* commit = nullptr;
+    const HostSegment* segment = nullptr;
+  };
+  std::vector<Arrival> arrivals;
+  for (const gsk::Commit& commit : dedup->commits()) arrivals.push_back({commit.queue_cycle, &commit, nullptr});
+  for (const HostSegment& segment : host_segments) {
+    arrivals.push_back({segment.accept_cycle, nullptr, &segment});
+  }
+  std::stable_sort(arrivals.begin(), arrivals.end(),
+                   [](const Arrival& a, const Arrival& b) { return a.cycle < b.cycle; });
+  for (const Arrival& arrival : arrivals) {
+    if (arrival.commit) {
+      scoreboard->expect_commits({*arrival.commit});
+    } else {
+      scoreboard->expect_host_segment(arrival.segment->session, arrival.segment->payload);
+    }
+  }
+}
+
 bool TopTest::finish() {
   uint64_t busy = std::max(env.feeds[0]->next_free(), env.feeds[1]->next_free());
   env.drain(busy - std::min(busy, env.cycle) + 200000);
@@ -527,7 +555,7 @@ bool TopTest::finish() {
   }
   scoreboard = std::make_unique<Scoreboard>(env.config, env.check);
   scoreboard->allow_aborts = allow_aborts;
-  scoreboard->expect_commits(dedup->commits());
+  expect_session_queues();
   for (int p = 0; p < gsk::kNumPorts; p++) {
     for (const Bytes& frame : raw_from_host[p]) scoreboard->expect_raw_frame(p, frame);
   }

@@ -14,6 +14,13 @@
 
 namespace tb {
 
+// a host payload record and the cycle its last word was accepted
+struct HostSegment {
+  int session = 0;
+  gsk::Bytes payload;
+  uint64_t accept_cycle = 0;
+};
+
 // one copy pair as placed on the feeds
 struct PairTiming {
   int index_a = -1;
@@ -70,8 +77,10 @@ class TopTest {
   uint64_t id_counter = 0x1000;
   std::map<int, std::vector<std::pair<int, uint32_t>>> expected_events;
   std::vector<gsk::Bytes> raw_from_host[gsk::kNumPorts];
+  std::vector<HostSegment> host_segments;
 
  private:
+  void expect_session_queues();
   void check_host_records();
   void check_peer_streams();
   void run_packet_checks();
