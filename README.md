@@ -79,10 +79,14 @@ make ci
 ```
 
 It runs `make lint` (Verilator `-Wall` and slang on the whole design and on
-every unit), `make test` (every test in `dv/tests.list`, ending with a line
-`N passed, N failed`) and `make elab` (synthesis reads the whole design and
-refuses latches, combinational loops, undriven and multiply driven nets).
-`.ci/run` installs what the checks need and calls `make ci`. Other targets:
+every unit), `make test` (every unit and top-level test in `dv/tests.list`,
+ending with a line `N passed, N failed`), `make elab` (synthesis reads the
+whole design and refuses latches, combinational loops, undriven and multiply
+driven nets) and `make mutants` (the 30 planted faults of
+`dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against
+its test). A failing test that is listed in `doc/known_issues.rst` is reported
+as XFAIL and does not fail the run. `.ci/run` installs what the checks need
+and calls `make ci`. Other targets:
 `make synth` (full design at the slow corner), `make synth-UNIT`, `make model`
 (protocol models, outside CI). Which tool runs each step is in
 `tools/README.rst`.
@@ -97,5 +101,8 @@ refuses latches, combinational loops, undriven and multiply driven nets).
 | Idle-port latency, last trigger field byte to the order's start character (`tm_latency`) | 19 cycles | at most 12 cycles | `make test` (missed, see `doc/known_issues.rst`) |
 | Worst setup slack of the full design at the slow corner, before placement | +28 ps, 705,928 cells | no negative slack at 312.5 MHz | `make synth` |
 
-Every figure comes from a fixed seed. Layout (`make pnr`), equivalence of
-routed netlists, coverage and formal proofs have not been run yet.
+Every figure comes from a fixed seed. The top-level tests compare every
+order byte with the reference model in `dv/top/model/`, check every port
+capture with tshark and rebuild every frame with scapy. Layout (`make pnr`),
+equivalence of routed netlists, coverage and formal proofs have not been run
+yet.
