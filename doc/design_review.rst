@@ -67,8 +67,8 @@ does not exist yet is marked "not yet covered".
        window, and a duplicate ACK is as RFC 5681 defines it.
      - tx_session (duplicate ACK rule). tcp_tx_seed1 and tcp_tx_seed2
        (data-bearing ACK with an unchanged acknowledgment, reordered old
-       segment with a larger window). tc_data_ack_not_duplicate at the top
-       level, not yet covered.
+       segment with a larger window), tc_data_ack_not_duplicate and
+       tc_window_reorder at the top level.
    * - DR-6
      - Data arrived while an order was on the wire, and the order's commit
        cleared a shared ACK-pending flag, and the data was never acknowledged.
@@ -93,8 +93,9 @@ does not exist yet is marked "not yet covered".
      - 64-byte blocks from a per-port free-block ring, chained per segment and
        returned in any order, with a per-session block cap.
      - tx_session (block ownership). retx_withheld (one session never
-       acknowledged while the others keep sending). The ring formal proof,
-       not yet covered.
+       acknowledged while the others keep sending) and tc_withheld_ack at
+       the top level (known to fail on one counter, see the known issues).
+       The ring formal proof, not yet covered.
    * - DR-9
      - A padded minimum trigger made the promised verdict cycle early, and
        unlimited trailing bytes pushed the verdict past the FCS of short
