@@ -59,6 +59,14 @@ Features not built
    * - Coverage, formal, layout
      - Line and branch coverage, the formal proofs, ``make pnr`` and the
        equivalence check of routed netlists have not been run.
+   * - Speculative abort at the top level
+     - No top-level test aborts a speculative order on the wire and takes
+       over with the other feed's copy. The scheduler's unit testbench covers
+       the abort, the rollback and the resend.
+   * - Dedup unit testbench
+     - The dedup front's unit testbench checks against a transaction-level
+       model written in SystemVerilog inside the testbench, not against the
+       C++ reference model of the top-level harness.
    * - Model counterexample tests
      - The top-level tests that the protocol models' counterexamples call for
        (the ``tc_model_*`` tests of the models document) are not written.
