@@ -186,6 +186,98 @@ due, aborts it. Every granted frame ends with one done pulse in grant order.
 The scheduler turns a good done pulse into a commit and a bad one into a
 rollback.
 
+Latency budget
+--------------
+
+The latency of an order is counted at the pins, from the cycle in which the
+last trigger field byte is on the feed's RXD (the last patch byte, or byte 11
+when the trigger has no patch) to the cycle in which the order's start
+character is on TXD. The target is 12 cycles on an idle port. Each row below
+is one register stage, and the cycle is the one in which the stage's
+register holds the result, with cycle 0 the one that carries the last field
+byte.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Cycle
+     - Unit
+     - Register stage
+   * - 1
+     - feed receive
+     - XGMII input register
+   * - 2
+     - feed receive
+     - field extract, the byte lands in the patch or header register
+   * - 3
+     - feed receive
+     - fields event (``o_fld_valid``) and, for byte 11, header event
+       (``o_hdr_valid``)
+   * - 4
+     - dedup front
+     - ID compare and entry allocation, hash indices registered, fields
+       written to the field store and ``fields_in`` exported
+   * - 5
+     - dedup front
+     - Bloom partitions read
+   * - 6
+     - dedup front
+     - Bloom result, enqueue (``o_enq_valid``)
+   * - 7
+     - scheduler
+     - ready bit of the session head
+   * - 8
+     - scheduler
+     - pick, new-segment offer (``o_tx_req_valid``)
+   * - 9
+     - MAC transmit
+     - grant
+   * - 10
+     - MAC transmit
+     - start word register
+   * - 11
+     - MAC transmit
+     - TXD output register, start character on the pins
+
+A trigger with patches gives its header event at least two cycles before its
+fields event, so its enqueue has landed by cycle 4 and the path runs through
+rows 1 to 4 and 7 to 11, ready bit in cycle 5 and start character in cycle 9.
+A trigger without a patch takes every row, 11 cycles, and one cycle of the
+target is spare. The MAC starts a frame on the grant alone. The start and
+preamble words give TCP transmit two cycles to present the first header beat,
+and the 54-byte header gives the order builder 14 more cycles before the
+first payload beat is due, so neither is on the latency path.
+
+The unit shares are therefore these, each counted from the cycle in which its
+input is registered at the unit's boundary:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Share
+   * - feed receive
+     - header and fields events in cycle 3 of the byte that completes them
+   * - dedup front
+     - ``fields_in`` of the copy exported one cycle after ``o_fld_valid``,
+       ``o_enq_valid`` three cycles after ``o_hdr_valid`` (compare, Bloom
+       read, result)
+   * - scheduler
+     - ``o_tx_req_valid`` two cycles after the last of the head's
+       conditions (enqueue, ``fields_in``, exact result, verdict) becomes
+       true on an idle port with a free issue slot
+   * - MAC transmit
+     - start character on TXD three cycles after a new-segment offer on an
+       idle port
+
+Speculation needs the abort to reach the MAC before the FCS of the shortest
+order would start. The verdict cycle that feed receive promises is compared
+with the cycle in which the order's FCS would be due, computed at issue from
+the header and payload lengths, and a head whose verdict could come later
+waits for the verdict.
+
 Commit and rollback
 -------------------
 
@@ -521,8 +613,8 @@ Budgets
    * - Latency from the last trigger field byte to the order's start
        character
      - 12 cycles on an idle port
-     - input, extract, event, pick, issue, start and output register, 7
-       cycles
+     - 11 register stages for a trigger without a patch, 9 with patches
+       (see the latency budget above)
    * - Scheduler pick
      - one pick a cycle at 312.5 MHz
      - registered ready bits and usable windows, arbiter only

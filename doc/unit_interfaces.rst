@@ -188,6 +188,59 @@ grant) already count them. A committed segment is linked to its session,
 an aborted or cancelled one gives its blocks back, and ``wnd_upd_t`` with
 ``una_moved`` frees every segment that ends at or below ``snd_una``.
 
+Timers, halts and the drain of closing sessions
+-----------------------------------------------
+
+The retransmit manager owns the timer wheel, the retry counts and the
+duplicate-ACK counts. The other units learn of its decisions through these
+signals.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``o_wnd_blocked``
+     - scheduler to retransmit manager
+     - registered bit per session: the session is active and the segment at
+       the head of its queue meets every issue condition but the window
+   * - ``o_probe_valid``, ``o_probe``
+     - retransmit manager to TCP transmit
+     - persist expiry pulse with the session. TCP transmit offers a probe in
+       the pure-ACK class, sequence ``snd_una - 1``, no payload, flag ACK.
+   * - ``o_halt_valid``, ``o_halt``
+     - retransmit manager to scheduler, TCP transmit and TCP receive
+     - the retry limit was reached. The scheduler handles it as a close
+       (outcome ``OUT_CLOSING``), TCP receive drops the session's segments
+       and TCP transmit sends nothing more for it. The retransmit manager
+       reports ``SEV_RTO_HALT`` itself.
+   * - ``o_release_valid``, ``o_release``
+     - retransmit manager to TCP transmit, TCP receive and scheduler
+     - a removal has completed: every block of the session is back in the
+       ring. The units uninstall the session in this cycle, and the
+       retransmit manager reports ``SEV_REMOVED``.
+   * - ``o_hoff_valid``, ``i_hoff_ready``, ``o_hoff``
+     - retransmit manager to host interface
+     - unacknowledged payload of a removed session that can no longer be
+       delivered (halted, or at its retry limit), one segment after the
+       other in sequence order as ``hoff_beat_t`` beats, ``beat.last`` on a
+       segment's last beat. The host interface frames each segment as one
+       ``REC_UNACKED`` record and never drops it. A segment's blocks return
+       to the ring after its last beat is taken.
+   * - ``o_sess_evt_valid``, ``i_sess_evt_ready``, ``o_sess_evt``
+     - TCP transmit to host interface
+     - ``SEV_WND_BACK`` events, session event source ``SEV_SRC_TCP_TX``.
+       The host interface takes ``NUM_SEV_SOURCES`` event sources.
+
+A remove stops the session's issues at once. Its units keep it installed,
+and ACK processing and retransmission go on, until the retransmit manager
+pulses ``o_release_valid``. That happens once ``snd_una`` equals ``snd_nxt``
+and no frame of the session is on the wire, or, for a halted session, once
+its last unacknowledged segment has been handed to the host. A FIN keeps the
+session's segments until they are acknowledged, and a remove after it drains
+as above.
+
 TCP transmit and receive
 ------------------------
 

@@ -432,6 +432,23 @@ package gsk_pkg;
     logic [HSEG_SLOT_W-1:0] slot;
   } hseg_free_t;
 
+  // session event sources at the host interface
+  typedef enum logic [1:0] {
+    SEV_SRC_TCP_RX = 2'd0,
+    SEV_SRC_RETX   = 2'd1,
+    SEV_SRC_TCP_TX = 2'd2
+  } sev_src_e;
+  localparam int NUM_SEV_SOURCES = 3;
+
+  // unacknowledged payload handed back to the host by the retransmit manager;
+  // session, seq and len are valid on every beat of one segment
+  typedef struct packed {
+    sess_t    session;
+    seq_t     seq;
+    seg_len_t len;
+    beat_t    beat;
+  } hoff_beat_t;
+
   // ---------------------------------------------------------------------------
   // host records before framing
 
