@@ -115,8 +115,9 @@ header and matches the group table as the bytes stream past. A frame that
 passes raises three events, each a single-cycle pulse with no backpressure.
 The header event follows payload byte 11 and carries the ID, session,
 template, patch count, the malformed flag for the rules it can see,
-the arrival timestamp and the promised verdict cycle. The fields event comes
-at most 2 cycles after the last patch byte. The verdict comes no later than
+the arrival timestamp and the promised verdict cycle. The fields event is
+raised in the third cycle after the one in which the last patch byte is on
+the pins. The verdict comes no later than
 the promised cycle, including for a frame that never ends, because the
 scheduler's speculation test relies on that bound.
 
@@ -246,8 +247,12 @@ rows 1 to 4 and 7 to 11, ready bit in cycle 5 and start character in cycle 9.
 A trigger without a patch takes every row, 11 cycles, and one cycle of the
 target is spare. The MAC starts a frame on the grant alone. The start and
 preamble words give TCP transmit two cycles to present the first header beat,
-and the 54-byte header gives the order builder 14 more cycles before the
-first payload beat is due, so neither is on the latency path.
+and the order builder has until 15 cycles after the grant to present the
+first payload beat (16 with a VLAN tag), because the 54-byte header ends in
+lanes 0 and 1 of its fourteenth beat. Neither is on the latency path. The
+target holds on an idle port, on which no frame is offered, granted or on the
+wire from the last field byte to the order's grant. A pure ACK or a
+retransmission granted first holds the port for its whole frame.
 
 The unit shares are therefore these, each counted from the cycle in which its
 input is registered at the unit's boundary:

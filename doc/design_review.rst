@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by engineers who had no part
 in it. They worked concrete cases through it and reported only faults they
 could show. DR-12 to DR-18 come from a second pass over the fixed
-architecture, and DR-19 from the session model. The
+architecture, DR-19 from the session model, and LB-1 to LB-7 from a review of
+the latency budget by an engineer who had no part in it. The
 table lists each failing case, its severity, the fix that the architecture now
 carries, and the model run or test that covers it. Model runs are those of
 ``dv/model/run_models.sh`` (see the protocol models document), and a test that
@@ -193,3 +194,58 @@ does not exist yet is marked "not yet covered".
        sender only sends less. Listed in the known issues.
      - tx_session, tx_session_rfc_window. tc_model_window_reorder, not yet
        covered.
+   * - LB-1
+     - A trigger without a patch is granted in cycle 9, but the MAC starts a
+       frame only once its header beat and its first payload beat are valid.
+       The first header beat is there two cycles after the grant, so the
+       start character is on the pins in cycle 13 or later.
+     - latency target missed
+     - The MAC starts a frame on the grant alone and aborts with
+       ``ABORT_UNDERRUN`` if a beat is late.
+     - mac_tx_unit (start three cycles after the offer), tm_latency.
+   * - LB-2
+     - Without a VLAN tag the 54-byte header ends in lanes 0 and 1 of header
+       beat 13, so the first payload beat is due 15 cycles after the grant,
+       not 16. A builder sized to 16 underruns every untagged order.
+     - documentation
+     - The latency budget gives 15 cycles after the grant untagged and 16
+       tagged.
+     - build_unit, tc_basic_sf (every order compared byte by byte).
+   * - LB-3
+     - The trigger path text puts the fields event at most two cycles after
+       the byte is at the pins, the budget table in cycle 3.
+     - documentation
+     - Cycle 3 everywhere, as the budget table gives.
+     - feed_rx (cycle checks of the events).
+   * - LB-4
+     - The promised verdict cycle has no formula. Read literally, it is the
+       cycle of the last FCS byte, which for a padded minimum trigger comes a
+       cycle before the terminate that rules out ``VRD_LONG``.
+     - documentation
+     - The promised cycle counts to the word that carries the terminate, plus
+       the feed receive share.
+     - feed_rx, tc_latency_patch_tail.
+   * - LB-5
+     - A pure ACK or a retransmission granted a cycle before the order's
+       offer holds the port for its whole frame, so the order starts up to a
+       frame later.
+     - latency target missed on a busy port
+     - The target holds on an idle port, meaning that no frame is offered,
+       granted or on the wire from the last field byte to the order's grant.
+       ``tm_latency`` keeps the port idle in that sense.
+     - tm_latency.
+   * - LB-6
+     - A takeover copy of another session is placed at the tail of that
+       session's queue in one document and at the head in another.
+     - documentation
+     - The copy joins the tail of its own session's queue when it takes
+       over, as the specification now states.
+     - tc_model_takeover_session.
+   * - LB-7
+     - A verdict that turns bad at the grant cancels the frame before its
+       start, and the scheduler reports ``DONE_ABORT`` for cancelled frames
+       too, so an abort report goes to the host for a frame that never
+       started.
+     - spurious host record
+     - ``DONE_ABORT`` and its abort report only for a frame that started.
+     - tc_spec_random (abort reports counted against the model's aborts).

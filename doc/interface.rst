@@ -441,7 +441,9 @@ received, and when both feeds deliver it in the same cycle, feed A's copy is
 first. If the active copy turns out bad, the standby copy takes over, even
 when the active copy's order was already on the wire and had to be aborted.
 A copy that takes over is handled with its own session, template and patch
-values, which can differ from the first copy's when a byte was corrupted.
+values, which can differ from the first copy's when a byte was corrupted. A
+copy that takes over for another session joins the tail of that session's
+queue.
 When no good copy remains, the ID leaves the block without a trace, and a
 later copy of it is treated as new.
 
