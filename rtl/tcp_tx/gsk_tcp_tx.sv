@@ -13,6 +13,14 @@ module gsk_tcp_tx
     input logic      i_sess_cmd_valid,
     input sess_cmd_t i_sess_cmd,
 
+    // from the retransmit manager
+    input logic  i_probe_valid,
+    input sess_t i_probe,
+    input logic  i_halt_valid,
+    input sess_t i_halt,
+    input logic  i_release_valid,
+    input sess_t i_release,
+
     // per port header pipelines
     input  logic     [NUM_PORTS-1:0] i_tx_req_valid,
     input  tx_req_t  [NUM_PORTS-1:0] i_tx_req,
@@ -43,6 +51,11 @@ module gsk_tcp_tx
     output logic     o_dupack_valid,
     output sess_t    o_dupack,
 
+    // window events to the host interface
+    output logic      o_sess_evt_valid,
+    input  logic      i_sess_evt_ready,
+    output sess_evt_t o_sess_evt,
+
     // readback, state one cycle after the request
     input  logic        i_rd_valid,
     input  sess_t       i_rd_session,
@@ -59,6 +72,7 @@ module gsk_tcp_tx
   base_sums_t [NUM_SESSIONS-1:0]                   base;
   seq_t       [NUM_SESSIONS-1:0]                   ack_sent;
   seq_t       [NUM_SESSIONS-1:0]                   wire_nxt;
+  seq_t       [NUM_SESSIONS-1:0]                   snd_una;
   logic                                            install_valid;
   install_t                                        install;
   logic                                            force_valid;
@@ -73,6 +87,7 @@ module gsk_tcp_tx
   sess_t      [   NUM_PORTS-1:0]                   offer_session;
   logic       [   NUM_PORTS-1:0]                   ack_grant;
   sess_t      [   NUM_PORTS-1:0]                   ack_pick;
+  logic       [NUM_SESSIONS-1:0]                   probe_pending;
   logic       [   CST_COUNT-1:0]                   event_stat;
   logic       [             1:0]                   pure_ack_pending_r;
   logic       [             1:0]                   pure_ack_total;
@@ -84,6 +99,8 @@ module gsk_tcp_tx
       .i_ip_ttl        (i_ip_ttl),
       .i_sess_cmd_valid(i_sess_cmd_valid),
       .i_sess_cmd      (i_sess_cmd),
+      .i_release_valid (i_release_valid),
+      .i_release       (i_release),
       .i_commit_valid  (commit_valid),
       .i_commit        (commit),
       .i_ack_evt_valid (i_ack_evt_valid),
@@ -93,6 +110,9 @@ module gsk_tcp_tx
       .o_wnd_upd       (o_wnd_upd),
       .o_dupack_valid  (o_dupack_valid),
       .o_dupack        (o_dupack),
+      .o_sess_evt_valid(o_sess_evt_valid),
+      .i_sess_evt_ready(i_sess_evt_ready),
+      .o_sess_evt      (o_sess_evt),
       .o_install_valid (install_valid),
       .o_install       (install),
       .o_force_valid   (force_valid),
@@ -101,6 +121,7 @@ module gsk_tcp_tx
       .o_port          (session_port),
       .o_tuple         (tuple),
       .o_base          (base),
+      .o_snd_una       (snd_una),
       .i_rd_valid      (i_rd_valid),
       .i_rd_session    (i_rd_session),
       .i_ack_sent      (ack_sent),
@@ -137,6 +158,8 @@ module gsk_tcp_tx
         .i_rcv_wnd      (i_rcv_wnd),
         .i_ack_sent     (ack_sent),
         .i_wire_nxt     (wire_nxt),
+        .i_snd_una      (snd_una),
+        .i_probe        (probe_pending),
         .o_grant_valid  (hdr_grant_valid[p]),
         .o_grant        (hdr_grant[p]),
         .o_done_valid   (done_valid[p]),
@@ -161,6 +184,10 @@ module gsk_tcp_tx
       .i_force          (force_session),
       .i_ack_force_valid(i_ack_force_valid),
       .i_ack_force      (i_ack_force),
+      .i_probe_valid    (i_probe_valid),
+      .i_probe          (i_probe),
+      .i_halt_valid     (i_halt_valid),
+      .i_halt           (i_halt),
       .i_grant_valid    (hdr_grant_valid),
       .i_grant          (hdr_grant),
       .i_done_valid     (done_valid),
@@ -172,6 +199,7 @@ module gsk_tcp_tx
       .o_ack_sent       (ack_sent),
       .o_wire_nxt       (wire_nxt),
       .o_pick           (ack_pick),
+      .o_probe          (probe_pending),
       .o_ack_req_valid  (o_ack_req_valid)
   );
 

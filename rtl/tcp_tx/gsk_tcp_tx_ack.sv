@@ -15,6 +15,10 @@ module gsk_tcp_tx_ack
     input sess_t    i_force,
     input logic     i_ack_force_valid,
     input sess_t    i_ack_force,
+    input logic     i_probe_valid,
+    input sess_t    i_probe,
+    input logic     i_halt_valid,
+    input sess_t    i_halt,
 
     input logic       [NUM_PORTS-1:0]                   i_grant_valid,
     input grant_evt_t [NUM_PORTS-1:0]                   i_grant,
@@ -28,6 +32,7 @@ module gsk_tcp_tx_ack
     output seq_t  [NUM_SESSIONS-1:0] o_ack_sent,
     output seq_t  [NUM_SESSIONS-1:0] o_wire_nxt,
     output sess_t [   NUM_PORTS-1:0] o_pick,
+    output logic  [NUM_SESSIONS-1:0] o_probe,
     output logic  [   NUM_PORTS-1:0] o_ack_req_valid
 );
 
@@ -38,18 +43,29 @@ module gsk_tcp_tx_ack
   logic  [NUM_SESSIONS-1:0]                   forced_r;
   logic  [NUM_SESSIONS-1:0]                   force_set;
   logic  [NUM_SESSIONS-1:0]                   force_clear;
+  logic  [NUM_SESSIONS-1:0]                   halted_r;
+  logic  [NUM_SESSIONS-1:0]                   probe_r;
+  logic  [NUM_SESSIONS-1:0]                   probe_set;
+  logic  [NUM_SESSIONS-1:0]                   probe_clear;
   logic  [NUM_SESSIONS-1:0]                   offered;
   logic  [NUM_SESSIONS-1:0]                   held;
   logic  [NUM_SESSIONS-1:0]                   due;
-  logic  [NUM_SESSIONS-1:0]                   due_r;
+  logic  [NUM_SESSIONS-1:0]                   halt_now;
   logic  [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_due;
   logic  [   NUM_PORTS-1:0]                   pick_hold;
+  logic  [   NUM_PORTS-1:0]                   pick_offered;
+  logic  [   NUM_PORTS-1:0]                   held_offered;
+  logic  [   NUM_PORTS-1:0]                   pick_accept;
   logic  [   NUM_PORTS-1:0]                   pick_load;
   logic  [   NUM_PORTS-1:0]                   pick_valid;
   logic  [   NUM_PORTS-1:0][  SESS_IDX_W-1:0] pick_idx;
   logic  [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] pick_one_hot;
   sess_t [   NUM_PORTS-1:0]                   pick_r;
   logic  [   NUM_PORTS-1:0]                   offer_r;
+  logic  [   NUM_PORTS-1:0]                   still_due;
+  sess_t [   NUM_PORTS-1:0]                   chosen;
+  logic  [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] granted_now;
+  logic  [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_due_r;
 
   // forced flag
 
@@ -79,6 +95,50 @@ module gsk_tcp_tx_ack
       forced_r <= (forced_r & ~force_clear) | force_set;
       if (i_install_valid) begin
         forced_r[i_install.session] <= 1'b0;
+      end
+    end
+  end
+
+  // halts and persist probes
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      halted_r <= '0;
+    end else begin
+      if (i_halt_valid) begin
+        halted_r[i_halt] <= 1'b1;
+      end
+      if (i_install_valid) begin
+        halted_r[i_install.session] <= 1'b0;
+      end
+    end
+  end
+
+  // The header pipeline reads the flag in the cycle after the grant and
+  // clears it then. A probe that arrives in that cycle stays pending.
+  always_comb begin
+    probe_set   = '0;
+    probe_clear = '0;
+    if (i_probe_valid && !halted_r[i_probe]) begin
+      probe_set[i_probe] = 1'b1;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (i_grant_valid[p] && (i_grant[p].new_seg || i_grant[p].pure_ack)) begin
+        probe_clear[i_grant[p].session] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      probe_r <= '0;
+    end else begin
+      probe_r <= (probe_r & ~probe_clear) | probe_set;
+      if (i_halt_valid) begin
+        probe_r[i_halt] <= 1'b0;
+      end
+      if (i_install_valid) begin
+        probe_r[i_install.session] <= 1'b0;
       end
     end
   end
@@ -126,26 +186,56 @@ module gsk_tcp_tx_ack
     end
     held = i_busy[0] | i_busy[1] | offered;
     for (int s = 0; s < NUM_SESSIONS; s++) begin
-      due[s] = i_installed[s] && !held[s] && (ack_sent_r[s] != i_rcv_nxt[s] || forced_r[s]);
+      due[s] = i_installed[s] && !halted_r[s] && !held[s] &&
+          (ack_sent_r[s] != i_rcv_nxt[s] || forced_r[s] || probe_r[s]);
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      due_r <= '0;
-    end else begin
-      due_r <= due;
+  always_comb begin
+    halt_now = '0;
+    if (i_halt_valid) begin
+      halt_now[i_halt] = 1'b1;
     end
   end
 
   // pick per port
 
-  // The registered due vector is a cycle late for a segment offered now, so
-  // the current offers are masked again. Otherwise a pure ACK could be picked
+  // The due vector of each port is registered with this cycle's halt and
+  // pure ACK grant already taken out, so the arbiter starts from flops. It
+  // is still a cycle late for a segment offered now, so the offers are
+  // compared with the arbiter's result. Otherwise a pure ACK could be picked
   // for a session whose segment is granted ahead of it and already carries
   // the acknowledgment.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign port_due[p] = due_r & ~offered & (p == 0 ? ~i_port : i_port);
+    always_comb begin
+      granted_now[p] = '0;
+      if (i_ack_grant[p]) begin
+        granted_now[p][chosen[p]] = 1'b1;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        port_due_r[p] <= '0;
+      end else begin
+        port_due_r[p] <= due & ~halt_now & ~granted_now[p] & (p == 0 ? ~i_port : i_port);
+      end
+    end
+
+    assign port_due[p] = port_due_r[p];
+
+    always_comb begin
+      pick_offered[p] = 1'b0;
+      held_offered[p] = 1'b0;
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        if (i_offer_valid[q] && i_offer_session[q] == sess_t'(pick_idx[p])) begin
+          pick_offered[p] = 1'b1;
+        end
+        if (i_offer_valid[q] && i_offer_session[q] == pick_r[p]) begin
+          held_offered[p] = 1'b1;
+        end
+      end
+    end
 
     gsk_rr_arb #(
         .N(NUM_SESSIONS)
@@ -153,15 +243,25 @@ module gsk_tcp_tx_ack
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_req      (port_due[p]),
-        .i_accept   (pick_load[p]),
+        .i_accept   (pick_accept[p]),
         .o_valid    (pick_valid[p]),
         .o_grant    (pick_one_hot[p]),
         .o_grant_idx(pick_idx[p])
     );
 
     // an offered session is kept while it is still due
-    assign pick_hold[p] = offer_r[p] && !i_ack_grant[p] && port_due[p][pick_r[p]];
-    assign pick_load[p] = pick_valid[p] && !pick_hold[p];
+    // the arbiter may pass over a session whose segment is offered, because
+    // that segment carries the acknowledgment
+    assign pick_hold[p] = offer_r[p] && !i_ack_grant[p] && still_due[p];
+    assign pick_accept[p] = pick_valid[p] && !pick_hold[p];
+    assign pick_load[p] = pick_accept[p] && !pick_offered[p];
+
+    // The offer cannot be taken back, so the session is chosen again at the
+    // grant. A pick that is no longer due gives way to any other due session
+    // of the port, and only with none left is its acknowledgment repeated.
+    assign still_due[p] = port_due[p][pick_r[p]] && !held_offered[p];
+    assign chosen[p] = still_due[p] || !pick_valid[p] || pick_offered[p] ? pick_r[p] :
+        sess_t'(pick_idx[p]);
 
     // once offered the class stays valid until granted
     always_ff @(posedge i_clk) begin
@@ -169,7 +269,7 @@ module gsk_tcp_tx_ack
         offer_r[p] <= 1'b0;
         pick_r[p]  <= '0;
       end else begin
-        offer_r[p] <= (offer_r[p] || pick_valid[p]) && !i_ack_grant[p];
+        offer_r[p] <= (offer_r[p] || pick_load[p]) && !i_ack_grant[p];
         if (pick_load[p]) begin
           pick_r[p] <= sess_t'(pick_idx[p]);
         end
@@ -177,7 +277,8 @@ module gsk_tcp_tx_ack
     end
   end
 
-  assign o_pick = pick_r;
+  assign o_pick = chosen;
+  assign o_probe = probe_r;
   assign o_ack_req_valid = offer_r;
 
 `ifndef SYNTHESIS
@@ -196,6 +297,10 @@ module gsk_tcp_tx_ack
     pick_on_port :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pick_valid[p] |-> i_port[pick_idx[p]] == 1'(p));
+
+    ack_grant_due :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ack_grant[p] && pick_valid[p] && !pick_offered[p] |-> port_due[p][chosen[p]]);
   end
 
   no_due_while_held :

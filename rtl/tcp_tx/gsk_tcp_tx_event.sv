@@ -10,6 +10,8 @@ module gsk_tcp_tx_event
 
     input logic      i_sess_cmd_valid,
     input sess_cmd_t i_sess_cmd,
+    input logic      i_release_valid,
+    input sess_t     i_release,
 
     input logic    [NUM_PORTS-1:0] i_commit_valid,
     input commit_t [NUM_PORTS-1:0] i_commit,
@@ -23,6 +25,10 @@ module gsk_tcp_tx_event
     output logic     o_dupack_valid,
     output sess_t    o_dupack,
 
+    output logic      o_sess_evt_valid,
+    input  logic      i_sess_evt_ready,
+    output sess_evt_t o_sess_evt,
+
     // session fields for the header and ack-due logic
     output logic                          o_install_valid,
     output install_t                      o_install,
@@ -32,6 +38,7 @@ module gsk_tcp_tx_event
     output logic       [NUM_SESSIONS-1:0] o_port,
     output tuple_t     [NUM_SESSIONS-1:0] o_tuple,
     output base_sums_t [NUM_SESSIONS-1:0] o_base,
+    output seq_t       [NUM_SESSIONS-1:0] o_snd_una,
 
     input  logic                           i_rd_valid,
     input  sess_t                          i_rd_session,
@@ -49,7 +56,6 @@ module gsk_tcp_tx_event
   } event_kind_e;
 
   typedef struct packed {
-    sess_op_e    op;
     sess_t       session;
     logic        port;
     tuple_t      tuple;
@@ -81,6 +87,9 @@ module gsk_tcp_tx_event
 
   localparam int CMD_W = $bits(cmd_t);
   localparam int STATE_W = $bits(snd_state_t);
+  localparam int READBACK_W = $bits(snd_readback_t);
+  localparam int SEV_W = $bits(sess_evt_t);
+  localparam int SEV_COUNT_W = $clog2(SEV_DEPTH + 1);
 
   // per-session flops
   logic            [NUM_SESSIONS-1:0]      installed_r;
@@ -89,6 +98,7 @@ module gsk_tcp_tx_event
   logic            [NUM_SESSIONS-1:0]      port_r;
   logic            [NUM_SESSIONS-1:0][3:0] wscale_r;
   seq_t            [NUM_SESSIONS-1:0]      snd_nxt_r;
+  seq_t            [NUM_SESSIONS-1:0]      snd_una_r;
   tuple_t          [NUM_SESSIONS-1:0]      tuple_r;
   base_sums_t      [NUM_SESSIONS-1:0]      base_r;
 
@@ -99,6 +109,10 @@ module gsk_tcp_tx_event
   logic                                    cmd_valid;
   logic                                    cmd_pop;
   logic            [             1:0]      cmd_count;
+  logic                                    release_in_ready;
+  logic                                    release_valid;
+  sess_t                                   release_head;
+  logic            [             2:0]      release_count;
   logic                                    ack_valid_r;
   ack_evt_t                                ack_r;
   logic            [   NUM_PORTS-1:0]      commit_valid_r;
@@ -110,6 +124,8 @@ module gsk_tcp_tx_event
   logic            [   NUM_PORTS-1:0]      select_commit;
   logic                                    select_ack;
   logic                                    select_cmd;
+  logic                                    select_release;
+  logic                                    sev_room;
   logic                                    s0_valid;
   event_t                                  s0_event;
   install_fields_t                         s0_install;
@@ -132,7 +148,13 @@ module gsk_tcp_tx_event
   logic                                    una_advance;
   logic                                    wnd_take;
   logic                                    dup_ack;
-  logic                                    wnd_same;
+  seq_t                                    new_right;
+  logic                                    right_same;
+  logic                                    right_behind;
+  logic                                    edge_back;
+  logic                                    same_update;
+  logic                                    window_take;
+  logic                                    keep_edge;
   ip_addr_t                                s1_local_ip;
   logic            [            18:0]      ip_sum;
   logic            [            18:0]      tcp_sum;
@@ -148,30 +170,38 @@ module gsk_tcp_tx_event
   logic                                    s2_ack_ahead;
   logic                                    s2_una_advance;
   logic                                    s2_wnd_take;
-  logic                                    s2_wnd_same;
+  seq_t                                    s2_new_right;
+  logic                                    s2_right_same;
+  logic                                    s2_right_behind;
+  logic                                    s2_shrink;
+  logic                                    s2_keep_edge;
   logic            [            18:0]      s2_ip_sum;
   logic            [            18:0]      s2_tcp_sum;
   logic                                    changed;
-  seq_t                                    right_gap;
-  logic                                    wnd_back;
   logic                                    s2_dup_ack;
   snd_state_t                              state_new;
+  seq_t                                    wnd_new;
+  snd_readback_t                           readback_new;
   seq_t                                    snd_nxt_new;
   logic                                    state_write;
   logic                                    nxt_write;
   logic                                    unused_s2_bits;
+
+  // window events
+  logic                                    sev_push_ready;
+  logic            [ SEV_COUNT_W-1:0]      sev_count;
+  sess_evt_t                               sev_in;
 
   // readback
   seq_t                                    rd_snd_nxt_r;
   seq_t                                    rd_ack_sent_r;
   logic                                    rd_installed_r;
   logic                                    rd_written_r;
-  snd_state_t                              rd_ram;
+  snd_readback_t                           rd_ram;
 
   // input holding
 
   always_comb begin
-    cmd_in.op = i_sess_cmd.op;
     cmd_in.session = i_sess_cmd.session;
     cmd_in.port = i_sess_cmd.cfg.port;
     cmd_in.tuple = '{
@@ -186,19 +216,36 @@ module gsk_tcp_tx_event
     cmd_in.rcv_nxt = i_sess_cmd.cfg.rcv_nxt;
   end
 
+  // A remove leaves the session installed until the release, so only
+  // installs enter the pipeline as commands.
   gsk_fifo #(
       .WIDTH(CMD_W),
       .DEPTH(2)
   ) u_cmd_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_sess_cmd_valid),
+      .i_valid(i_sess_cmd_valid && i_sess_cmd.op == SCMD_INSTALL),
       .o_ready(cmd_in_ready),
       .i_data (cmd_in),
       .o_valid(cmd_valid),
       .i_ready(cmd_pop),
       .o_data (cmd_head),
       .o_count(cmd_count)
+  );
+
+  gsk_fifo #(
+      .WIDTH($bits(sess_t)),
+      .DEPTH(4)
+  ) u_release_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_release_valid),
+      .o_ready(release_in_ready),
+      .i_data (i_release),
+      .o_valid(release_valid),
+      .i_ready(select_release),
+      .o_data (release_head),
+      .o_count(release_count)
   );
 
   // An ACK event that waits in ack_r is older than any commit queued after
@@ -211,10 +258,15 @@ module gsk_tcp_tx_event
     select_commit[1] = commit_ready[1] && !commit_ready[0];
     select_ack = ack_valid_r && !(|commit_ready);
     select_cmd = cmd_valid && !ack_valid_r && !(|commit_ready);
+    select_release = release_valid && !cmd_valid && !ack_valid_r && !(|commit_ready);
   end
 
+  // an accepted ACK event must find room for its window event, so the
+  // events still in the pipeline are counted against the queue
+  assign sev_room = 32'(sev_count) <= SEV_DEPTH - SEV_IN_FLIGHT;
+
   assign cmd_pop = select_cmd;
-  assign o_ack_evt_ready = (!ack_valid_r || select_ack) && !cmd_valid;
+  assign o_ack_evt_ready = (!ack_valid_r || select_ack) && !cmd_valid && !release_valid && sev_room;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -222,8 +274,11 @@ module gsk_tcp_tx_event
       commit_valid_r <= '0;
       commit_young_r <= '0;
     end else begin
+      // the waiting ACK event can leave while a new one is refused
       if (o_ack_evt_ready) begin
         ack_valid_r <= i_ack_evt_valid;
+      end else if (select_ack) begin
+        ack_valid_r <= 1'b0;
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (i_commit_valid[p]) begin
@@ -254,7 +309,7 @@ module gsk_tcp_tx_event
 
   // s0: pick one event, read its state
 
-  assign s0_valid = (|select_commit) || select_ack || select_cmd;
+  assign s0_valid = (|select_commit) || select_ack || select_cmd || select_release;
 
   // installs and removes in s1 and s2 have not reached the flops yet
   always_comb begin
@@ -294,8 +349,11 @@ module gsk_tcp_tx_event
       s0_event.seq = ack_r.seq;
       s0_event.ack = ack_r.ack;
       s0_event.wnd = scale_window(ack_r.wnd_raw, s0_wscale);
+    end else if (select_release) begin
+      s0_event.kind = EV_REMOVE;
+      s0_event.session = release_head;
     end else begin
-      s0_event.kind = cmd_head.op == SCMD_INSTALL ? EV_INSTALL : EV_REMOVE;
+      s0_event.kind = EV_INSTALL;
       s0_event.session = cmd_head.session;
       s0_event.seq = cmd_head.rcv_nxt - 1'b1;
       s0_event.ack = cmd_head.snd_una;
@@ -377,9 +435,20 @@ module gsk_tcp_tx_event
   ) || (state.wl1 == s1_event.seq && (state.wl2 == s1_event.ack || seq_before(
       state.wl2, s1_event.ack
   ))));
-  assign wnd_same = s1_event.wnd == state.wnd;
-  assign dup_ack = ack_in_range && s1_event.bare && s1_event.ack == state.una && wnd_same &&
+  // with the acknowledgment at snd_una, an equal right edge is an equal window
+  assign new_right = prefix_add(s1_event.ack, s1_event.wnd, 1'b0);
+  assign right_same = new_right == state.right;
+  assign dup_ack = ack_in_range && s1_event.bare && s1_event.ack == state.una && right_same &&
       snd_nxt != state.una;
+
+  // The right edge moves back only for an update newer than the last one
+  // taken. The same sequence and acknowledgment with a smaller window is an
+  // older update overtaken by a newer one, and is left alone.
+  assign edge_back = seq_before(new_right, state.right);
+  assign right_behind = seq_before(state.right, s1_event.ack);
+  assign same_update = s1_event.seq == state.wl1 && s1_event.ack == state.wl2;
+  assign window_take = wnd_take && !(edge_back && same_update);
+  assign keep_edge = una_advance && !window_take;
 
   // base sums of an install, from the port's address and the ttl of now
   assign s1_local_ip = i_local_ip[s1_install.port];
@@ -397,13 +466,17 @@ module gsk_tcp_tx_event
       s2_ack_ahead <= 1'b0;
       s2_una_advance <= 1'b0;
       s2_wnd_take <= 1'b0;
+      s2_shrink <= 1'b0;
+      s2_keep_edge <= 1'b0;
       s2_dup_ack <= 1'b0;
     end else begin
       s2_is_ack <= is_ack;
       s2_ack_old <= is_ack && ack_old;
       s2_ack_ahead <= is_ack && !ack_old && ack_ahead;
       s2_una_advance <= una_advance;
-      s2_wnd_take <= wnd_take;
+      s2_wnd_take <= window_take;
+      s2_shrink <= window_take && edge_back;
+      s2_keep_edge <= keep_edge;
       s2_dup_ack <= dup_ack;
     end
   end
@@ -414,7 +487,9 @@ module gsk_tcp_tx_event
       s2_install <= s1_install;
       s2_state <= state;
       s2_snd_nxt <= snd_nxt;
-      s2_wnd_same <= wnd_same;
+      s2_new_right <= new_right;
+      s2_right_same <= right_same;
+      s2_right_behind <= right_behind;
       s2_ip_sum <= ip_sum;
       s2_tcp_sum <= tcp_sum;
     end
@@ -422,17 +497,13 @@ module gsk_tcp_tx_event
 
   // s2: apply the event
 
-  assign unused_s2_bits = ^{s2_event.installed, s2_event.bare};
-
-  // a right edge moved back only sets a flag, so it is found here
-  assign right_gap = s2_event.ack + s2_event.wnd - s2_state.una - s2_state.wnd;
-  assign wnd_back = s2_wnd_take && right_gap[SEQ_W-1];
+  assign unused_s2_bits = ^{s2_event.installed, s2_event.bare, s2_event.wnd};
 
   always_comb begin
     changed = 1'b0;
     if (s2_valid) begin
       case (s2_event.kind)
-        EV_ACK:     changed = s2_una_advance || (s2_wnd_take && !s2_wnd_same);
+        EV_ACK:     changed = s2_una_advance || (s2_wnd_take && !s2_right_same);
         EV_COMMIT:  changed = s2_event.ack != s2_snd_nxt;
         EV_INSTALL: changed = 1'b1;
         default:    ;
@@ -451,10 +522,13 @@ module gsk_tcp_tx_event
           if (s2_una_advance) begin
             state_new.una = s2_event.ack;
           end
+          // an edge kept behind the new snd_una closes the window
           if (s2_wnd_take) begin
-            state_new.wnd = s2_event.wnd;
-            state_new.wl1 = s2_event.seq;
-            state_new.wl2 = s2_event.ack;
+            state_new.right = s2_new_right;
+            state_new.wl1   = s2_event.seq;
+            state_new.wl2   = s2_event.ack;
+          end else if (s2_keep_edge && s2_right_behind) begin
+            state_new.right = s2_event.ack;
           end
           state_write = s2_una_advance || s2_wnd_take;
         end
@@ -464,7 +538,7 @@ module gsk_tcp_tx_event
         end
         EV_INSTALL: begin
           state_new.una = s2_event.ack;
-          state_new.wnd = s2_event.wnd;
+          state_new.right = s2_new_right;
           state_new.wl1 = s2_event.seq;
           state_new.wl2 = s2_event.ack;
           snd_nxt_new = s2_install.snd_nxt;
@@ -479,6 +553,14 @@ module gsk_tcp_tx_event
   always_ff @(posedge i_clk) begin
     fwd_state_r <= state_new;
   end
+
+  assign wnd_new = prefix_add(state_new.right, ~state_new.una, 1'b1);
+  assign readback_new = '{
+          una: state_new.una,
+          wnd: wnd_new,
+          wl1: state_new.wl1,
+          wl2: state_new.wl2
+      };
 
   // session flops
   always_ff @(posedge i_clk) begin
@@ -495,7 +577,7 @@ module gsk_tcp_tx_event
         end
         EV_REMOVE: installed_r[s2_event.session] <= 1'b0;
         EV_ACK: begin
-          if (wnd_back) begin
+          if (s2_shrink) begin
             back_r[s2_event.session] <= 1'b1;
           end
         end
@@ -507,6 +589,9 @@ module gsk_tcp_tx_event
   always_ff @(posedge i_clk) begin
     if (nxt_write) begin
       snd_nxt_r[s2_event.session] <= snd_nxt_new;
+    end
+    if (state_write) begin
+      snd_una_r[s2_event.session] <= state_new.una;
     end
     if (s2_valid && s2_event.kind == EV_INSTALL) begin
       port_r[s2_event.session]   <= s2_install.port;
@@ -520,6 +605,7 @@ module gsk_tcp_tx_event
   assign o_port = port_r;
   assign o_tuple = tuple_r;
   assign o_base = base_r;
+  assign o_snd_una = snd_una_r;
 
   assign o_install_valid = s2_valid && s2_event.kind == EV_INSTALL;
   assign o_install = '{
@@ -546,7 +632,7 @@ module gsk_tcp_tx_event
       o_stat[CST_ACK_AHEAD] <= s2_ack_ahead;
       o_stat[CST_DUP_ACK] <= s2_dup_ack;
       o_stat[CST_WND_UPD] <= s2_wnd_take;
-      o_stat[CST_WND_BACK] <= wnd_back;
+      o_stat[CST_WND_BACK] <= s2_shrink;
     end
   end
 
@@ -555,7 +641,7 @@ module gsk_tcp_tx_event
       o_wnd_upd <= '{
           session: s2_event.session,
           snd_una: state_new.una,
-          snd_wnd: state_new.wnd,
+          snd_wnd: wnd_new,
           snd_nxt: snd_nxt_new,
           una_moved: s2_una_advance
       };
@@ -568,16 +654,40 @@ module gsk_tcp_tx_event
     end
   end
 
+  // window events to the host
+
+  assign sev_in = '{
+          session: s2_event.session,
+          kind: SEV_WND_BACK,
+          seq: s2_event.seq,
+          ack: s2_event.ack
+      };
+
+  gsk_fifo #(
+      .WIDTH(SEV_W),
+      .DEPTH(SEV_DEPTH)
+  ) u_sev_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(s2_shrink),
+      .o_ready(sev_push_ready),
+      .i_data (sev_in),
+      .o_valid(o_sess_evt_valid),
+      .i_ready(i_sess_evt_ready),
+      .o_data (o_sess_evt),
+      .o_count(sev_count)
+  );
+
   // readback
 
   gsk_ram_1r1w #(
       .DEPTH(NUM_SESSIONS),
-      .WIDTH(STATE_W)
+      .WIDTH(READBACK_W)
   ) u_readback_ram (
       .i_clk    (i_clk),
       .i_wr_en  (state_write),
       .i_wr_addr(s2_event.session),
-      .i_wr_data(state_new),
+      .i_wr_data(readback_new),
       .i_rd_en  (i_rd_valid),
       .i_rd_addr(i_rd_session),
       .o_rd_data(rd_ram)
@@ -618,13 +728,29 @@ module gsk_tcp_tx_event
   logic [2:0] selected_count;
 
   assign selected_count = 3'(select_commit[0]) + 3'(select_commit[1]) + 3'(select_ack) +
-      3'(select_cmd);
+      3'(select_cmd) + 3'(select_release);
 
   one_event_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) selected_count <= 3'd1);
 
   cmd_never_dropped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sess_cmd_valid |-> cmd_in_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sess_cmd_valid && i_sess_cmd.op == SCMD_INSTALL |-> cmd_in_ready);
+
+  release_never_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release_valid |-> release_in_ready);
+
+  release_count_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) release_valid == (release_count != '0));
+
+  sev_never_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_shrink |-> sev_push_ready);
+
+  sev_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sess_evt_valid && !i_sess_evt_ready |=> o_sess_evt_valid && $stable(
+      o_sess_evt
+  ));
 
   cmd_count_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_valid == (cmd_count != '0));
@@ -641,6 +767,10 @@ module gsk_tcp_tx_event
       ack_r
   ));
 
+  ack_evt_applied_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    select_ack && !(o_ack_evt_ready && i_ack_evt_valid) |=> !ack_valid_r);
+
   commit_starts_at_snd_nxt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_valid && s1_event.kind == EV_COMMIT |-> s1_event.seq == snd_nxt);
@@ -655,6 +785,24 @@ module gsk_tcp_tx_event
     o_wnd_upd_valid && !back_r[o_wnd_upd.session] |->
       seq_le(
       o_wnd_upd.snd_nxt, o_wnd_upd.snd_una + o_wnd_upd.snd_wnd
+  ));
+
+  // the send window as the peer last set it, whenever it never moved back
+  send_window_invariant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid && (s2_event.kind == EV_ACK || s2_event.kind == EV_COMMIT) &&
+      (state_write || nxt_write) && !back_r[s2_event.session] && !s2_shrink |->
+      seq_le(
+      state_new.una, snd_nxt_new
+  ) && seq_le(
+      snd_nxt_new, state_new.right
+  ));
+
+  edge_never_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid && s2_event.kind == EV_ACK && state_write && !s2_shrink |->
+      seq_le(
+      s2_state.right, state_new.right
   ));
 
   dupack_changes_nothing :

@@ -32,6 +32,8 @@ module gsk_tcp_tx_hdr
     input logic       [NUM_SESSIONS-1:0][15:0] i_rcv_wnd,
     input seq_t       [NUM_SESSIONS-1:0]       i_ack_sent,
     input seq_t       [NUM_SESSIONS-1:0]       i_wire_nxt,
+    input seq_t       [NUM_SESSIONS-1:0]       i_snd_una,
+    input logic       [NUM_SESSIONS-1:0]       i_probe,
 
     output logic                          o_grant_valid,
     output grant_evt_t                    o_grant,
@@ -66,6 +68,8 @@ module gsk_tcp_tx_hdr
   sess_t                                    fill_session_r;
   logic                                     fill_new_r;
   logic                                     fill_ack_class_r;
+  logic                                     fill_probe;
+  seq_t                                     fill_ack_seq;
   seq_t                                     fill_seq_end;
   seq_t                                     fill_ack;
   seq_t                                     fill_wire_nxt;
@@ -179,12 +183,19 @@ module gsk_tcp_tx_hdr
 
   assign fill_ack = i_rcv_nxt[fill_session_r];
   assign fill_wire_nxt = i_wire_nxt[fill_session_r];
+
+  // a persist probe repeats the last byte the peer has acknowledged
+  assign fill_probe = fill_ack_class_r && i_probe[fill_session_r];
+  assign fill_ack_seq = fill_probe ? prefix_add(
+      i_snd_una[fill_session_r], '1, 1'b0
+  ) : fill_wire_nxt;
   assign fill_seq_end = frame_r[fill_slot_r].seq + seq_t'(frame_r[fill_slot_r].len);
 
   assign o_grant_valid = fill_valid_r;
   assign o_grant = '{
           session: fill_session_r,
           new_seg: fill_new_r,
+          pure_ack: fill_ack_class_r,
           ack: fill_ack,
           seq_end: fill_seq_end
       };
@@ -287,8 +298,8 @@ module gsk_tcp_tx_hdr
       frame_r[fill_slot_r].prev_ack <= i_ack_sent[fill_session_r];
       frame_r[fill_slot_r].seq_end <= fill_seq_end;
       if (fill_ack_class_r) begin
-        frame_r[fill_slot_r].seq <= fill_wire_nxt;
-        frame_r[fill_slot_r].seq_end <= fill_wire_nxt;
+        frame_r[fill_slot_r].seq <= fill_ack_seq;
+        frame_r[fill_slot_r].seq_end <= fill_ack_seq;
       end
     end
     if (i_psum_valid && psum_slot_valid) begin
@@ -469,8 +480,13 @@ module gsk_tcp_tx_hdr
         o_busy[frame_r[i].session] = 1'b1;
       end
     end
-    if (take) begin
-      o_busy[grant_session] = 1'b1;
+    // the ACK unit masks its own grant, which keeps the late session
+    // choice off this path
+    if (i_grant_valid && i_grant.class_id == CLS_NEW) begin
+      o_busy[i_tx_req.session] = 1'b1;
+    end
+    if (i_grant_valid && i_grant.class_id == CLS_RETX) begin
+      o_busy[i_rtx_req.session] = 1'b1;
     end
   end
 
@@ -562,6 +578,17 @@ module gsk_tcp_tx_hdr
   hdr_keep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_hdr_valid |-> o_hdr.keep == (o_hdr.last ? 4'b0011 : 4'b1111));
+
+  // the MAC starts a frame on its grant, so beat 0 of a header with no
+  // other header ahead of it is due two cycles after the grant
+  hdr_first_beat_on_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take && (valid_r & ~sent_r) == '0 ##1 !o_hdr_valid || i_hdr_ready |=>
+      o_hdr_valid && beats_seen_r == '0);
+
+  hdr_beats_back_to_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_taken && !o_hdr.last |=> o_hdr_valid);
 
   prepared_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

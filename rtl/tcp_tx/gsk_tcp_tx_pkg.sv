@@ -17,6 +17,11 @@ package gsk_tcp_tx_pkg;
   // beats from here on need the prepared sums
   localparam logic [BEAT_W-1:0] FIRST_SUM_BEAT = 4'd3;
 
+  // window events queued for the host, and the ACK events that can still
+  // make one once an ACK event is accepted
+  localparam int SEV_DEPTH = 8;
+  localparam int SEV_IN_FLIGHT = 4;
+
   localparam int FRAMES = 4;
   localparam int FRAME_W = 2;
 
@@ -36,12 +41,20 @@ package gsk_tcp_tx_pkg;
     csum_t tcp;
   } base_sums_t;
 
+  // the window is kept as its right edge, snd_una + snd_wnd
+  typedef struct packed {
+    seq_t una;
+    seq_t right;
+    seq_t wl1;
+    seq_t wl2;
+  } snd_state_t;
+
   typedef struct packed {
     seq_t una;
     seq_t wnd;
     seq_t wl1;
     seq_t wl2;
-  } snd_state_t;
+  } snd_readback_t;
 
   typedef struct packed {
     sess_t session;
@@ -59,6 +72,7 @@ package gsk_tcp_tx_pkg;
   typedef struct packed {
     sess_t session;
     logic  new_seg;
+    logic  pure_ack;
     seq_t  ack;
     seq_t  seq_end;
   } grant_evt_t;
@@ -112,6 +126,24 @@ package gsk_tcp_tx_pkg;
   // a before b modulo 2^32, as seq_lt
   function automatic logic seq_before(input seq_t a, input seq_t b);
     return a[SEQ_W-1] ^ b[SEQ_W-1] ^ below_tree({1'b0, a[SEQ_W-2:0]}, {1'b0, b[SEQ_W-2:0]});
+  endfunction
+
+  // a + b + carry as a parallel-prefix adder, for the same reason
+  function automatic seq_t prefix_add(input seq_t a, input seq_t b, input logic carry);
+    seq_t generate_bits;
+    seq_t propagate;
+    seq_t carries;
+    generate_bits = a & b;
+    propagate = a ^ b;
+    generate_bits[0] = generate_bits[0] | (propagate[0] & carry);
+    for (int width = 1; width < SEQ_W; width = width * 2) begin
+      for (int i = SEQ_W - 1; i >= width; i--) begin
+        generate_bits[i] = generate_bits[i] | (propagate[i] & generate_bits[i-width]);
+        propagate[i] = propagate[i] & propagate[i-width];
+      end
+    end
+    carries = {generate_bits[SEQ_W-2:0], carry};
+    return a ^ b ^ carries;
   endfunction
 
   // end-around fold of a sum of up to eight 16-bit words

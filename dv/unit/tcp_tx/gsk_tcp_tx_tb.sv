@@ -28,6 +28,9 @@ module gsk_tcp_tx_tb;
     bit [31:0] ack_sent;
     bit        forced;
     bit        back;
+    bit        halted;
+    bit        probe;
+    bit [31:0] una_seen;
     bit [31:0] peer_seq;
     int        last_due;
     int        last_ahead;
@@ -57,7 +60,7 @@ module gsk_tcp_tx_tb;
     int               psum_due;
     bit               psum_sent;
     int               beats_seen;
-    bit        [ 7:0] bytes       [60];
+    bit        [ 7:0] bytes           [60];
     bit               hdr_done;
     bit               ended;
     int               done_due;
@@ -65,6 +68,9 @@ module gsk_tcp_tx_tb;
     // directed cases: cycles offered before the grant, peer bytes at the offer
     int               hold;
     int               bump;
+    bit               probe;
+    int               grant_edge;
+    int               first_beat_edge;
   endclass
 
   localparam int FATE_GOOD = 0;
@@ -82,6 +88,15 @@ module gsk_tcp_tx_tb;
   logic        [             7:0]       ip_ttl;
   logic                                 sess_cmd_valid;
   sess_cmd_t                            sess_cmd;
+  logic                                 probe_valid;
+  sess_t                                probe;
+  logic                                 halt_valid;
+  sess_t                                halt;
+  logic                                 release_valid;
+  sess_t                                release_session;
+  logic                                 sess_evt_valid;
+  logic                                 sess_evt_ready;
+  sess_evt_t                            sess_evt;
   logic        [   NUM_PORTS-1:0]       tx_req_valid;
   logic        [   NUM_PORTS-1:0]       offer_valid_now;
   tx_req_t     [   NUM_PORTS-1:0]       tx_req;
@@ -122,6 +137,12 @@ module gsk_tcp_tx_tb;
       .i_ip_ttl         (ip_ttl),
       .i_sess_cmd_valid (sess_cmd_valid),
       .i_sess_cmd       (sess_cmd),
+      .i_probe_valid    (probe_valid),
+      .i_probe          (probe),
+      .i_halt_valid     (halt_valid),
+      .i_halt           (halt),
+      .i_release_valid  (release_valid),
+      .i_release        (release_session),
       .i_tx_req_valid   (tx_req_valid),
       .i_tx_req         (tx_req),
       .i_rtx_req        (rtx_req),
@@ -146,6 +167,9 @@ module gsk_tcp_tx_tb;
       .o_wnd_upd        (wnd_upd),
       .o_dupack_valid   (dupack_valid),
       .o_dupack         (dupack),
+      .o_sess_evt_valid (sess_evt_valid),
+      .i_sess_evt_ready (sess_evt_ready),
+      .o_sess_evt       (sess_evt),
       .i_rd_valid       (rd_valid),
       .i_rd_session     (rd_session),
       .o_rd_state       (rd_state),
@@ -184,6 +208,9 @@ module gsk_tcp_tx_tb;
   int       force_percent = 1;
   int       raw_percent = 5;
   int       retx_percent = 10;
+  int       probe_percent = 1;
+  int       evt_ready_percent = 60;
+  bit       evt_hold = 1'b0;
   bit       early_abort = 1'b0;
 
   // counts from the model
@@ -212,8 +239,21 @@ module gsk_tcp_tx_tb;
   int       vlan_headers = 0;
   int       held_offers = 0;
   int       last_good_end                    [   NUM_PORTS] = '{-100, -100};
+  int       last_header_end                  [   NUM_PORTS];
+  bit       beat_follows                     [   NUM_PORTS];
+  int       first_beats_checked = 0;
+  int       first_beats_at_grant = 0;
+  int       beats_followed = 0;
+  int       probes_checked = 0;
+  int       events_checked = 0;
+  int       ack_stall_cycles = 0;
+  int       repeats_seen = 0;
   int       pure_acks_of                     [NUM_SESSIONS];
   frame_c   last_pure_ack                    [NUM_SESSIONS];
+
+  // window events the model expects, in order
+  typedef sess_evt_t window_event_t;
+  window_event_t sev_expected[$];
 
   // helpers
 
@@ -281,7 +321,8 @@ module gsk_tcp_tx_tb;
   endfunction
 
   function automatic bit is_due(int s);
-    return model[s].installed && !held(s) && (model[s].ack_sent != rcv_nxt[s] || model[s].forced);
+    return model[s].installed && !model[s].halted && !held(s) &&
+        (model[s].ack_sent != rcv_nxt[s] || model[s].forced || model[s].probe);
   endfunction
 
   function automatic int outstanding(int port);
@@ -391,6 +432,7 @@ module gsk_tcp_tx_tb;
     int count;
     int s = f.session;
     if (f.cls == CLS_ACK) pure_acks_checked++;
+    if (f.probe) probes_checked++;
     build_header(f, s, f.seq, f.ack, f.wnd, want, count);
     if (f.beats_seen != (count + 3) / 4)
       $fatal(
@@ -438,6 +480,8 @@ module gsk_tcp_tx_tb;
     model[s].ack_sent = command.cfg.rcv_nxt;
     model[s].forced = 1'b0;
     model[s].back = 1'b0;
+    model[s].halted = 1'b0;
+    model[s].probe = 1'b0;
     model[s].peer_seq = command.cfg.rcv_nxt;
     push_update(s, 1'b0);
   endtask
@@ -448,6 +492,8 @@ module gsk_tcp_tx_tb;
     bit take_window;
     bit moved;
     bit changed;
+    bit edge_back;
+    bit [31:0] edge_old;
     model_stat[CST_ACK_EVT]++;
     if (!model[s].installed) return;
     if (seq_before(event_in.ack, model[s].una)) begin
@@ -466,18 +512,28 @@ module gsk_tcp_tx_tb;
       expected[s].push_back('{dup: 1'b1, una: 0, wnd: 0, nxt: 0, moved: 0});
     end
     moved = event_in.ack != model[s].una;
+    edge_old = model[s].una + model[s].wnd;
+    edge_back = seq_before(event_in.ack + window, edge_old);
     take_window = seq_before(model[s].wl1, event_in.seq) ||
         (model[s].wl1 == event_in.seq && seq_at_or_before(model[s].wl2, event_in.ack));
+    // the same update again with a smaller window is an overtaken one
+    if (edge_back && event_in.seq == model[s].wl1 && event_in.ack == model[s].wl2)
+      take_window = 1'b0;
     changed = moved || (take_window && window != model[s].wnd);
     if (take_window) begin
       model_stat[CST_WND_UPD]++;
-      if (seq_before(event_in.ack + window, model[s].una + model[s].wnd)) begin
+      if (edge_back) begin
         model_stat[CST_WND_BACK]++;
         model[s].back = 1'b1;
+        sev_expected.push_back('{session: sess_t'(s), kind: SEV_WND_BACK, seq: event_in.seq,
+                               ack: event_in.ack});
       end
       model[s].wnd = window;
       model[s].wl1 = event_in.seq;
       model[s].wl2 = event_in.ack;
+    end else if (moved) begin
+      // the right edge stays where it was
+      model[s].wnd = seq_before(edge_old, event_in.ack) ? 0 : edge_old - event_in.ack;
     end
     if (moved && event_in.ack < model[s].una) wraps_seen++;
     model[s].una = event_in.ack;
@@ -526,6 +582,9 @@ module gsk_tcp_tx_tb;
   task automatic monitor_cycle();
     frame_c granted[NUM_PORTS];
 
+    // snd_una as the header pipelines see it in this cycle
+    if (wnd_upd_valid) model[wnd_upd.session].una_seen = wnd_upd.snd_una;
+
     // ack due ahead of this edge; an ACK above snd_nxt forces one only once
     // it has passed the event pipeline, so such a session waits to be counted
     for (int s = 0; s < session_count; s++) begin
@@ -552,7 +611,11 @@ module gsk_tcp_tx_tb;
         f.ack = rcv_nxt[f.session];
         f.wnd = rcv_wnd[f.session];
         f.prev_ack = model[f.session].ack_sent;
-        if (f.cls == CLS_ACK) f.seq = wire_seq(f);
+        if (f.cls == CLS_ACK) begin
+          f.probe = model[f.session].probe;
+          f.seq   = f.probe ? model[f.session].una_seen - 1 : wire_seq(f);
+        end
+        if (f.cls != CLS_RETX) model[f.session].probe = 1'b0;
       end
     end
 
@@ -560,6 +623,7 @@ module gsk_tcp_tx_tb;
       granted[p] = null;
       if (grant_valid[p]) begin
         granted[p] = frames[p][$];
+        granted[p].grant_edge = cycle;
         if (granted[p].cls == CLS_NEW && !tx_req_valid[p])
           $fatal(1, "test granted a new segment that was not offered");
         if (granted[p].cls == CLS_ACK) begin
@@ -571,6 +635,7 @@ module gsk_tcp_tx_tb;
           if (model[s].last_due < offer_start[p] - HISTORY &&
               model[s].last_ahead < offer_start[p] - HISTORY)
             $fatal(1, "pure ACK for session %0d, which had no ACK due", s);
+          if (model[s].halted) $fatal(1, "pure ACK for halted session %0d", s);
           granted[p].session = s;
           model_stat[CST_PURE_ACK]++;
           pure_acks_of[s]++;
@@ -603,14 +668,51 @@ module gsk_tcp_tx_tb;
     end
 
     if (ack_evt_valid && ack_evt_ready) model_ack(ack_evt);
-    if (sess_cmd_valid) begin
-      if (sess_cmd.op == SCMD_INSTALL) model_install(sess_cmd);
-      else model[sess_cmd.session].installed = 1'b0;
-    end
+    // a remove leaves the session installed until its release
+    if (sess_cmd_valid && sess_cmd.op == SCMD_INSTALL) model_install(sess_cmd);
+    if (release_valid) model[release_session].installed = 1'b0;
     if (ack_force_valid) model[ack_force].forced = 1'b1;
+    if (halt_valid) begin
+      model[halt].halted = 1'b1;
+      model[halt].probe  = 1'b0;
+    end
+    if (probe_valid && model[probe].installed && !model[probe].halted) model[probe].probe = 1'b1;
 
-    // header beats
+    // header beats: beat 0 two cycles after the grant or one after the header
+    // ahead of it, and every later beat one cycle after the one before
     for (int p = 0; p < NUM_PORTS; p++) begin
+      if (beat_follows[p]) begin
+        if (!hdr_valid[p]) $fatal(1, "port %0d header beat missing after a taken beat", p);
+        beats_followed++;
+      end
+      beat_follows[p] = hdr_valid[p] && hdr_ready[p] && !hdr[p].last;
+      if (hdr_valid[p]) begin
+        frame_c f;
+        f = null;
+        for (int i = 0; i < frames[p].size(); i++) begin
+          if (frames[p][i].cls != CLS_RAW && !frames[p][i].hdr_done) begin
+            f = frames[p][i];
+            break;
+          end
+        end
+        if (f != null && f.beats_seen == 0 && f.first_beat_edge < 0) begin
+          int due = f.grant_edge + 2 > last_header_end[p] + 1 ?
+              f.grant_edge + 2 : last_header_end[p] + 1;
+          f.first_beat_edge = cycle;
+          if (cycle != due)
+            $fatal(
+                1,
+                "port %0d header beat 0 in cycle %0d, expected %0d (grant %0d)",
+                p,
+                cycle,
+                due,
+                f.grant_edge
+            );
+          first_beats_checked++;
+          if (due == f.grant_edge + 2) first_beats_at_grant++;
+        end
+        if (hdr_ready[p] && hdr[p].last) last_header_end[p] = cycle;
+      end
       if (hdr_valid[p] && hdr_ready[p]) begin
         frame_c f;
         f = null;
@@ -669,6 +771,14 @@ module gsk_tcp_tx_tb;
       dupacks_checked++;
     end
     for (int i = 0; i < CST_COUNT; i++) if (stat[i]) dut_stat[i]++;
+    if (sess_evt_valid && sess_evt_ready) begin
+      window_event_t want;
+      if (sev_expected.size() == 0) $fatal(1, "session event not expected: %p", sess_evt);
+      want = sev_expected.pop_front();
+      if (sess_evt !== want) $fatal(1, "session event %p, expected %p", sess_evt, want);
+      events_checked++;
+    end
+    if (ack_evt_valid && !ack_evt_ready) ack_stall_cycles++;
 
     if (rd_pending) begin
       check_readback();
@@ -704,6 +814,9 @@ module gsk_tcp_tx_tb;
     psum_valid <= '0;
     tx_done_valid <= '0;
     ack_force_valid <= 1'b0;
+    probe_valid <= 1'b0;
+    halt_valid <= 1'b0;
+    release_valid <= 1'b0;
     if (rst_n) begin
       drive_cycle();
     end else begin
@@ -728,6 +841,8 @@ module gsk_tcp_tx_tb;
       end
     end
 
+    sess_evt_ready <= !evt_hold && (drain_acks || chance(evt_ready_percent));
+
     for (int p = 0; p < NUM_PORTS; p++) begin
       hdr_ready[p] <= chance(ready_percent);
       drive_psum(p);
@@ -746,6 +861,13 @@ module gsk_tcp_tx_tb;
         if (cycle > model[s].quiet_until) begin
           ack_force <= sess_t'(s);
           ack_force_valid <= 1'b1;
+        end
+      end
+      if (chance(probe_percent)) begin
+        int s = rand_range(0, TRAFFIC_SESSIONS - 1);
+        if (cycle > model[s].quiet_until) begin
+          probe <= sess_t'(s);
+          probe_valid <= 1'b1;
         end
       end
     end
@@ -804,6 +926,7 @@ module gsk_tcp_tx_tb;
         FATE_ABORT : (chance(cancel_percent) ? FATE_CANCEL : FATE_GOOD);
     f.done_due = cycle + rand_range(20, 60);
     f.psum_sent = 1'b1;
+    f.first_beat_edge = -1;
     return f;
   endfunction
 
@@ -1029,6 +1152,29 @@ module gsk_tcp_tx_tb;
     sess_cmd_valid <= 1'b0;
   endtask
 
+  // the retransmit manager's pulses, each in a cycle of its own, set just
+  // after the stimulus block has cleared them
+  task automatic pulse_release(int s);
+    @(negedge clk);
+    #0.1;
+    release_valid   <= 1'b1;
+    release_session <= sess_t'(s);
+  endtask
+
+  task automatic pulse_halt(int s);
+    @(negedge clk);
+    #0.1;
+    halt_valid <= 1'b1;
+    halt <= sess_t'(s);
+  endtask
+
+  task automatic pulse_probe(int s);
+    @(negedge clk);
+    #0.1;
+    probe_valid <= 1'b1;
+    probe <= sess_t'(s);
+  endtask
+
   task automatic install_traffic();
     for (int s = 0; s < session_count; s++) begin
       bit [31:0] start = (s == 5) ? 32'hffff_f000 : $urandom;
@@ -1054,7 +1200,8 @@ module gsk_tcp_tx_tb;
     ) + outstanding(
         1
     ) != 0 || ack_queue.size() != 0 || ack_evt_valid || ack_req_valid != '0 || offer[0] != null ||
-        offer[1] != null || frames[0].size() + frames[1].size() != 0 || waited < 10) begin
+        offer[1] != null || frames[0].size() + frames[1].size() != 0 || sev_expected.size() != 0 ||
+        waited < 10) begin
       @(negedge clk);
       if (outstanding(0) + outstanding(1) == 0 && !ack_evt_valid) waited++;
       else waited = 0;
@@ -1102,6 +1249,9 @@ module gsk_tcp_tx_tb;
       due_run[p] = 0;
     end
     ack_queue.delete();
+    sev_expected.delete();
+    last_header_end = '{-100, -100};
+    beat_follows = '{0, 0};
     grant_queue[0].delete();
     grant_queue[1].delete();
     for (int i = 0; i < CST_COUNT; i++) begin
@@ -1253,6 +1403,7 @@ module gsk_tcp_tx_tb;
     frame_c f;
     frame_c ack;
     int acks_before;
+    int other_before;
     int waited;
 
     foreach (pure_acks_of[i]) pure_acks_of[i] = 0;
@@ -1283,7 +1434,28 @@ module gsk_tcp_tx_tb;
     if (pure_acks_of[7] != 1 || last_pure_ack[7].ack != rcv_nxt[7])
       $fatal(1, "expected one pure ACK for the data that arrived on the wire");
 
-    // a pure ACK already offered goes out behind a segment granted ahead of it
+    // a pure ACK already offered goes to another due session of the port
+    // when a segment of its own session is granted ahead of it
+    acks_before  = pure_acks_of[4];
+    other_before = pure_acks_of[8];
+    rcv_nxt[4] <= rcv_nxt[4] + 32'd31;
+    waited = 0;
+    while (!(ack_req_valid[0] && u_dut.u_ack.o_pick[0] == sess_t'(4))) begin
+      @(negedge clk);
+      if (++waited > HISTORY) $fatal(1, "no pure ACK offered for peer data");
+    end
+    rcv_nxt[8] <= rcv_nxt[8] + 32'd17;
+    repeat (2) @(negedge clk);
+    f = queued_segment(4, 90, 0, 0);
+    ack = new_frame(0, CLS_ACK);
+    ack.fate = FATE_GOOD;
+    grant_queue[0].push_back(ack);
+    while (!(f.ended && ack.ended)) @(negedge clk);
+    if (pure_acks_of[4] != acks_before || ack.session != 8 || pure_acks_of[8] != other_before + 1)
+      $fatal(1, "pure ACK granted behind a segment went to session %0d, expected 8", ack.session);
+    drain();
+
+    // with no other session due the acknowledgment is repeated once
     acks_before = pure_acks_of[4];
     rcv_nxt[4] <= rcv_nxt[4] + 32'd33;
     waited = 0;
@@ -1296,7 +1468,9 @@ module gsk_tcp_tx_tb;
     ack.fate = FATE_GOOD;
     grant_queue[0].push_back(ack);
     while (!(f.ended && ack.ended)) @(negedge clk);
-    if (pure_acks_of[4] != acks_before + 1 || ack.session != 4 || ack.seq != f.seq + 32'(f.len))
+    if (ack.session == 4 && ack.ack == f.ack) repeats_seen++;
+    if (pure_acks_of[4] != acks_before + 1 || ack.session != 4 || ack.seq != f.seq + 32'(f.len) ||
+        ack.ack != f.ack)
       $fatal(
           1,
           "pure ACK behind a granted segment has sequence %h, expected %h",
@@ -1360,6 +1534,185 @@ module gsk_tcp_tx_tb;
       $fatal(1, "forced ACK was not sent after its grant was held back");
   endtask
 
+  function automatic frame_c resend(int s, bit [31:0] seq, int len);
+    frame_c f;
+    int p = int'(model[s].port);
+    f = new_frame(p, CLS_RETX);
+    f.fate = FATE_GOOD;
+    f.session = s;
+    f.seq = seq;
+    f.len = len;
+    f.psum = payload_sum(len);
+    grant_queue[p].push_back(f);
+    return f;
+  endfunction
+
+  task automatic wait_ack_offer(int p, int s);
+    int waited = 0;
+    while (!(ack_req_valid[p] && u_dut.u_ack.o_pick[p] == sess_t'(s))) begin
+      @(negedge clk);
+      if (++waited > HISTORY) $fatal(1, "no pure ACK offered on port %0d for session %0d", p, s);
+    end
+  endtask
+
+  task automatic expect_probe(int s, bit [31:0] seq, int earlier);
+    if (pure_acks_of[s] != earlier + 1 || !last_pure_ack[s].probe || last_pure_ack[s].seq != seq)
+      $fatal(
+          1,
+          "session %0d: %0d pure ACKs, probe %b with sequence %h, expected one probe with %h",
+          s,
+          pure_acks_of[s] - earlier,
+          last_pure_ack[s] != null && last_pure_ack[s].probe,
+          last_pure_ack[s] == null ? 0 : last_pure_ack[s].seq,
+          seq
+      );
+  endtask
+
+  // resends, persist probes, halt, release and the window edge
+  task automatic directed_session();
+    frame_c f[3];
+    frame_c ack;
+    int earlier;
+    int prior;
+    int stalls;
+    bit [31:0] una;
+    bit [31:0] peer;
+
+    // resends back to back, each with the acknowledgment of its own cycle
+    install(20, 1'b0, 32'h1234_0000, 32'h1234_0000, 16'hffff, 4'd0, 32'h5000_0000);
+    repeat (10) @(negedge clk);
+    send_segment(20, 600, FATE_GOOD);
+    send_segment(20, 600, FATE_GOOD);
+    ready_percent = 100;
+    earlier = first_beats_at_grant;
+    prior = headers_checked;
+    f[0] = resend(20, 32'h1234_0000, 600);
+    f[1] = resend(20, 32'h1234_0258, 600);
+    f[2] = resend(20, 32'h1234_0000, 1200);
+    rcv_nxt[20] <= rcv_nxt[20] + 32'd64;
+    while (!f[2].ended) @(negedge clk);
+    drain();
+    ready_percent = 70;
+    if (headers_checked < prior + 3 || first_beats_at_grant == earlier ||
+        f[1].first_beat_edge != f[0].first_beat_edge + 14 && f[1].first_beat_edge != f[1].grant_edge + 2)
+      $fatal(1, "resend headers were not sent back to back");
+
+    // probes at snd_una 0 and across the wrap
+    install(21, 1'b1, 32'd0, 32'd0, 16'd0, 4'd0, 32'h7000_0000);
+    repeat (10) @(negedge clk);
+    prior = pure_acks_of[21];
+    pulse_probe(21);
+    drain();
+    expect_probe(21, 32'hffff_ffff, prior);
+
+    install(22, 1'b0, 32'hffff_ff00, 32'hffff_ff00, 16'hffff, 4'd2, 32'h0000_fff0);
+    repeat (10) @(negedge clk);
+    send_segment(22, 1000, FATE_GOOD);
+    f[0] = resend(22, 32'hffff_ff00, 1000);
+    while (!f[0].ended) @(negedge clk);
+    send_ack(22, model[22].peer_seq, '0, 8'h10, 32'h0000_0100, 16'h4000);
+    drain();
+    if (model[22].una != 32'h100 || model[22].nxt != 32'h2e8) $fatal(1, "wrap case out of step");
+    prior = pure_acks_of[22];
+    pulse_probe(22);
+    drain();
+    expect_probe(22, 32'h0000_00ff, prior);
+
+    // a segment granted while a probe waits takes its place
+    prior = pure_acks_of[22];
+    f[0]  = queued_segment(22, 50, 8, 0);
+    while (offer[0] != f[0]) @(negedge clk);
+    pulse_probe(22);
+    drain();
+    if (pure_acks_of[22] != prior) $fatal(1, "probe sent after a segment took its place");
+
+    // a halted session sends no pure ACK and no probe
+    rcv_nxt[24] <= rcv_nxt[24] + 32'd10;
+    wait_ack_offer(0, 24);
+    prior   = pure_acks_of[24];
+    earlier = pure_acks_of[26];
+    pulse_halt(24);
+    rcv_nxt[26] <= rcv_nxt[26] + 32'd10;
+    repeat (3) @(negedge clk);
+    ack = new_frame(0, CLS_ACK);
+    ack.fate = FATE_GOOD;
+    grant_queue[0].push_back(ack);
+    while (!ack.ended) @(negedge clk);
+    if (ack.session != 26 || pure_acks_of[26] != earlier + 1)
+      $fatal(1, "pure ACK offered prior the halt went to session %0d", ack.session);
+    pulse_probe(24);
+    rcv_nxt[24] <= rcv_nxt[24] + 32'd5;
+    repeat (30) begin
+      @(negedge clk);
+      if (ack_req_valid[0] && u_dut.u_ack.o_pick[0] == sess_t'(24))
+        $fatal(1, "pure ACK offered for a halted session");
+    end
+    drain();
+    if (pure_acks_of[24] != prior) $fatal(1, "halted session sent a pure ACK");
+
+    // a removed session acknowledges and takes ACKs until its release
+    send_segment(28, 300, FATE_GOOD);
+    remove(28);
+    repeat (6) @(negedge clk);
+    prior = updates_checked;
+    send_ack(28, model[28].peer_seq, '0, 8'h10, model[28].nxt,
+             16'(model[28].wnd >> model[28].wscale));
+    rcv_nxt[28] <= rcv_nxt[28] + 32'd40;
+    earlier = pure_acks_of[28];
+    drain();
+    if (updates_checked == prior || pure_acks_of[28] != earlier + 1 || model[28].una != model[28].nxt)
+      $fatal(1, "removed session stopped prior its release");
+    pulse_release(28);
+    repeat (8) @(negedge clk);
+    rcv_nxt[28] <= rcv_nxt[28] + 32'd7;
+    repeat (20) begin
+      @(negedge clk);
+      if (ack_req_valid[0] && u_dut.u_ack.o_pick[0] == sess_t'(28))
+        $fatal(1, "pure ACK offered for a released session");
+    end
+    drain();
+
+    // overtaken window update, kept edge, edge kept behind the acknowledgment
+    install(30, 1'b0, 32'h4000_0000, 32'h4000_0000, 16'd4000, 4'd0, 32'h6000_0000);
+    repeat (10) @(negedge clk);
+    send_segment(30, 1000, FATE_GOOD);
+    send_segment(30, 1000, FATE_GOOD);
+    una = model[30].una;
+    peer = model[30].peer_seq;
+    earlier = model_stat[CST_WND_BACK];
+    send_ack(30, peer, '0, 8'h10, una + 1000, 16'd3500);
+    send_ack(30, peer, '0, 8'h10, una + 1000, 16'd3200);
+    drain();
+    if (model_stat[CST_WND_BACK] != earlier || model[30].wnd != 32'd3500)
+      $fatal(1, "overtaken window update moved the edge back");
+    send_ack(30, peer - 10, '0, 8'h10, una + 1500, 16'd100);
+    drain();
+    if (model[30].wnd != 32'd3000) $fatal(1, "advance without a window update moved the edge");
+    send_ack(30, peer + 1, '0, 8'h10, una + 1500, 16'd100);
+    send_ack(30, peer, '0, 8'h10, una + 2000, 16'hffff);
+    drain();
+    if (model_stat[CST_WND_BACK] != earlier + 1 || model[30].wnd != 32'd0)
+      $fatal(1, "shrink and kept edge behind snd_una not reached");
+
+    // window events held by the host hold back the ACK events
+    install(32, 1'b0, 32'h0800_0000, 32'h0800_0000, 16'd60000, 4'd0, 32'h0900_0000);
+    repeat (10) @(negedge clk);
+    evt_hold = 1'b1;
+    earlier  = events_checked;
+    stalls   = ack_stall_cycles;
+    for (int i = 0; i < 10; i++)
+      send_ack(32, 32'h0900_0000 + 32'(i), '0, 8'h10, 32'h0800_0000, 16'(59000 - 1000 * i));
+    repeat (60) @(negedge clk);
+    if (ack_stall_cycles == stalls || ack_queue.size() == 0)
+      $fatal(1, "ACK events went on while the window events waited");
+    evt_hold = 1'b0;
+    drain();
+    if (events_checked != earlier + 10) $fatal(1, "window events lost");
+
+    check_all_readback();
+    check_stats();
+  endtask
+
   task automatic random_phase(int cycles, bit with_reset);
     int reset_at = with_reset ? rand_range(cycles / 4, cycles / 2) : -1;
     traffic_on = 1;
@@ -1403,6 +1756,13 @@ module gsk_tcp_tx_tb;
     ack_evt = '0;
     ack_force_valid = 1'b0;
     ack_force = '0;
+    probe_valid = 1'b0;
+    probe = '0;
+    halt_valid = 1'b0;
+    halt = '0;
+    release_valid = 1'b0;
+    release_session = '0;
+    sess_evt_ready = 1'b0;
     rd_valid = 1'b0;
     rd_session = '0;
     rd_expect_zero = 1'b0;
@@ -1424,6 +1784,7 @@ module gsk_tcp_tx_tb;
 
     directed();
     directed_offer();
+    directed_session();
 
     random_phase(20000, 1'b0);
     early_abort   = 1'b1;
@@ -1435,15 +1796,22 @@ module gsk_tcp_tx_tb;
     abort_percent = 30;
     random_phase(20000, 1'b0);
 
-    // remove every traffic session and read the final state
+    // remove and release every traffic session and read the final state
     for (int s = 0; s < traffic_count; s++) remove(s);
+    repeat (8) @(negedge clk);
+    for (int s = 0; s < traffic_count; s++) begin
+      if (!model[s].installed) $fatal(1, "session %0d uninstalled by its remove", s);
+      pulse_release(s);
+    end
     repeat (8) @(negedge clk);
     check_all_readback();
 
     if (headers_checked < 1000 || pure_acks_checked < 20 || updates_checked < 500 ||
         dupacks_checked < 3 || readbacks_checked < 4 * NUM_SESSIONS || stats_checked < 4 ||
         offers_checked == 0 || held_offers < 100 || commits_seen < 100 || rollbacks_seen < 10 || resets_done == 0 ||
-        wraps_seen == 0 || odd_lengths < 10 || vlan_headers < 10)
+        wraps_seen == 0 || odd_lengths < 10 || vlan_headers < 10 || first_beats_checked < 1000 ||
+        first_beats_at_grant < 100 || beats_followed < 10000 || probes_checked < 5 ||
+        events_checked < 12 || repeats_seen == 0)
       $fatal(
           1,
           "coverage short: headers %0d pure %0d updates %0d dups %0d reads %0d stats %0d offers %0d commits %0d rollbacks %0d resets %0d wraps %0d odd %0d vlan %0d",
@@ -1465,6 +1833,10 @@ module gsk_tcp_tx_tb;
         "headers %0d pure ACKs %0d updates %0d duplicates %0d readbacks %0d commits %0d rollbacks %0d",
         headers_checked, pure_acks_checked, updates_checked, dupacks_checked, readbacks_checked,
         commits_seen, rollbacks_seen);
+    $display(
+        "first beats %0d (%0d at grant + 2) beats followed %0d probes %0d window events %0d repeats %0d",
+        first_beats_checked, first_beats_at_grant, beats_followed, probes_checked, events_checked,
+        repeats_seen);
     $display("PASS");
     $finish;
   end
