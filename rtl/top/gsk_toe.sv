@@ -140,6 +140,16 @@ module gsk_toe
   sess_state_t                                         sess_rd_state;
   block_cnt_t     [    NUM_PORTS-1:0]                  free_blocks;
   block_cnt_t     [ NUM_SESSIONS-1:0]                  sess_blocks;
+  logic                                                probe_valid;
+  sess_t                                               probe;
+  logic                                                halt_valid;
+  sess_t                                               halt;
+  logic                                                release_valid;
+  sess_t                                               release_session;
+  logic                                                tcp_tx_evt_valid;
+  logic                                                tcp_tx_evt_ready;
+  sess_evt_t                                           tcp_tx_evt;
+  logic                                                unused_tcp_tx_evt;
 
   // host receive sources
   logic           [    NUM_PORTS-1:0]                  port_raw_valid;
@@ -384,6 +394,12 @@ module gsk_toe
       .i_ip_ttl         (cfg.ip_ttl),
       .i_sess_cmd_valid (sess_cmd_valid),
       .i_sess_cmd       (sess_cmd),
+      .i_probe_valid    (probe_valid),
+      .i_probe          (probe),
+      .i_halt_valid     (halt_valid),
+      .i_halt           (halt),
+      .i_release_valid  (release_valid),
+      .i_release        (release_session),
       .i_tx_req_valid   (tx_req_valid),
       .i_tx_req         (tx_req),
       .i_rtx_req        (rtx_req),
@@ -408,11 +424,24 @@ module gsk_toe
       .o_wnd_upd        (wnd_upd),
       .o_dupack_valid   (dupack_valid),
       .o_dupack         (dupack),
+      .o_sess_evt_valid (tcp_tx_evt_valid),
+      .i_sess_evt_ready (tcp_tx_evt_ready),
+      .o_sess_evt       (tcp_tx_evt),
       .i_rd_valid       (sess_rd_valid),
       .i_rd_session     (sess_rd_session),
       .o_rd_state       (sess_rd_state),
       .o_stat           (tcp_tx_stat)
   );
+
+  // not driven until the retransmit manager and the host interface take them
+  assign probe_valid = 1'b0;
+  assign probe = '0;
+  assign halt_valid = 1'b0;
+  assign halt = '0;
+  assign release_valid = 1'b0;
+  assign release_session = '0;
+  assign tcp_tx_evt_ready = 1'b1;
+  assign unused_tcp_tx_evt = ^{tcp_tx_evt_valid, tcp_tx_evt};
 
   // retransmit manager
   gsk_retx u_retx (
