@@ -250,9 +250,10 @@ module gsk_tcp_tx_ack
     );
 
     // an offered session is kept while it is still due
+    assign pick_hold[p] = offer_r[p] && !i_ack_grant[p] && still_due[p];
+
     // the arbiter may pass over a session whose segment is offered, because
     // that segment carries the acknowledgment
-    assign pick_hold[p] = offer_r[p] && !i_ack_grant[p] && still_due[p];
     assign pick_accept[p] = pick_valid[p] && !pick_hold[p];
     assign pick_load[p] = pick_accept[p] && !pick_offered[p];
 

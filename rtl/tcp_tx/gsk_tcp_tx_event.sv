@@ -522,12 +522,12 @@ module gsk_tcp_tx_event
           if (s2_una_advance) begin
             state_new.una = s2_event.ack;
           end
-          // an edge kept behind the new snd_una closes the window
           if (s2_wnd_take) begin
             state_new.right = s2_new_right;
             state_new.wl1   = s2_event.seq;
             state_new.wl2   = s2_event.ack;
           end else if (s2_keep_edge && s2_right_behind) begin
+            // an edge kept behind the new snd_una closes the window
             state_new.right = s2_event.ack;
           end
           state_write = s2_una_advance || s2_wnd_take;

@@ -583,7 +583,7 @@ module gsk_tcp_tx_hdr
   // other header ahead of it is due two cycles after the grant
   hdr_first_beat_on_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take && (valid_r & ~sent_r) == '0 ##1 !o_hdr_valid || i_hdr_ready |=>
+    take && (valid_r & ~sent_r) == '0 ##1 (!o_hdr_valid || i_hdr_ready) |=>
       o_hdr_valid && beats_seen_r == '0);
 
   hdr_beats_back_to_back :
