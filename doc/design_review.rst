@@ -189,7 +189,10 @@ does not exist yet is marked "not yet covered".
        ``snd_una + snd_wnd`` although the peer never moved its edge back.
      - broken send-window invariant, false shrink count
      - The model passes when the right edge ``snd_una + snd_wnd`` never moves
-       back. The RTL still follows RFC 9293 and counts the shrink, so the
-       sender only sends less. Listed in the known issues.
-     - tx_session, tx_session_rfc_window. tc_model_window_reorder, not yet
+       back. TCP transmit ignores the window of an update with the same
+       sequence number and acknowledgment as the last one taken when it
+       would move the edge back, and keeps the edge when ``snd_una``
+       advances without a window update.
+     - tx_session, tx_session_rfc_window. The TCP transmit unit testbench
+       (overtaken update, kept edge). tc_model_window_reorder, not yet
        covered.

@@ -691,11 +691,24 @@ not halted is an ACK event for its session, processed as RFC 9293 says:
   by the session's ``SND_WSCALE``, ``snd_wl1`` the sequence number and
   ``snd_wl2`` the acknowledgment.
 
-A peer that moves the right edge of its window back is tolerated as RFC 9293
-section 3.8.6 says. No new data is issued while the usable window is below
-zero, and the case is counted (``CST_WND_BACK``) and reported as a
-``SEV_WND_BACK`` session event. While the peer never moves its right edge
-back, ``snd_una <= snd_nxt <= snd_una + snd_wnd`` holds at all times.
+Two exceptions keep the right edge ``snd_una + snd_wnd`` from moving back
+when ACKs arrive out of order:
+
+* a segment whose sequence number and acknowledgment equal ``snd_wl1`` and
+  ``snd_wl2`` and whose window would move the right edge back is an older
+  update that a newer one overtook, and its window is not taken,
+* an acknowledgment that advances ``snd_una`` without its window being taken
+  keeps the right edge, so ``snd_wnd`` shrinks by the advance, down to zero.
+
+A peer that moves the right edge back in a newer update (a higher sequence
+number or acknowledgment than ``snd_wl1`` and ``snd_wl2``) is tolerated as
+RFC 9293 section 3.8.6 says. Its window is taken, no new data is issued while
+the usable window is below zero, and the case is counted (``CST_WND_BACK``)
+and reported as a ``SEV_WND_BACK`` session event. A peer that shrinks its
+window with the same sequence number and acknowledgment is not seen, so it
+may receive bytes beyond its new edge, which it drops and the session
+resends. While the peer never moves its right edge back,
+``snd_una <= snd_nxt <= snd_una + snd_wnd`` holds at all times.
 
 An acknowledgment is a duplicate, as RFC 5681 defines it, when the segment
 has no payload and neither SYN nor FIN, its acknowledgment equals
@@ -777,7 +790,16 @@ last sent in a frame that completed with a good FCS. A due ACK leaves in the
 next data segment of the session, or in a pure ACK when no data segment is
 about to leave. A pure ACK has flag ACK alone, no payload, and a sequence
 number between ``snd_nxt`` and ``snd_nxt`` plus the length of the session's
-segment on the wire, if any.
+segment on the wire, if any. A persist probe is a pure ACK with the sequence
+number ``snd_una - 1``. A halted session sends neither.
+
+A pure ACK that is about to leave when a data segment of the same session
+goes first is given to another session of the port that has an ACK due. If
+none has, the pure ACK still leaves and repeats the acknowledgment that the
+data segment carried. Only new peer data, a forced ACK or a probe makes the
+session due again, so the peer sees at most one such repeat of each
+acknowledgment beyond the duplicates that forced ACKs send on purpose. RFC
+5681 needs three duplicates in a row before the peer retransmits.
 
 Session states
 ~~~~~~~~~~~~~~

@@ -47,15 +47,6 @@ Features not built
      - Remove and FIN stop issuing and free the session's buffered segments.
        Committed data that the peer has not acknowledged is not kept for the
        host, and the retry-limit handoff does not exist.
-   * - Reordered window updates
-     - Two ACKs with the same acknowledgment and different windows that
-       arrive in reverse order make the RFC 9293 window rule take the older,
-       smaller window (the session model's DR-19). The block then sends less
-       than the peer allows and counts a shrink. The fix the model passes
-       with, a right edge that never moves back, is not in the RTL.
-   * - ``SEV_WND_BACK``
-     - A right edge moved back is counted (``CST_WND_BACK``) but not reported
-       as a session event, because TCP transmit has no event output.
    * - Coverage, formal, layout
      - Line and branch coverage, the formal proofs, ``make pnr`` and the
        equivalence check of routed netlists have not been run.
@@ -120,8 +111,18 @@ Weaknesses
        paths in the slow-corner synthesis are timed typical.
    * - Redundant pure ACK
      - A pure ACK already offered to the MAC cannot be withdrawn. If a data
-       segment of the same session is granted ahead of it, the pure ACK
-       still leaves and repeats the acknowledgment the segment carried.
+       segment of the same session is granted ahead of it and no other
+       session of the port has an ACK due, the pure ACK still leaves and
+       repeats the acknowledgment the segment carried.
+   * - Pure ACK after a halt or release
+     - For the same reason, a pure ACK offered before its session is halted
+       or released still leaves for that session when no other session of
+       the port has an ACK due at the grant.
+   * - Window shrink with an equal update
+     - A peer that shrinks its window in a segment with the same sequence
+       number and acknowledgment as the last window update is taken for an
+       overtaken update. Its smaller window is ignored, so the block may send
+       beyond the new edge until a newer update arrives.
    * - Token bucket
      - The scheduler adds ``TOKEN_RATE`` whole tokens to a session at each
        visit of its 64-cycle sweep and gives a token back when an order

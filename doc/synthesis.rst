@@ -119,6 +119,10 @@ receive +725, TCP transmit +572 and trigger scheduler +136. The other units
 are as first synthesized: dedup front +139, exact table +1,225, retransmit
 manager +189, MAC transmit +256, host interface +168.
 
+With resends, persist probes, halt and release, the kept right edge and the
+window events added, ``make synth-tcp_tx`` gives TCP transmit +571 (101,123
+cells, 15,657 um2).
+
 In ``gsk_retx`` the data RAM of each order port (``u_data_ram``, 4,096 x
 256 bits) is written but never read, so synthesis removes its 32
 ``fakeram7_256x256`` macros. The other memories of every unit map to

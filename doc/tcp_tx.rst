@@ -16,10 +16,15 @@ Session state
    * - State
      - Storage
      - Written by
-   * - ``snd_una``, ``snd_wnd``, ``snd_wl1``, ``snd_wl2``
-     - 64 x 128 1R1W RAM, with a second copy for readback
+   * - ``snd_una``, right edge (``snd_una + snd_wnd``), ``snd_wl1``,
+       ``snd_wl2``
+     - 64 x 128 1R1W RAM
      - event pipeline
-   * - ``snd_nxt``, installed, port, window scale, 4-tuple
+   * - ``snd_una``, ``snd_wnd``, ``snd_wl1``, ``snd_wl2`` for readback
+     - 64 x 128 1R1W RAM
+     - event pipeline
+   * - ``snd_nxt``, ``snd_una`` copy, installed, port, window scale, 4-tuple,
+       right edge moved back
      - flip-flops
      - event pipeline
    * - IP and TCP base sums
@@ -31,7 +36,7 @@ Session state
    * - wire sequence (``snd_nxt`` past the new segments granted on the port)
      - flip-flops
      - header pipelines, at the grant and on a rollback
-   * - forced-ACK flag
+   * - forced-ACK flag, halted, probe pending
      - flip-flops
      - ACK unit
 
@@ -55,23 +60,31 @@ The pipeline takes one event a cycle and has three stages.
      - selects the event, reads the state RAM, scales the window of an ACK
        event by the session's window scale
    * - s1
-     - compares the acknowledgment, sequence and window with the state as
-       the older events leave it
+     - compares the acknowledgment, sequence and right edge with the state
+       as the older events leave it, and decides whether the window is taken
+       and whether the right edge moves back
    * - s2
-     - writes the state RAM and the flip-flops, checks for a right edge
-       moved back, and registers the outputs
+     - writes the state RAM and the flip-flops, forms ``snd_wnd``, and
+       registers the outputs
 
 Events that meet in one cycle are applied in this order: commits first
-(port 0, then port 1), then the ACK event, then the session command. A
-commit that arrives while an ACK event is already waiting is applied after
-that ACK, because the ACK is older. While a session command waits, no new
-ACK event is accepted, so commits alone can delay a command.
+(port 0, then port 1), then the ACK event, then an install, then a release.
+A commit that arrives while an ACK event is already waiting is applied after
+that ACK, because the ACK is older. While an install or a release waits, no
+new ACK event is accepted, so commits alone can delay them. A remove command
+changes nothing here. The session stays installed, and its ACK events and
+acknowledgments go on until the retransmit manager pulses
+``i_release_valid``, which uninstalls it.
 
 The event in s1 sees the state written by the event in s2 in the same cycle
 and by the event that left s2 in the cycle before, through two forwarding
 paths. Their selects are registered as the events move up a stage, and the
 state of the event ahead is forwarded whether or not it changed. Sequence
-compares in s1 are built as comparator trees rather than subtractions.
+compares in s1 are built as comparator trees and sums as prefix adders,
+because synthesis builds a ripple chain from a plain subtraction. The state
+RAM holds the right edge instead of ``snd_wnd``, so no sum is needed
+between the forwarding mux and the compares. ``snd_wnd`` is formed in s2
+for the outputs and the readback copy.
 
 An ACK event is processed as RFC 9293 describes. The rules that decide the
 outputs are these.
@@ -89,14 +102,30 @@ outputs are these.
    * - acknowledgment in [``snd_una``, ``snd_nxt``]
      - ``snd_una`` moves, and the window is taken under the
        ``snd_wl1``/``snd_wl2`` rule
+   * - window passes the ``snd_wl1``/``snd_wl2`` rule with the sequence
+       number and acknowledgment equal to ``snd_wl1`` and ``snd_wl2`` and a
+       right edge below the current one
+     - window not taken, nothing counted (an older update that a newer one
+       overtook)
+   * - ``snd_una`` moves and the window is not taken
+     - the right edge stays, so ``snd_wnd`` shrinks by the advance (to zero
+       if the edge is behind the new ``snd_una``)
    * - no data, no SYN or FIN, acknowledgment equal to ``snd_una``, window
        unchanged, data outstanding
      - ``o_dupack_valid``, and ``snd_una`` and ``snd_wnd`` stay
-   * - window taken with its right edge below the old one
-     - ``CST_WND_BACK``, the window is taken all the same
+   * - window taken with its right edge below the current one
+     - the window is taken, ``CST_WND_BACK`` and a ``SEV_WND_BACK`` event
 
-Every change of ``snd_una``, ``snd_wnd`` or ``snd_nxt`` gives one
-``o_wnd_upd_valid`` pulse with the new values.
+The right edge therefore moves back only when the peer sends a newer update
+with a smaller window, which is a real shrink. Every change of ``snd_una``,
+``snd_wnd`` or ``snd_nxt`` gives one ``o_wnd_upd_valid`` pulse with the new
+values.
+
+A ``SEV_WND_BACK`` event carries the session, the segment's sequence number
+and its acknowledgment. It waits in an 8-entry queue for
+``i_sess_evt_ready``. An ACK event is accepted only while the queue holds 4
+entries or fewer, which leaves room for every ACK event already in the
+pipeline, so no event is lost and TCP receive is held back instead.
 
 Header pipeline
 ---------------
@@ -105,22 +134,31 @@ At the grant of a new segment, a retransmit or a pure ACK, the header
 pipeline of the port stores the class, the session and, for the first two,
 the sequence number and length from the offer. In the next cycle it reads the
 session's ``rcv_nxt``, receive window and ``ack_sent``, and for a pure ACK
-the wire sequence. The acknowledgment and window in the header are therefore
-the values of the cycle after the grant. ``ack_sent`` takes the new
-acknowledgment at the end of that cycle.
+the wire sequence, or ``snd_una`` for a probe. The acknowledgment and window
+in the header are therefore the values of the cycle after the grant.
+``ack_sent`` takes the new acknowledgment at the end of that cycle. A
+retransmit takes its sequence number, length and payload sum from
+``rtx_req_t`` and gets the same fresh header as a new segment, so a resend
+carries the acknowledgment and window of the moment it is sent.
 
 Two stages then add the checksum terms: the TCP base sum plus length,
 sequence, acknowledgment, flags and window, and the IP base sum plus the
 total length. The header leaves as 14 beats of 4 bytes (15 with a VLAN tag).
 The TCP checksum is finished in the beat that carries it, with the payload
 sum from the order builder for a new segment or from the request for a
-retransmit. Once the first beat has been taken, every later beat is ready in
-the cycle after the one before, as long as the payload sum arrives within 8
-cycles of the grant.
+retransmit.
+
+The MAC starts a frame on its grant. Beat 0 is valid on ``o_hdr_valid`` two
+cycles after the grant, or one cycle after the last beat of the header ahead
+of it is taken if that is later. Every later beat is valid in the cycle
+after the one before is taken, as long as the payload sum arrives within 8
+cycles of the grant. Resends that are granted back to back therefore follow
+each other with no gap.
 
 A pure ACK carries flags ACK only, no payload, and the sequence number
 ``snd_nxt`` advanced past any new segment of the session already granted on
-the port. A new segment or a retransmit carries ACK and PSH.
+the port. A persist probe is a pure ACK with the sequence number
+``snd_una - 1``. A new segment or a retransmit carries ACK and PSH.
 
 At the end of a frame, a new segment that was sent whole is passed to the
 event pipeline as a commit. A frame that ended aborted or cancelled sets the
@@ -134,8 +172,9 @@ ACK-due rules
 
 A session is due for a pure ACK when all of these hold:
 
-- it is installed,
-- ``ack_sent`` differs from ``rcv_nxt`` or its forced-ACK flag is set,
+- it is installed and not halted,
+- ``ack_sent`` differs from ``rcv_nxt``, its forced-ACK flag is set, or a
+  probe is pending,
 - no new segment of the session is offered on its port,
 - no frame of the session is being granted or has been granted and not yet
   ended.
@@ -147,12 +186,25 @@ is set by an ACK event above ``snd_nxt``, by ``i_ack_force_valid`` and by a
 frame that did not end good. It is cleared by a frame that ends good and
 carries the current ``rcv_nxt``, or by an install.
 
-The due vector is registered, so the pick also leaves out every session
-that has a data segment offered in the current cycle. Each port picks among
-its due sessions round robin and raises ``o_ack_req_valid``. The offer stays up until it is granted.
-The picked session is kept while it is still due, and it is replaced by
-another due session when it no longer is. The session picked at the grant is
-the one that gets the pure ACK.
+``i_probe_valid`` sets the probe flag of a session that is not halted. The
+flag is cleared when a pure ACK or a new segment of the session is granted,
+by a halt and by an install. ``i_halt_valid`` marks the session halted until
+it is installed again, so it gets no pure ACK and no probe.
+
+Each port registers its due vector with the halt and the pure-ACK grant of
+the current cycle taken out, and picks among it round robin. A pick whose
+session has a data segment offered in the current cycle is passed over. The
+port raises ``o_ack_req_valid`` and keeps it up until it is granted. The
+picked session is kept while it is still due, and it is replaced by another
+due session when it no longer is.
+
+Because the offer cannot be withdrawn, the session is chosen again at the
+grant. The picked session gets the pure ACK if it is still due. Otherwise
+the arbiter's current choice among the port's due sessions gets it, so a
+pure ACK whose session was served by a data segment granted ahead of it goes
+to another session. Only when no session of the port is due is the picked
+session's acknowledgment sent again, which the interface specification
+shows to be harmless. The testbench counts these repeats.
 
 Latencies
 ---------
@@ -172,9 +224,21 @@ behind others in the event pipeline is delayed by one cycle for each.
    * - new segment ended good (``i_tx_done_valid``)
      - ``o_wnd_upd_valid`` of the commit
      - 4
-   * - ``i_sess_cmd_valid``
-     - state installed or removed, ``o_wnd_upd_valid`` of an install
+   * - ``i_sess_cmd_valid`` of an install
+     - state installed, ``o_wnd_upd_valid`` of the install
      - 4
+   * - ``i_release_valid``
+     - session uninstalled
+     - 4
+   * - ACK event with a shrink accepted
+     - ``o_sess_evt_valid``, with an empty queue
+     - 4
+   * - ``i_probe_valid``
+     - ``o_ack_req_valid``, on a port with no offer up
+     - 3
+   * - ``i_halt_valid``
+     - the session is no longer chosen at a grant
+     - 1
    * - ``i_rd_valid``
      - ``o_rd_state``
      - 1
@@ -197,6 +261,8 @@ Requirements on the neighbours
 - The payload sum of every granted new segment arrives in grant order,
   within 8 cycles of the grant.
 - A frame never ends in the cycle after its grant.
+- The retransmit manager pulses ``i_release_valid`` once per remove, after
+  the last frame of the session has ended.
 - Two frames of one port that end good are at least 4 cycles apart, which
   every frame of minimum size ensures.
 - A session is installed on the port that carries its segments.
@@ -205,17 +271,38 @@ Verification
 ------------
 
 The testbench ``dv/unit/tcp_tx/gsk_tcp_tx_tb.sv`` keeps a reference model of
-each session's send state, ``ack_sent`` and forced-ACK flag, and builds every
-expected header byte independently. It drives both ports with new segments
-that are offered for a random number of cycles before the grant, retransmits,
-pure ACKs, raw frames, aborts, cancellations, header stalls, ACK events of
-every kind, peer data and forced ACKs. It resets in mid-traffic and reads
-back every session. The directed cases cover commit and rollback, old,
-duplicate, data-bearing, in-range and too-high ACK events, a reordered old
-segment, a right edge moved back, window scale 14, sequence wrap, and three
-cases of the ACK-due rules: peer data in the cycle a segment of the session
-is offered, peer data while a segment is on the wire, and a pure ACK offered
-before a new segment of the session that is granted ahead of it.
+each session's send state, ``ack_sent``, forced-ACK, halt and probe flags and
+window events, and builds every expected header byte independently. It
+drives both ports with new segments that are offered for a random number of
+cycles before the grant, retransmits, pure ACKs, probes, raw frames, aborts,
+cancellations, header stalls, session event stalls, ACK events of every kind,
+peer data and forced ACKs. It resets in mid-traffic and reads back every
+session. It checks the cycle of every header beat: beat 0 two cycles after
+the grant or one after the header ahead, and each later beat one cycle after
+the one before is taken.
+
+The directed cases cover commit and rollback, old, duplicate, data-bearing,
+in-range and too-high ACK events, a reordered old segment, a right edge moved
+back, window scale 14, sequence wrap, and these:
+
+- three resends granted back to back with the acknowledgment moving between
+  them,
+- probes at ``snd_una`` 0 and after ``snd_una`` has wrapped, a resend across
+  the wrap, and a probe replaced by a segment granted while it waits,
+- a pure ACK offered before its session is halted, which goes to another due
+  session, and no pure ACK or probe for the halted session afterwards,
+- a removed session that still takes an ACK event and sends a pure ACK, and
+  none after its release,
+- two updates with the same sequence and acknowledgment in reverse order
+  (no shrink counted), an advance without a window update (edge kept), and a
+  shrink followed by an advance past the edge,
+- ten shrinks with the session event queue held, which holds back the ACK
+  events and loses no event,
+- peer data in the cycle a segment of the session is offered, peer data while
+  a segment is on the wire, a pure ACK offered before a segment of its
+  session that is granted ahead of it (given to another due session, and
+  repeated once when no other session is due), and a forced ACK held through
+  a long wait for its grant.
 
 The tests are listed in ``dv/unit/tcp_tx/tests.txt`` and run with
 ``python3 dv/scripts/run_tests.py --list dv/unit/tcp_tx/tests.txt``. Seeds 1
@@ -223,4 +310,4 @@ to 3 run in the simulator (seed 3 with the macro models) and seeds 1 and 4
 under Verilator.
 
 Synthesis of the unit at the slow corner (``make synth-tcp_tx``) gives a
-worst slack of 572 ps against the 3,200 ps cycle.
+worst slack of +571 ps against the 3,200 ps cycle, before placement.
