@@ -559,6 +559,7 @@ package gsk_pkg;
     TST_ACKS,
     TST_RAW,
     TST_ABORTS,
+    TST_UNDERRUN,
     TST_COUNT
   } mac_stat_e;
 

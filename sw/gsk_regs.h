@@ -238,7 +238,8 @@
 #define GSK_TST_ACKS          4
 #define GSK_TST_RAW           5
 #define GSK_TST_ABORTS        6
-#define GSK_TST_COUNT         7
+#define GSK_TST_UNDERRUN      7
+#define GSK_TST_COUNT         8
 
 /* host stream counters */
 #define GSK_HST_RX_RECORDS     0

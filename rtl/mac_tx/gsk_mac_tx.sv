@@ -71,74 +71,100 @@ module gsk_mac_tx
   localparam int FRAMES = 2;
 
   // class offers
-  logic          [NUM_CLASSES-1:0] offer_valid;
-  frame_len_t    [NUM_CLASSES-1:0] offer_len;
-  logic                            allow;
-  logic                            pick;
-  tx_class_e                       pick_class;
-  frame_t                          pick_frame;
+  logic          [NUM_CLASSES-1:0]       offer_valid;
+  frame_len_t    [NUM_CLASSES-1:0]       offer_len;
+  seg_len_t      [NUM_CLASSES-1:0]       offer_pay_len;
+  frame_len_t    [NUM_CLASSES-1:0]       hdr_len_r;
+  logic          [NUM_CLASSES-1:0][11:0] quantum_r;
+  logic                                  vlan_r;
+  logic                                  allow;
+  logic                                  pick;
+  tx_class_e                             pick_class;
+  frame_t                                grant_frame;
+  logic                                  grant_slot;
+  tx_class_e                             head_class;
 
   // granted frames, the head is on the wire or next to start
-  frame_t        [     FRAMES-1:0] frame_r;
-  logic          [            1:0] count_r;
-  logic          [            1:0] hold_r;
-  logic                            started_r;
-  frame_t                          head;
-  logic                            head_new;
+  frame_t        [     FRAMES-1:0]       frame_r;
+  logic          [            1:0]       count_r;
+  logic          [            1:0]       hold_r;
+  logic                                  started_r;
+  frame_t                                head;
+  logic                                  head_new;
 
   // assembler
-  asm_state_e                      state_r;
-  frame_len_t                      pos_r;
-  logic          [           15:0] carry_r;
-  logic          [            1:0] gap_r;
-  logic          [            1:0] dic_r;
-  logic          [            1:0] dic_pend_r;
-  logic                            dic_pend_valid_r;
-  logic                            hdr_done_r;
-  logic                            pay_done_r;
-  logic                            ended_r;
-  logic                            aborted_r;
-  abort_reason_e                   reason_r;
-  logic                            cancelled_r;
-  frame_len_t                      hdr_len;
-  frame_len_t                      pay_start;
-  frame_len_t                      data_end;
-  logic          [            1:0] tail_bytes;
-  logic                            need_hdr;
-  logic                            need_pay;
-  logic                            last_data;
-  logic                            vrd_bad;
-  logic                            vrd_good;
-  logic                            starved;
-  logic                            can_start;
-  logic                            finish;
-  logic                            drained;
-  logic                            drain;
+  asm_state_e                            state_r;
+  frame_len_t                            pos_r;
+  logic          [           15:0]       carry_r;
+  logic          [            1:0]       gap_r;
+  logic          [            1:0]       dic_r;
+  logic          [            1:0]       dic_pend_r;
+  logic                                  dic_pend_valid_r;
+  logic                                  dic_apply_r;
+  logic                                  hdr_done_r;
+  logic                                  pay_done_r;
+  logic                                  ended_r;
+  logic                                  aborted_r;
+  abort_reason_e                         reason_r;
+  logic                                  cancelled_r;
+  frame_len_t                            hdr_len;
+  frame_len_t                            pay_start;
+  frame_len_t                            data_end;
+  logic          [            1:0]       tail_bytes;
+  logic                                  need_hdr;
+  logic                                  need_pay;
+  logic                                  last_data;
+  logic                                  vrd_bad;
+  logic                                  vrd_good;
+  logic                                  starved;
+  logic                                  can_start;
+  logic                                  verdict_due;
+  logic                                  kill;
+  logic                                  finish;
+  logic                                  drained;
+  logic                                  drain;
 
-  logic                            pay_valid;
-  beat_t                           pay;
-  logic                            pay_take;
-  logic                            hdr_take;
-  logic                            pay_ready;
+  logic                                  pay_valid;
+  beat_t                                 pay;
+  logic                                  pay_take;
+  logic                                  hdr_take;
+  logic                                  pay_ready;
 
-  wire_kind_e                      kind;
-  logic          [           31:0] data;
-  logic                            begin_frame;
-  logic                            end_wire;
-  logic          [            1:0] term_lane;
-  logic                            abort_now;
-  abort_reason_e                   abort_reason;
+  wire_kind_e                            kind;
+  logic          [           31:0]       data;
+  logic                                  begin_frame;
+  logic                                  end_wire;
+  logic          [            1:0]       term_lane;
+  logic                                  abort_now;
+  abort_reason_e                         abort_reason;
 
-  logic          [            1:0] done_pipe_r;
-  tx_done_t      [            1:0] done_info_r;
-  logic          [            1:0] word_pipe_r;
+  logic          [            1:0]       done_pipe_r;
+  tx_done_t      [            1:0]       done_info_r;
+  logic          [            1:0]       word_pipe_r;
 
   // frame lengths for the deficit
   assign offer_valid = {i_raw_valid, i_ack_valid, i_rtx_valid, i_new_valid};
-  assign offer_len[CLS_NEW] = data_bytes(1'b1, i_vlan_en, i_new_len);
-  assign offer_len[CLS_RETX] = data_bytes(1'b1, i_vlan_en, i_rtx_len);
-  assign offer_len[CLS_ACK] = data_bytes(1'b1, i_vlan_en, '0);
+  assign offer_len[CLS_NEW] = data_bytes(1'b1, vlan_r, i_new_len);
+  assign offer_len[CLS_RETX] = data_bytes(1'b1, vlan_r, i_rtx_len);
+  assign offer_len[CLS_ACK] = data_bytes(1'b1, vlan_r, '0);
   assign offer_len[CLS_RAW] = data_bytes(1'b0, 1'b0, i_raw_len);
+  assign offer_pay_len = {i_raw_len, seg_len_t'(0), i_rtx_len, i_new_len};
+
+  // settings are registered here to keep them off the offer path, a change applies to frames
+  // granted from the next cycle on
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vlan_r    <= 1'b0;
+      quantum_r <= '0;
+      hdr_len_r <= '0;
+    end else begin
+      vlan_r    <= i_vlan_en;
+      quantum_r <= i_quantum;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        hdr_len_r[c] <= tx_class_e'(c) == CLS_RAW ? '0 : frame_len_t'(i_vlan_en ? HDR_VLAN_BYTES : HDR_BYTES);
+      end
+    end
+  end
 
   // one frame may wait besides the one on the wire
   assign allow = !o_grant_valid && (count_r == 2'd0 || (count_r == 2'd1 && started_r));
@@ -148,23 +174,21 @@ module gsk_mac_tx
       .i_rst_n     (i_rst_n),
       .i_allow     (allow),
       .i_valid     (offer_valid),
-      .i_len       (offer_len),
-      .i_quantum   (i_quantum),
+      .i_len       (offer_pay_len),
+      .i_hdr_len   (hdr_len_r),
+      .i_quantum   (quantum_r),
       .o_pick      (pick),
       .o_pick_class(pick_class)
   );
 
+  // The frame is queued from the offer in the grant cycle, where it is still held unchanged,
+  // to keep the length mux off the pick path. Until then only its class is known.
   always_comb begin
-    pick_frame.class_id = pick_class;
-    pick_frame.has_hdr = pick_class != CLS_RAW;
-    pick_frame.vlan = i_vlan_en;
-    pick_frame.data_len = offer_len[pick_class];
-    case (pick_class)
-      CLS_NEW:  pick_frame.len = i_new_len;
-      CLS_RETX: pick_frame.len = i_rtx_len;
-      CLS_RAW:  pick_frame.len = i_raw_len;
-      default:  pick_frame.len = '0;
-    endcase
+    grant_frame.class_id = o_grant.class_id;
+    grant_frame.has_hdr = o_grant.class_id != CLS_RAW;
+    grant_frame.vlan = vlan_r;
+    grant_frame.data_len = offer_len[o_grant.class_id];
+    grant_frame.len = offer_pay_len[o_grant.class_id];
   end
 
   always_ff @(posedge i_clk) begin
@@ -179,7 +203,9 @@ module gsk_mac_tx
 
   // frame queue
   assign head = frame_r[0];
-  assign head_new = head.class_id == CLS_NEW;
+  assign head_class = o_grant_valid && count_r == 2'd1 ? o_grant.class_id : head.class_id;
+  assign head_new = head_class == CLS_NEW;
+  assign grant_slot = count_r == 2'd2 && !finish;
 
   // the verdict input follows grants and dones one cycle late
   always_ff @(posedge i_clk) begin
@@ -202,8 +228,8 @@ module gsk_mac_tx
     if (finish) begin
       frame_r[0] <= frame_r[1];
     end
-    if (pick) begin
-      frame_r[int'(count_r)-int'(finish)] <= pick_frame;
+    if (o_grant_valid) begin
+      frame_r[grant_slot] <= grant_frame;
     end
   end
 
@@ -237,8 +263,13 @@ module gsk_mac_tx
   end
 
   assign starved = (need_hdr && !i_hdr_valid) || (need_pay && !pay_valid);
-  assign can_start = count_r != '0 && hold_r == '0 && !started_r && !cancelled_r && gap_r == '0
-      && (!head.has_hdr || i_hdr_valid) && (head.len == '0 || pay_valid);
+
+  // A frame with a header starts on the grant alone, and its verdict is checked one cycle later
+  // while the start word is still in the encoder. A raw frame has no header to cover the
+  // latency of its source, so it waits for its first beat.
+  assign verdict_due = hold_r == '0;
+  assign can_start = count_r != '0 && hold_r <= 2'd1 && !started_r && !cancelled_r && gap_r == '0
+      && (head_class != CLS_RAW || i_raw_pay_valid);
 
   // stream handshakes
   assign drain = count_r != '0 && aborted_r;
@@ -282,16 +313,13 @@ module gsk_mac_tx
     abort_reason = ABORT_VERDICT;
     case (state_r)
       A_IDLE: begin
-        if (can_start && !vrd_bad) begin
+        if (can_start && !(verdict_due && vrd_bad)) begin
           kind = K_START;
           begin_frame = 1'b1;
         end
       end
       A_PRE: begin
-        kind = K_PRE;
-        if (vrd_bad) begin
-          abort_now = 1'b1;
-        end
+        kind = vrd_bad ? K_IDLE : K_PRE;
       end
       A_BODY: begin
         kind = last_data && tail_bytes != '0 ? K_LAST : K_DATA;
@@ -331,6 +359,9 @@ module gsk_mac_tx
     end
   end
 
+  // a bad verdict in the preamble cycle takes back the start word before it reaches the pins
+  assign kill   = state_r == A_PRE && vrd_bad;
+
   // a frame ends once its terminate is out and both streams are drained
   assign finish = count_r != '0 && (ended_r || cancelled_r || end_wire) && drained;
 
@@ -342,6 +373,7 @@ module gsk_mac_tx
       dic_r            <= '0;
       dic_pend_r       <= '0;
       dic_pend_valid_r <= 1'b0;
+      dic_apply_r      <= 1'b0;
       started_r        <= 1'b0;
       ended_r          <= 1'b0;
       aborted_r        <= 1'b0;
@@ -363,14 +395,18 @@ module gsk_mac_tx
       // the count moves only when the next frame follows at the shortest gap
       if (state_r == A_IDLE && gap_r == '0 && dic_pend_valid_r) begin
         dic_pend_valid_r <= 1'b0;
-        if (begin_frame && !(can_start && vrd_bad)) begin
+        dic_apply_r      <= begin_frame;
+      end
+      if (state_r == A_PRE) begin
+        dic_apply_r <= 1'b0;
+        if (dic_apply_r && !kill) begin
           dic_r <= dic_pend_r;
         end
       end
 
       case (state_r)
         A_IDLE: begin
-          if (can_start && vrd_bad) begin
+          if (can_start && verdict_due && vrd_bad) begin
             cancelled_r <= 1'b1;
             aborted_r   <= 1'b1;
             reason_r    <= ABORT_VERDICT;
@@ -380,8 +416,15 @@ module gsk_mac_tx
           end
         end
         A_PRE: begin
-          state_r <= abort_now ? A_BADFCS : A_BODY;
-          pos_r   <= '0;
+          if (kill) begin
+            state_r     <= A_IDLE;
+            cancelled_r <= 1'b1;
+            aborted_r   <= 1'b1;
+            reason_r    <= ABORT_VERDICT;
+          end else begin
+            state_r <= A_BODY;
+          end
+          pos_r <= '0;
         end
         A_BODY: begin
           if (abort_now) begin
@@ -438,6 +481,7 @@ module gsk_mac_tx
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_kind (kind),
+      .i_kill (kill),
       .i_data (data),
       .i_bytes(tail_bytes),
       .o_start(o_tx_start),
@@ -469,11 +513,12 @@ module gsk_mac_tx
 
   always_comb begin
     o_stat = '0;
+    o_stat[TST_FRAMES] = o_tx_start;
     o_stat[TST_BYTES] = word_pipe_r[1];
     if (o_tx_done_valid) begin
-      o_stat[TST_ABORTS] = o_tx_done.aborted;
+      o_stat[TST_ABORTS]   = o_tx_done.aborted && !o_tx_done.cancelled;
+      o_stat[TST_UNDERRUN] = o_tx_done.aborted && o_tx_done.reason == ABORT_UNDERRUN;
       if (!o_tx_done.aborted) begin
-        o_stat[TST_FRAMES] = 1'b1;
         o_stat[TST_ORDERS] = o_tx_done.class_id == CLS_NEW;
         o_stat[TST_RETX] = o_tx_done.class_id == CLS_RETX;
         o_stat[TST_ACKS] = o_tx_done.class_id == CLS_ACK;
@@ -501,13 +546,22 @@ module gsk_mac_tx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == A_BODY && pay_take |-> pay.last == (pos_r - pay_start + frame_len_t'(4) >= frame_len_t'(head.len)));
 
-`ifndef GSK_UNDERRUN_EXPECTED
+  // the underrun test turns this one off, the abort itself is handled
   no_underrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == A_BODY |-> !starved)
   else $error("port %0d: payload or header source ran dry", PORT);
-`endif  fcs_only_when_good :
+
+  fcs_only_when_good :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     kind inside {K_LAST, K_FCS} |-> vrd_good);
+
+  start_on_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_grant_valid && count_r == 2'd1 && !started_r && hold_r <= 2'd1 && gap_r == '0
+      && o_grant.class_id != CLS_RAW |-> begin_frame);
+
+  verdict_checked_before_pins :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) begin_frame |=> state_r == A_PRE);
 
   gap_at_least_nine :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) end_wire |-> ##1 !begin_frame [* 2]);

@@ -7,6 +7,7 @@ module gsk_mac_tx_enc
     input logic i_rst_n,
 
     input wire_kind_e i_kind,
+    input logic i_kill,
     input logic [31:0] i_data,
     input logic [1:0] i_bytes,
 
@@ -15,15 +16,16 @@ module gsk_mac_tx_enc
     output logic [XGMII_CW-1:0] o_txc
 );
 
-  wire_kind_e                kind_r;
-  logic       [        31:0] data_r;
-  logic       [         1:0] bytes_r;
-  crc32_t                    crc_r;
-  crc32_t                    crc_last;
-  logic       [        31:0] fcs_r;
-  logic       [        31:0] fcs_last;
-  logic       [XGMII_DW-1:0] txd;
-  logic       [XGMII_CW-1:0] txc;
+  wire_kind_e                     kind_r;
+  logic       [        31:0]      data_r;
+  logic       [         1:0]      bytes_r;
+  crc32_t                         crc_r;
+  crc32_t                         crc_last;
+  logic       [        31:0]      fcs_r;
+  logic       [        31:0]      fcs_last;
+  logic       [XGMII_DW-1:0]      txd;
+  logic       [XGMII_CW-1:0]      txc;
+  logic       [         3:0][1:0] shift;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -38,6 +40,13 @@ module gsk_mac_tx_enc
     bytes_r <= i_bytes;
   end
 
+  // fcs byte for each lane, taken modulo 4 so the index stays inside the word
+  always_comb begin
+    for (int lane = 0; lane < 4; lane++) begin
+      shift[lane] = 2'(lane) - bytes_r;
+    end
+  end
+
   assign crc_last = crc32_word(crc_r, data_r, {1'b0, bytes_r});
   assign fcs_last = crc32_fcs(crc_last);
 
@@ -46,8 +55,10 @@ module gsk_mac_tx_enc
     txc = '1;
     case (kind_r)
       K_START: begin
-        txd = {PREAMBLE, PREAMBLE, PREAMBLE, XGMII_START};
-        txc = 4'b0001;
+        if (!i_kill) begin
+          txd = {PREAMBLE, PREAMBLE, PREAMBLE, XGMII_START};
+          txc = 4'b0001;
+        end
       end
       K_PRE: begin
         txd = {SFD, PREAMBLE, PREAMBLE, PREAMBLE};
@@ -60,8 +71,7 @@ module gsk_mac_tx_enc
       K_LAST: begin
         txc = '0;
         for (int lane = 0; lane < 4; lane++) begin
-          txd[8*lane+:8] = lane < int'(bytes_r) ? data_r[8*lane+:8]
-                                                : fcs_last[8*(lane-int'(bytes_r))+:8];
+          txd[8*lane+:8] = lane < int'(bytes_r) ? data_r[8*lane+:8] : fcs_last[8*shift[lane]+:8];
         end
       end
       K_FCS: begin
@@ -71,7 +81,7 @@ module gsk_mac_tx_enc
       K_TAIL: begin
         for (int lane = 0; lane < 4; lane++) begin
           if (lane < int'(bytes_r)) begin
-            txd[8*lane+:8] = fcs_r[8*(4-int'(bytes_r)+lane)+:8];
+            txd[8*lane+:8] = fcs_r[8*shift[lane]+:8];
             txc[lane] = 1'b0;
           end else if (lane == int'(bytes_r)) begin
             txd[8*lane+:8] = XGMII_TERM;
@@ -103,7 +113,7 @@ module gsk_mac_tx_enc
     end else begin
       o_txd   <= txd;
       o_txc   <= txc;
-      o_start <= kind_r == K_START;
+      o_start <= kind_r == K_START && !i_kill;
       if (kind_r == K_START) begin
         crc_r <= CRC32_INIT;
       end else if (kind_r == K_DATA) begin
@@ -125,6 +135,9 @@ module gsk_mac_tx_enc
     kind_r == K_LAST |=> kind_r == K_TAIL && $stable(
       bytes_r
   ));
+
+  kill_only_on_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_kill |-> kind_r == K_START);
 
   start_in_lane_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -126,8 +126,15 @@ module tb_gsk_mac_tx;
   int     gap_count = 0;
   int     gap_min = 1000;
   int     start_cycles      [          $];
+  int     start_lens        [          $];
   bit     track_gaps = 1'b0;
   int     stall_left = 0;
+  int     stat_count        [  TST_COUNT];
+  int     starts_seen = 0;
+  int     first_offer = -1;
+  int     first_grant = -1;
+  int     first_start = -1;
+  int     first_hdr = -1;
 
   function automatic int data_len(frame_c f);
     int total;
@@ -238,6 +245,12 @@ module tb_gsk_mac_tx;
     if (!rst_n) begin
       // sources are reset with the mac
     end else begin
+      for (int i = 0; i < TST_COUNT; i++) stat_count[i] += int'(stat[i]);
+      if (first_offer < 0 && (new_valid || rtx_valid || ack_valid)) first_offer = cycle;
+      if (first_grant < 0 && grant_valid) first_grant = cycle;
+      if (first_start < 0 && tx_start) first_start = cycle;
+      if (first_hdr < 0 && hdr_valid && hdr_ready) first_hdr = cycle;
+      if (tx_start) starts_seen++;
       if (hdr_valid && hdr_ready) begin
         int n;
         n = hdr_sizes[0] >= 4 ? 4 : hdr_sizes[0];
@@ -283,7 +296,8 @@ module tb_gsk_mac_tx;
         if (f.cls != CLS_RAW) begin
           foreach (f.hdr[i]) hdr_q.push_back(f.hdr[i]);
           hdr_sizes.push_back(f.hdr.size());
-          hdr_at.push_back(cycle + 1 + $urandom_range(0, 3));
+          // beat 0 is due two cycles after the grant
+          hdr_at.push_back(cycle + 1 + $urandom_range(0, 1));
         end
         if (f.len != 0) begin
           foreach (f.pay[i]) pay_q[stream_of(f.cls)].push_back(f.pay[i]);
@@ -296,6 +310,7 @@ module tb_gsk_mac_tx;
           if (!granted_q[i].started && !granted_q[i].expect_cancel) begin
             granted_q[i].started = 1'b1;
             granted_q[i].start_cycle = cycle;
+            start_lens.push_back(data_len(granted_q[i]));
             break;
           end
         end
@@ -520,6 +535,112 @@ module tb_gsk_mac_tx;
     end
   endtask
 
+  // one frame on an idle port, timed from the offer
+  task automatic timed_start(input int cls, input vrd_mode_e mode);
+    wait_idle(4000);
+    first_offer = -1;
+    first_grant = -1;
+    first_start = -1;
+    first_hdr   = -1;
+    offer_q[cls].push_back(make_frame(cls, 40, mode));
+    wait_idle(4000);
+    if (first_grant - first_offer != 1)
+      $fatal(1, "class %0d: grant %0d cycles after the offer", cls, first_grant - first_offer);
+    if (mode == V_BAD_EARLY) begin
+      if (first_start >= 0) $fatal(1, "start character of a cancelled frame");
+    end else begin
+      if (first_start - first_offer != 3)
+        $fatal(
+            1,
+            "class %0d: start character %0d cycles after the offer",
+            cls,
+            first_start - first_offer
+        );
+      if (first_hdr != first_start)
+        $fatal(
+            1,
+            "class %0d: header beat 0 taken %0d cycles after the start character",
+            cls,
+            first_hdr - first_start
+        );
+    end
+    checks++;
+  endtask
+
+  // backlogged classes must fill the port, with gaps of 9 to 15 bytes averaging 12
+  task automatic line_rate(input int classes[$], input int count);
+    longint total;
+    longint backlog_bytes[NUM_CLASSES];
+    bit backlogged;
+    longint span_bytes;
+    int span;
+    foreach (classes[k]) begin
+      granted_bytes[classes[k]] = 0;
+      granted_count[classes[k]] = 0;
+    end
+    wait_idle(4000);
+    start_cycles.delete();
+    start_lens.delete();
+    gap_sum = 0;
+    gap_count = 0;
+    gap_min = 1000;
+    seen_frame = 1'b0;
+    track_gaps = 1'b1;
+    for (int i = 0; i < count; i++) begin
+      foreach (classes[k]) begin
+        offer_q[classes[k]].push_back(make_frame(classes[k], $urandom_range(1, 600), V_GOOD));
+      end
+    end
+
+    // shares are taken while every class still has frames waiting
+    do begin
+      @(posedge clk);
+      backlogged = 1'b1;
+      foreach (classes[k]) if (offer_q[classes[k]].size() == 0) backlogged = 1'b0;
+      foreach (classes[k]) backlog_bytes[classes[k]] = granted_bytes[classes[k]];
+    end while (backlogged);
+    wait_idle(80000);
+    track_gaps = 1'b0;
+    span = start_cycles[start_cycles.size()-1] - start_cycles[0];
+    span_bytes = 0;
+    for (int i = 0; i + 1 < start_lens.size(); i++) span_bytes += 12 + start_lens[i];
+    if (start_cycles.size() != count * classes.size() || gap_count != start_cycles.size() - 1)
+      $fatal(
+          1,
+          "%0d starts and %0d gaps for %0d frames",
+          start_cycles.size(),
+          gap_count,
+          count * classes.size()
+      );
+    if (gap_sum < 12 * gap_count - 3 || gap_sum > 12 * gap_count + 3 || gap_min < 9)
+      $fatal(1, "gaps %0d over %0d, minimum %0d", gap_sum, gap_count, gap_min);
+    if (4 * longint'(span) != span_bytes + longint'(gap_sum))
+      $fatal(
+          1,
+          "%0d cycles between the first and last start, %0d bytes sent",
+          span,
+          span_bytes + gap_sum
+      );
+    total = 0;
+    foreach (classes[k]) total += backlog_bytes[classes[k]];
+    foreach (classes[k]) begin
+      real share;
+      real expect_share;
+      int  quantum_sum;
+      quantum_sum = 0;
+      foreach (classes[m]) quantum_sum += int'(quantum[classes[m]]);
+      share = real'(backlog_bytes[classes[k]]) / real'(total);
+      expect_share = real'(quantum[classes[k]]) / real'(quantum_sum);
+      $display("line rate, class %0d: %0d frames, share %f, expected %f", classes[k],
+               granted_count[classes[k]], share, expect_share);
+      if (share < expect_share - 0.05 || share > expect_share + 0.05)
+        $fatal(1, "class %0d share off at line rate", classes[k]);
+    end
+    $display("line rate: %0d frames in %0d cycles, gaps %0d over %0d", start_cycles.size(), span,
+             gap_sum, gap_count);
+    checks++;
+  endtask
+
   // watchdog
   initial begin
     repeat (WATCHDOG) @(posedge clk);
@@ -558,13 +679,29 @@ module tb_gsk_mac_tx;
     if (cancels_seen != 1 || aborts_seen != 3)
       $fatal(1, "cancel %0d abort %0d", cancels_seen, aborts_seen);
 
+    // start three cycles after an offer on an idle port, cancel in the preamble cycle
+    timed_start(CLS_NEW, V_GOOD);
+    timed_start(CLS_NEW, V_LATE_OK);
+    timed_start(CLS_RETX, V_GOOD);
+    timed_start(CLS_ACK, V_GOOD);
+    begin
+      int cancels;
+      cancels = cancels_seen;
+      timed_start(CLS_NEW, V_BAD_EARLY);
+      if (cancels_seen != cancels + 1)
+        $fatal(1, "frame with a bad verdict at the grant not cancelled");
+    end
+    $display("idle port: start character 3 cycles after the offer");
+
     // vlan headers
     vlan_en = 1'b1;
+    @(posedge clk);
     offer_q[CLS_NEW].push_back(make_frame(CLS_NEW, 2, V_GOOD));
     offer_q[CLS_ACK].push_back(make_frame(CLS_ACK, 0, V_GOOD));
     offer_q[CLS_RETX].push_back(make_frame(CLS_RETX, 99, V_GOOD));
     wait_idle(4000);
     vlan_en = 1'b0;
+    @(posedge clk);
 
     // back-to-back minimum frames
     for (int i = 0; i < 60; i++) offer_q[CLS_ACK].push_back(make_frame(CLS_ACK, 0, V_GOOD));
@@ -640,6 +777,12 @@ module tb_gsk_mac_tx;
     checks++;
     quantum = '{12'd1500, 12'd1500, 12'd1500, 12'd1500};
 
+    // resends at line rate alone and beside new segments
+    line_rate('{CLS_RETX}, 40);
+    quantum[CLS_RETX] = 12'd3000;
+    line_rate('{CLS_NEW, CLS_RETX}, 60);
+    quantum = '{12'd1500, 12'd1500, 12'd1500, 12'd1500};
+
     // random classes and verdicts
     random_traffic(300, 1'b1);
     wait_idle(40000);
@@ -654,9 +797,14 @@ module tb_gsk_mac_tx;
     random_traffic(60, 1'b1);
     wait_idle(20000);
 
-`ifdef GSK_UNDERRUN_EXPECTED
-    begin
+    // underrun of a new segment, aborted and counted once
+    if ($test$plusargs("underrun")) begin
       frame_c f;
+      int underruns;
+      int aborts;
+      $assertoff(0, tb_gsk_mac_tx.dut.no_underrun);
+      underruns = stat_count[TST_UNDERRUN];
+      aborts = stat_count[TST_ABORTS];
       f = make_frame(CLS_NEW, 200, V_GOOD);
       f.stall_beat = 10;
       f.expect_abort = 1'b1;
@@ -664,8 +812,28 @@ module tb_gsk_mac_tx;
       offer_q[CLS_NEW].push_back(f);
       offer_q[CLS_NEW].push_back(make_frame(CLS_NEW, 30, V_GOOD));
       wait_idle(4000);
+      if (stat_count[TST_UNDERRUN] - underruns != 1 || stat_count[TST_ABORTS] - aborts != 1)
+        $fatal(
+            1,
+            "underrun counted %0d times, aborts %0d",
+            stat_count[TST_UNDERRUN] - underruns,
+            stat_count[TST_ABORTS] - aborts
+        );
+      checks++;
+      $display("underrun: aborted with ABORT_UNDERRUN and counted");
     end
-`endif
+
+    if (stat_count[TST_FRAMES] != starts_seen || stat_count[TST_ABORTS] != aborts_seen)
+      $fatal(
+          1,
+          "counters: %0d frames for %0d starts, %0d aborts for %0d",
+          stat_count[TST_FRAMES],
+          starts_seen,
+          stat_count[TST_ABORTS],
+          aborts_seen
+      );
+    if (!$test$plusargs("underrun") && stat_count[TST_UNDERRUN] != 0)
+      $fatal(1, "%0d underruns counted", stat_count[TST_UNDERRUN]);
 
     if (checks < 400 || frames_ok < 300)
       $fatal(1, "only %0d checks, %0d good frames", checks, frames_ok);
