@@ -15,6 +15,7 @@ module gsk_build_cfg
     // the template addressed by the request being served
     output tpl_t o_tpl,
     input  logic i_in_use,
+    input  logic i_held,
 
     output logic      o_tpl_req,
     output logic      o_tpl_we,
@@ -106,7 +107,7 @@ module gsk_build_cfg
   assign field = req_r.addr[3:2];
   assign row = req_r.addr[7:4];
   assign word = req_r.addr[3:2];
-  assign locked = enabled_r[tpl] || i_in_use;
+  assign locked = enabled_r[tpl] || i_in_use || i_held;
   assign o_tpl = tpl;
 
   function automatic logic slot_legal(input slot_t slot, input logic [TPL_LEN_W-1:0] len);
@@ -209,7 +210,7 @@ module gsk_build_cfg
           end else if (field == DESC_CTRL && req_r.write) begin
             if (!req_r.wdata[0]) begin
               enabled_r[tpl] <= 1'b0;
-            end else if (enabled_r[tpl]) begin
+            end else if (enabled_r[tpl] || i_held) begin
               o_cfg_rsp.err <= 1'b1;
               o_refused     <= 1'b1;
             end else begin
@@ -258,7 +259,7 @@ module gsk_build_cfg
               o_refused     <= 1'b1;
             end
           end else if (field == DESC_CTRL) begin
-            o_cfg_rsp.rdata <= {i_desc_rdata.base_sum, 14'd0, i_in_use, enabled_r[tpl]};
+            o_cfg_rsp.rdata <= {i_desc_rdata.base_sum, 14'd0, i_in_use || i_held, enabled_r[tpl]};
           end else if (!req_r.write) begin
             o_cfg_rsp.rdata <= field == DESC_SLOTS_HI ?
                 slot_word(i_desc_rdata.slot[2], i_desc_rdata.slot[3]) :

@@ -12,6 +12,7 @@ module gsk_order_build
     output cfg_rsp_t o_cfg_rsp,
 
     output tpl_info_t [NUM_TEMPLATES-1:0] o_tpl_info,
+    input  logic      [NUM_TEMPLATES-1:0] i_tpl_held,
 
     // per port, frames granted to the new-segment class
     input  tx_req_t [NUM_PORTS-1:0] i_tx_req,
@@ -228,6 +229,7 @@ module gsk_order_build
       .o_tpl_info     (o_tpl_info),
       .o_tpl          (cfg_tpl),
       .i_in_use       (cfg_in_use),
+      .i_held         (i_tpl_held[cfg_tpl]),
       .o_tpl_req      (cfg_tpl_req),
       .o_tpl_we       (cfg_tpl_we),
       .o_tpl_addr     (cfg_tpl_addr),

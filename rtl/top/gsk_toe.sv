@@ -107,6 +107,7 @@ module gsk_toe
 
   // scheduler and templates
   tpl_info_t      [NUM_TEMPLATES-1:0]                  tpl_info;
+  logic           [NUM_TEMPLATES-1:0]                  tpl_held;
   logic                                                tpl_cfg_valid;
   cfg_req_t                                            tpl_cfg_req;
   logic                                                tpl_cfg_done;
@@ -345,6 +346,9 @@ module gsk_toe
       .o_stat            (sched_stat)
   );
 
+  // the scheduler does not report held templates yet
+  assign tpl_held = '0;
+
   // order builder
   gsk_order_build u_build (
       .i_clk          (i_clk),
@@ -354,6 +358,7 @@ module gsk_toe
       .o_cfg_done     (tpl_cfg_done),
       .o_cfg_rsp      (tpl_cfg_rsp),
       .o_tpl_info     (tpl_info),
+      .i_tpl_held     (tpl_held),
       .i_tx_req       (tx_req),
       .i_grant_valid  (grant_valid),
       .i_grant        (grant),

@@ -13,6 +13,7 @@ module tb_gsk_order_build;
   logic                                           cfg_done;
   cfg_rsp_t                                       cfg_rsp;
   tpl_info_t [NUM_TEMPLATES-1:0]                  tpl_info;
+  logic      [NUM_TEMPLATES-1:0]                  tpl_held = '0;
   tx_req_t   [    NUM_PORTS-1:0]                  tx_req = '0;
   logic      [    NUM_PORTS-1:0]                  grant_valid = '0;
   grant_t    [    NUM_PORTS-1:0]                  grant = '0;
@@ -41,6 +42,7 @@ module tb_gsk_order_build;
       .o_cfg_done     (cfg_done),
       .o_cfg_rsp      (cfg_rsp),
       .o_tpl_info     (tpl_info),
+      .i_tpl_held     (tpl_held),
       .i_tx_req       (tx_req),
       .i_grant_valid  (grant_valid),
       .i_grant        (grant),
@@ -602,6 +604,32 @@ module tb_gsk_order_build;
     end
     drain(2000);
 
+    // a held template refuses byte, descriptor and enable writes, a disable still applies
+    begin
+      logic [31:0] word0;
+      word0 = {tpl_bytes[3][3], tpl_bytes[3][2], tpl_bytes[3][1], tpl_bytes[3][0]};
+      tpl_held[3] = 1'b1;
+      @(posedge clk);
+      cfg_write('h800c + 3 * 16, 32'd0, 1'b0);
+      cfg_read('h800c + 3 * 16, rdata);
+      if (rdata[1:0] != 2'b10) $fatal(1, "held template 3 not shown in use, status %h", rdata);
+      cfg_write(3 * 256, word0, 1'b1);
+      cfg_write('h8000 + 3 * 16, 32'(tpl_len[3]), 1'b1);
+      cfg_write('h800c + 3 * 16, 32'd1, 1'b1);
+      cfg_read('h800c + 3 * 16, rdata);
+      if (rdata[0] !== 1'b0) $fatal(1, "held template 3 enabled");
+      tpl_held[3] = 1'b0;
+      @(posedge clk);
+      cfg_write(3 * 256, word0, 1'b0);
+      cfg_write('h800c + 3 * 16, 32'd1, 1'b0);
+      cfg_read('h800c + 3 * 16, rdata);
+      if (rdata[1:0] != 2'b01) $fatal(1, "template 3 after release, status %h", rdata);
+      grant_order(0, 3, int'(tpl_info[3].slots));
+      @(posedge clk);
+      drain(2000);
+      checks++;
+    end
+
     // reset in mid-traffic, then an access and an order right after
     fork
       random_grants(30, 1'b1);
@@ -636,7 +664,7 @@ module tb_gsk_order_build;
     for (int w = 1; w <= 8; w++) if (widths_seen[w] == 0) $fatal(1, "width %0d never used", w);
     if (refused_pulses != refusals)
       $fatal(1, "%0d refusal pulses for %0d refusals", refused_pulses, refusals);
-    if (odd_offsets == 0 || default_used == 0 || !both_ports_seen || refusals != 12)
+    if (odd_offsets == 0 || default_used == 0 || !both_ports_seen || refusals != 15)
       $fatal(
           1,
           "coverage holes: odd %0d default %0d both %0d refusals %0d",
