@@ -19,6 +19,11 @@ module gsk_tcp_rx
     input logic     i_wnd_upd_valid,
     input wnd_upd_t i_wnd_upd,
 
+    input logic  i_halt_valid,
+    input sess_t i_halt,
+    input logic  i_release_valid,
+    input sess_t i_release,
+
     // to tcp transmit
     output logic                              o_ack_evt_valid,
     input  logic                              i_ack_evt_ready,
@@ -200,6 +205,10 @@ module gsk_tcp_rx
       .i_sess_cmd        (i_sess_cmd),
       .i_wnd_upd_valid   (i_wnd_upd_valid),
       .i_wnd_upd         (i_wnd_upd),
+      .i_halt_valid      (i_halt_valid),
+      .i_halt            (i_halt),
+      .i_release_valid   (i_release_valid),
+      .i_release         (i_release),
       .o_ack_evt_valid   (o_ack_evt_valid),
       .i_ack_evt_ready   (i_ack_evt_ready),
       .o_ack_evt         (o_ack_evt),

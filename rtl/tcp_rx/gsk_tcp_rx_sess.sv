@@ -19,6 +19,11 @@ module gsk_tcp_rx_sess
     input logic     i_wnd_upd_valid,
     input wnd_upd_t i_wnd_upd,
 
+    input logic  i_halt_valid,
+    input sess_t i_halt,
+    input logic  i_release_valid,
+    input sess_t i_release,
+
     output logic                              o_ack_evt_valid,
     input  logic                              i_ack_evt_ready,
     output ack_evt_t                          o_ack_evt,
@@ -55,7 +60,7 @@ module gsk_tcp_rx_sess
 
   typedef logic [WORDS_W-1:0] words_t;
 
-  // session table
+  // session table, flops for what is compared or exported in parallel
   logic           [NUM_SESSIONS-1:0]       valid_r;
   logic           [NUM_SESSIONS-1:0]       halted_r;
   logic           [NUM_SESSIONS-1:0]       port_r;
@@ -64,8 +69,25 @@ module gsk_tcp_rx_sess
   logic           [NUM_SESSIONS-1:0][15:0] remote_port_r;
   seq_t           [NUM_SESSIONS-1:0]       rcv_nxt_r;
   logic           [NUM_SESSIONS-1:0][15:0] rcv_wnd_r;
-  logic           [NUM_SESSIONS-1:0][ 3:0] rcv_wscale_r;
-  seq_t           [NUM_SESSIONS-1:0]       snd_nxt_r;
+
+  // snd_nxt shadow and window scale in RAM, read for the selected session
+  logic                                    install;
+  logic                                    snd_wr_en;
+  sess_t                                   snd_wr_addr;
+  seq_t                                    snd_wr_data;
+  logic                                    park_valid_r;
+  sess_t                                   park_session_r;
+  seq_t                                    park_snd_nxt_r;
+  logic                                    park_valid_nxt;
+  sess_t                                   park_session_nxt;
+  seq_t                                    park_snd_nxt_nxt;
+  seq_t                                    snd_rd_data;
+  logic           [             3:0]       wscale_rd_data;
+  logic                                    sel_fwd_write_r;
+  logic                                    sel_fwd_park_r;
+  seq_t                                    sel_fwd_write_data_r;
+  seq_t                                    sel_fwd_park_data_r;
+  seq_t                                    sel_snd_nxt;
 
   state_e                                  state_r;
   logic           [      PORT_W-1:0]       last_port_r;
@@ -84,7 +106,6 @@ module gsk_tcp_rx_sess
   sess_t                                   sel_index;
   seq_t                                    sel_rcv_nxt_r;
   logic           [            15:0]       sel_wnd_r;
-  logic           [             3:0]       sel_wscale_r;
   logic                                    sel_halted_r;
   seq_t                                    seq_end_r;
   seq_t                                    seq_end_fin_r;
@@ -167,8 +188,9 @@ module gsk_tcp_rx_sess
     o_desc_ready[pick_port] = state_r == ST_IDLE && pick_valid;
   end
 
-  // a session command between lookup and decision repeats the lookup
-  assign restart = i_sess_cmd_valid && state_r inside {ST_MATCH, ST_SELECT, ST_COMPARE, ST_DECIDE};
+  // a table change between lookup and decision repeats the lookup
+  assign restart = (i_sess_cmd_valid || i_halt_valid || i_release_valid)
+      && state_r inside {ST_MATCH, ST_SELECT, ST_COMPARE, ST_DECIDE};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -248,16 +270,18 @@ module gsk_tcp_rx_sess
       sel_r <= sel_index;
       sel_rcv_nxt_r <= '0;
       sel_wnd_r <= '0;
-      sel_wscale_r <= '0;
       sel_halted_r <= 1'b0;
       for (int session = 0; session < NUM_SESSIONS; session++) begin
         if (match_r[session]) begin
           sel_rcv_nxt_r <= rcv_nxt_r[session];
           sel_wnd_r <= rcv_wnd_r[session];
-          sel_wscale_r <= rcv_wscale_r[session];
           sel_halted_r <= halted_r[session];
         end
       end
+      sel_fwd_write_r <= snd_wr_en && snd_wr_addr == sel_index;
+      sel_fwd_write_data_r <= snd_wr_data;
+      sel_fwd_park_r <= park_valid_nxt && park_session_nxt == sel_index;
+      sel_fwd_park_data_r <= park_snd_nxt_nxt;
       seq_end_fin_r <= seq_end_r + 1'b1;
     end
   end
@@ -268,15 +292,19 @@ module gsk_tcp_rx_sess
   assign unused_send_state = ^{i_wnd_upd.snd_una, i_wnd_upd.snd_wnd, i_wnd_upd.una_moved};
   // verilator lint_on UNUSEDSIGNAL
 
+  // the RAM read of the select cycle misses the write of that cycle and a parked update
+  assign sel_snd_nxt = sel_fwd_park_r ? sel_fwd_park_data_r
+      : sel_fwd_write_r ? sel_fwd_write_data_r : snd_rd_data;
+
   always_ff @(posedge i_clk) begin
     if (state_r == ST_COMPARE) begin
-      table_ahead_r <= seq_lt(snd_nxt_r[sel_r], seg_r.ack);
+      table_ahead_r <= seq_lt(sel_snd_nxt, seg_r.ack);
       update_hit_r <= i_wnd_upd_valid && i_wnd_upd.session == sel_r;
       update_ahead_r <= seq_lt(i_wnd_upd.snd_nxt, seg_r.ack);
       diff_r <= seg_r.seq - sel_rcv_nxt_r;
       behind_r <= sel_rcv_nxt_r - seg_r.seq;
       end_at_r <= seq_end_r == sel_rcv_nxt_r;
-      wnd_scaled_r <= seq_t'(sel_wnd_r) << sel_wscale_r;
+      wnd_scaled_r <= seq_t'(sel_wnd_r) << wscale_rd_data;
     end
   end
 
@@ -420,6 +448,7 @@ module gsk_tcp_rx_sess
 
   // session table
   assign rcv_write = act_first_r && dec_rcv_write_r;
+  assign install   = i_sess_cmd_valid && i_sess_cmd.op == SCMD_INSTALL;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -431,38 +460,106 @@ module gsk_tcp_rx_sess
       remote_port_r <= '0;
       rcv_nxt_r <= '0;
       rcv_wnd_r <= '0;
-      rcv_wscale_r <= '0;
-      snd_nxt_r <= '0;
     end else begin
       if (act_first_r && dec_halt_r) begin
         halted_r[sel_r] <= 1'b1;
       end
+      if (i_halt_valid) begin
+        halted_r[i_halt] <= 1'b1;
+      end
       if (rcv_write) begin
         rcv_nxt_r[sel_r] <= dec_rcv_nxt_r;
       end
-      // An install in the same cycle overrides the update, which was sent before
-      // tcp transmit saw the install.
-      if (i_wnd_upd_valid) begin
-        snd_nxt_r[i_wnd_upd.session] <= i_wnd_upd.snd_nxt;
+
+      // a removed session stays installed until its release
+      if (i_release_valid) begin
+        valid_r[i_release] <= 1'b0;
       end
-      if (i_sess_cmd_valid) begin
+      if (install) begin
+        valid_r[i_sess_cmd.session] <= 1'b1;
         halted_r[i_sess_cmd.session] <= 1'b0;
-        if (i_sess_cmd.op == SCMD_INSTALL) begin
-          valid_r[i_sess_cmd.session] <= 1'b1;
-          port_r[i_sess_cmd.session] <= i_sess_cmd.cfg.port;
-          local_port_r[i_sess_cmd.session] <= i_sess_cmd.cfg.local_port;
-          remote_ip_r[i_sess_cmd.session] <= i_sess_cmd.cfg.remote_ip;
-          remote_port_r[i_sess_cmd.session] <= i_sess_cmd.cfg.remote_port;
-          rcv_nxt_r[i_sess_cmd.session] <= i_sess_cmd.cfg.rcv_nxt;
-          rcv_wnd_r[i_sess_cmd.session] <= i_sess_cmd.cfg.rcv_wnd_raw;
-          rcv_wscale_r[i_sess_cmd.session] <= i_sess_cmd.cfg.rcv_wscale;
-          snd_nxt_r[i_sess_cmd.session] <= i_sess_cmd.cfg.snd_nxt;
-        end else begin
-          valid_r[i_sess_cmd.session] <= 1'b0;
-        end
+        port_r[i_sess_cmd.session] <= i_sess_cmd.cfg.port;
+        local_port_r[i_sess_cmd.session] <= i_sess_cmd.cfg.local_port;
+        remote_ip_r[i_sess_cmd.session] <= i_sess_cmd.cfg.remote_ip;
+        remote_port_r[i_sess_cmd.session] <= i_sess_cmd.cfg.remote_port;
+        rcv_nxt_r[i_sess_cmd.session] <= i_sess_cmd.cfg.rcv_nxt;
+        rcv_wnd_r[i_sess_cmd.session] <= i_sess_cmd.cfg.rcv_wnd_raw;
       end
     end
   end
+
+  // One write port serves installs and updates. An install takes it, and an update of another
+  // session in that cycle is parked and written in the next cycle that has the port free, one
+  // cycle late behind any later update. An install drops an older update of its own session.
+  always_comb begin
+    snd_wr_en = 1'b0;
+    snd_wr_addr = park_session_r;
+    snd_wr_data = park_snd_nxt_r;
+    park_valid_nxt = park_valid_r;
+    park_session_nxt = park_session_r;
+    park_snd_nxt_nxt = park_snd_nxt_r;
+    if (install) begin
+      snd_wr_en   = 1'b1;
+      snd_wr_addr = i_sess_cmd.session;
+      snd_wr_data = i_sess_cmd.cfg.snd_nxt;
+      if (park_valid_r && park_session_r == i_sess_cmd.session) begin
+        park_valid_nxt = 1'b0;
+      end
+      if (i_wnd_upd_valid && i_wnd_upd.session != i_sess_cmd.session) begin
+        park_valid_nxt   = 1'b1;
+        park_session_nxt = i_wnd_upd.session;
+        park_snd_nxt_nxt = i_wnd_upd.snd_nxt;
+      end
+    end else if (park_valid_r) begin
+      snd_wr_en = 1'b1;
+      park_valid_nxt = i_wnd_upd_valid;
+      park_session_nxt = i_wnd_upd.session;
+      park_snd_nxt_nxt = i_wnd_upd.snd_nxt;
+    end else if (i_wnd_upd_valid) begin
+      snd_wr_en   = 1'b1;
+      snd_wr_addr = i_wnd_upd.session;
+      snd_wr_data = i_wnd_upd.snd_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_valid_r <= 1'b0;
+    end else begin
+      park_valid_r <= park_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    park_session_r <= park_session_nxt;
+    park_snd_nxt_r <= park_snd_nxt_nxt;
+  end
+
+  gsk_ram_1r1w #(
+      .DEPTH(NUM_SESSIONS),
+      .WIDTH(SEQ_W)
+  ) u_snd_nxt (
+      .i_clk    (i_clk),
+      .i_wr_en  (snd_wr_en),
+      .i_wr_addr(snd_wr_addr),
+      .i_wr_data(snd_wr_data),
+      .i_rd_en  (state_r == ST_SELECT),
+      .i_rd_addr(sel_index),
+      .o_rd_data(snd_rd_data)
+  );
+
+  gsk_ram_1r1w #(
+      .DEPTH(NUM_SESSIONS),
+      .WIDTH(4)
+  ) u_wscale (
+      .i_clk    (i_clk),
+      .i_wr_en  (install),
+      .i_wr_addr(i_sess_cmd.session),
+      .i_wr_data(i_sess_cmd.cfg.rcv_wscale),
+      .i_rd_en  (state_r == ST_SELECT),
+      .i_rd_addr(sel_index),
+      .o_rd_data(wscale_rd_data)
+  );
 
   assign o_rcv_nxt = rcv_nxt_r;
   assign o_rcv_wnd = rcv_wnd_r;
@@ -501,11 +598,22 @@ module gsk_tcp_rx_sess
   reservation_never_negative :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pay_push |-> reserved_r != '0);
 
-  snd_nxt_moves_only_by_update_or_install :
+  snd_nxt_written_only_by_update_or_install :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_wnd_upd_valid && !(i_sess_cmd_valid && i_sess_cmd.op == SCMD_INSTALL) |=> $stable(
-      snd_nxt_r
-  ));
+    snd_wr_en |-> install || park_valid_r || i_wnd_upd_valid);
+
+  park_holds_one_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    park_valid_r && !install |-> snd_wr_en && snd_wr_addr == park_session_r);
+
+  halted_session_gets_no_ack_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ack_evt_valid |-> !sel_halted_r);
+
+  released_session_not_matched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_release_valid && !install |=> !valid_r[$past(
+      i_release
+  )]);
 
   ack_ahead_moves_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

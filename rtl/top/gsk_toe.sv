@@ -141,6 +141,10 @@ module gsk_toe
   sess_state_t                                         sess_rd_state;
   block_cnt_t     [    NUM_PORTS-1:0]                  free_blocks;
   block_cnt_t     [ NUM_SESSIONS-1:0]                  sess_blocks;
+  logic                                                halt_valid;
+  sess_t                                               halt;
+  logic                                                release_valid;
+  sess_t                                               release_session;
 
   // host receive sources
   logic           [    NUM_PORTS-1:0]                  port_raw_valid;
@@ -453,6 +457,12 @@ module gsk_toe
       .o_stat          (retx_stat)
   );
 
+  // the retransmit manager does not report halts and releases yet
+  assign halt_valid = 1'b0;
+  assign halt = '0;
+  assign release_valid = 1'b0;
+  assign release_session = '0;
+
   // tcp receive
   gsk_tcp_rx u_tcp_rx (
       .i_clk             (i_clk),
@@ -467,6 +477,10 @@ module gsk_toe
       .i_sess_cmd        (sess_cmd),
       .i_wnd_upd_valid   (wnd_upd_valid),
       .i_wnd_upd         (wnd_upd),
+      .i_halt_valid      (halt_valid),
+      .i_halt            (halt),
+      .i_release_valid   (release_valid),
+      .i_release         (release_session),
       .o_ack_evt_valid   (ack_evt_valid),
       .i_ack_evt_ready   (ack_evt_ready),
       .o_ack_evt         (ack_evt),

@@ -81,6 +81,10 @@ module tb_gsk_tcp_rx;
   sess_cmd_t i_sess_cmd;
   logic i_wnd_upd_valid;
   wnd_upd_t i_wnd_upd;
+  logic i_halt_valid = 1'b0;
+  sess_t i_halt = '0;
+  logic i_release_valid = 1'b0;
+  sess_t i_release = '0;
   logic o_ack_evt_valid;
   logic i_ack_evt_ready;
   ack_evt_t o_ack_evt;
@@ -116,6 +120,10 @@ module tb_gsk_tcp_rx;
       .i_sess_cmd        (i_sess_cmd),
       .i_wnd_upd_valid   (i_wnd_upd_valid),
       .i_wnd_upd         (i_wnd_upd),
+      .i_halt_valid      (i_halt_valid),
+      .i_halt            (i_halt),
+      .i_release_valid   (i_release_valid),
+      .i_release         (i_release),
       .o_ack_evt_valid   (o_ack_evt_valid),
       .i_ack_evt_ready   (i_ack_evt_ready),
       .o_ack_evt         (o_ack_evt),
@@ -719,6 +727,7 @@ module tb_gsk_tcp_rx;
     end
   end
 
+  // a removed session keeps receiving until its release
   task automatic remove(int session);
     @(negedge i_clk);
     i_sess_cmd_valid = 1'b1;
@@ -727,7 +736,46 @@ module tb_gsk_tcp_rx;
     i_sess_cmd.session = sess_t'(session);
     @(negedge i_clk);
     i_sess_cmd_valid = 1'b0;
+  endtask
+
+  task automatic release_session(int session);
+    @(negedge i_clk);
+    i_release_valid = 1'b1;
+    i_release = sess_t'(session);
+    @(negedge i_clk);
+    i_release_valid = 1'b0;
     model[session].installed = 1'b0;
+  endtask
+
+  task automatic halt_session(int session);
+    @(negedge i_clk);
+    i_halt_valid = 1'b1;
+    i_halt = sess_t'(session);
+    @(negedge i_clk);
+    i_halt_valid = 1'b0;
+    model[session].halted = 1'b1;
+  endtask
+
+  // an install that meets an update of another session in its cycle
+  task automatic install_beside_update(int session, int port, seq_t rcv_nxt, seq_t snd_nxt,
+                                       int other, seq_t other_nxt);
+    fork
+      install(session, port, rcv_nxt, snd_nxt);
+      begin
+        @(negedge i_clk);
+        i_wnd_upd_valid = 1'b1;
+        i_wnd_upd = '{
+            session: sess_t'(other),
+            snd_una: other_nxt - 32'd10,
+            snd_wnd: 32'd65535,
+            snd_nxt: other_nxt,
+            una_moved: 1'b0
+        };
+        @(negedge i_clk);
+        i_wnd_upd_valid = 1'b0;
+      end
+    join
+    model[other].snd_nxt = other_nxt;
   endtask
 
   // output bytes still owed by a port, which bounds what its buffer holds
@@ -980,6 +1028,34 @@ module tb_gsk_tcp_rx;
     send(spec);
     drain("update during install");
 
+    // an update of session 5 parked behind the install of session 6
+    install_beside_update(6, 0, model[6].rcv_nxt, model[6].snd_nxt, 5, model[5].snd_nxt + 3000);
+    spec = base_spec(5);
+    spec.ack = model[5].snd_nxt;
+    spec.payload = random_bytes(8);
+    send(spec);
+    drain("parked update, ack at snd_nxt");
+    spec = base_spec(5);
+    spec.ack = model[5].snd_nxt + 1;
+    spec.payload = random_bytes(8);
+    send(spec);
+    drain("parked update, ack ahead");
+    spec = base_spec(6);
+    spec.payload = random_bytes(8);
+    send(spec);
+    drain("install beside an update");
+
+    // a halted session drops its segments like one closed by RST
+    halt_session(7);
+    for (int index = 0; index < 3; index++) begin
+      spec = base_spec(7);
+      spec.payload = random_bytes(16);
+      spec.flags = index == 2 ? 8'(1 << TCP_ACK | 1 << TCP_FIN) : 8'(1 << TCP_ACK);
+      send(spec);
+    end
+    drain("halted");
+    install(7, model[7].port, model[7].rcv_nxt, model[7].snd_nxt);
+
     // stalled host, the receive buffer fills and refuses frames
     host_stall = 1'b1;
     for (int index = 0; index < 6; index++) begin
@@ -1073,12 +1149,17 @@ module tb_gsk_tcp_rx;
     end
     fixed_space = -1;
 
-    // removed session goes raw, reinstall resumes
+    // a removed session receives until its release, then goes raw, reinstall resumes
     remove(2);
     spec = base_spec(2);
     spec.payload = random_bytes(20);
     send(spec);
     drain("removed");
+    release_session(2);
+    spec = base_spec(2);
+    spec.payload = random_bytes(20);
+    send(spec);
+    drain("released");
     install(2, 0, 32'h7000_0000, 32'h1234_5678);
     spec = base_spec(2);
     spec.payload = random_bytes(20);
