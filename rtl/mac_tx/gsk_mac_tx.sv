@@ -161,7 +161,9 @@ module gsk_mac_tx
       vlan_r    <= i_vlan_en;
       quantum_r <= i_quantum;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        hdr_len_r[c] <= tx_class_e'(c) == CLS_RAW ? '0 : frame_len_t'(i_vlan_en ? HDR_VLAN_BYTES : HDR_BYTES);
+        frame_len_t header;
+        header = frame_len_t'(i_vlan_en ? HDR_VLAN_BYTES : HDR_BYTES);
+        hdr_len_r[c] <= tx_class_e'(c) == CLS_RAW ? '0 : header;
       end
     end
   end

@@ -602,6 +602,11 @@ module gsk_tcp_rx_sess
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     snd_wr_en |-> install || park_valid_r || i_wnd_upd_valid);
 
+  park_never_overrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    install && park_valid_r && park_session_r != i_sess_cmd.session
+      |-> !(i_wnd_upd_valid && i_wnd_upd.session != i_sess_cmd.session));
+
   park_holds_one_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     park_valid_r && !install |-> snd_wr_en && snd_wr_addr == park_session_r);
