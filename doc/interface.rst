@@ -636,6 +636,11 @@ sequence number.
      - 3
      - reserved, never given (a removal waits for the frame on the wire)
 
+An underrun can abort a frame of any class, and it is counted in
+``TST_UNDERRUN`` of the port. An order aborted by an underrun is reported
+with ``REC_ABORT`` and rolled back like an order aborted by its verdict. A
+correct block never underruns, so the count is a fault indication.
+
 TCP sessions
 ------------
 
@@ -1741,7 +1746,11 @@ share of first copies that took the exact-table path.
      - raw host frames sent
    * - 6
      - ``TST_ABORTS``
-     - frames aborted
+     - frames aborted on the wire (a cancelled frame never started)
+   * - 7
+     - ``TST_UNDERRUN``
+     - frames aborted with ``ABORT_UNDERRUN``, also counted in
+       ``TST_ABORTS``
 
 .. list-table:: Host stream counters
    :header-rows: 1

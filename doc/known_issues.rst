@@ -15,13 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``xfail: tm_latency``
-     - The idle-port latency from the last trigger field byte to the order's
-       start character is 19 cycles against the target of 12 (``make test``,
-       measured with speculation enabled). The units add registers beyond the
-       seven-stage budget: feed receive to the fields event, the dedup status
-       update, three cycles from a ready head to the offer, and a MAC that
-       starts a frame only once its first payload beat is valid.
    * - ``xfail: tc_withheld_ack``
      - The retransmit counter ``BST_CAP_HIT`` stays at zero while a session
        waits at its block cap. The scheduler enforces the cap from the
@@ -104,12 +97,12 @@ Weaknesses
        draining reports for good overflows the dedup front's four-deep
        overload queue, which an assertion flags.
    * - Flop arrays over 4,096 bits
-     - The dedup entry status (5,440 bits), the TCP receive session table
-       (about 4,200 bits) and the host counters (4,640 bits) are flops,
-       because every bit is read or stepped in parallel.
+     - The dedup entry status (5,440 bits), the match fields of the TCP
+       receive session table (4,224 bits) and the host counters (4,640 bits)
+       are flops, because every bit is read or stepped in parallel.
    * - Out-of-range reads
-     - Elaboration warns that indexed reads in feed receive, MAC transmit,
-       the scheduler and the host interface can pass the end of arrays that
+     - Elaboration warns that indexed reads in feed receive, the scheduler
+       and the host interface can pass the end of arrays that
        are not a power of two deep. The indices stay in range in every test.
    * - Macro models
      - The wrappers' simulation models hold read data between reads. The
@@ -133,8 +126,21 @@ Weaknesses
        never granted.
    * - Template in use
      - A template counts as in use from the grant of an order to its last
-       payload read. An order that is offered but not yet granted does not
-       hold it.
+       payload read, and while the scheduler holds it (``i_tpl_held``). The
+       net ``tpl_held`` of ``gsk_toe`` is tied to zero until the scheduler
+       drives it, so an order that is offered but not yet granted does not
+       hold its template.
+   * - Halt and release in TCP receive
+     - The nets ``halt_valid`` and ``release_valid`` of ``gsk_toe`` are tied
+       to zero until the retransmit manager drives them. A removed session
+       therefore stays installed in TCP receive, and keeps receiving, until
+       it is installed again.
+   * - Parked ``snd_nxt`` update
+     - The ``snd_nxt`` RAM of TCP receive parks an update that meets an
+       install of another session. If a second install meets both a parked
+       update and a new one, the parked update is lost, which the assertion
+       ``park_never_overrun`` flags. That needs updates in every cycle
+       between two installs.
    * - Arrival cycle
      - The dedup front stamps ``arrival_cyc`` from its own cycle counter,
        started by the same reset as the host interface's counter.

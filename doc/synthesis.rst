@@ -112,12 +112,28 @@ its report path (+76, 36 cells) and the scheduler's ready bits into its
 in-flight count (+128, 41 cells). The margin is small, so placement may still
 open these paths, and the layout run has not been made.
 
-The unit runs by ``make synth-UNIT`` after the pipelining of the builder,
-feed receive, TCP receive, TCP transmit and scheduler gave these worst
-slacks for the units alone: feed receive +751, order builder +700, TCP
-receive +725, TCP transmit +572 and trigger scheduler +136. The other units
-are as first synthesized: dedup front +139, exact table +1,225, retransmit
-manager +189, MAC transmit +256, host interface +168.
+The unit runs by ``make synth-UNIT`` after the pipelining of feed receive,
+TCP transmit and the scheduler gave these worst slacks for the units alone:
+feed receive +751, TCP transmit +572 and trigger scheduler +136. The other
+units are as first synthesized: dedup front +139, exact table +1,225,
+retransmit manager +189, host interface +168.
+
+The order builder, TCP receive and MAC transmit were synthesized again from
+the current RTL, each with a target of at least +320 ps alone.
+
+==============  =====================  ======  ======  ===========
+Unit            Make target            Cells   Macros  Worst slack
+==============  =====================  ======  ======  ===========
+order builder   ``make synth-build``   37,028  11      +700
+TCP receive     ``make synth-tcp_rx``  77,898  16      +805
+MAC transmit    ``make synth-mac_tx``  2,703   0       +728
+==============  =====================  ======  ======  ===========
+
+The worst path of MAC transmit runs from a class length input, which
+arrives at 960 ps in the unit run, through the deficit compare and the
+round-robin choice into a class deficit. The worst path of TCP receive runs
+from the ``LOCAL_MAC`` input to a counter pulse output, and that of the
+order builder from the patch field input into the payload sum.
 
 In ``gsk_retx`` the data RAM of each order port (``u_data_ram``, 4,096 x
 256 bits) is written but never read, so synthesis removes its 32

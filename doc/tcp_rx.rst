@@ -56,9 +56,64 @@ action. It takes at least six cycles per frame:
        accepted once, and writes ``rcv_nxt``
 
 At line rate two minimum frames arrive every 21 cycles, so the stage has
-room to spare. A session command (install or remove) that arrives during the
+room to spare. A session command, halt or release that arrives during the
 match, select, compare or decide steps restarts the frame at the match step,
 so a decision is never made on a stale table entry.
+
+Session table
+-------------
+
+Fields that are compared or exported for all 64 sessions at once are kept in
+flip-flops. The others are read for the selected session only and sit in
+1R1W RAMs behind ``gsk_ram_1r1w``, read in the select step with the address
+of the matching session.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Field
+     - Bits
+     - Storage and reason
+   * - installed, port, local port, remote address, remote port
+     - 4,224
+     - flip-flops, compared with every segment for all sessions in the
+       match step
+   * - ``rcv_nxt``
+     - 2,048
+     - flip-flops, exported as ``o_rcv_nxt``, which TCP transmit compares
+       with its last ACK for every session in each cycle
+   * - receive window
+     - 1,024
+     - flip-flops, exported as ``o_rcv_wnd`` and read by both header
+       pipelines of TCP transmit in the same cycle
+   * - halted
+     - 64
+     - flip-flops, set by a decision and by ``i_halt_valid`` and cleared by
+       an install, which can fall in the same cycle for different sessions
+   * - shadow of ``snd_nxt``
+     - 2,048
+     - 64 x 32 RAM
+   * - receive window scale
+     - 256
+     - 64 x 4 RAM, written at install
+
+The ``snd_nxt`` RAM has one write port for installs and updates. An install
+takes it, and an update of another session in the same cycle is parked in a
+register and written in the next cycle, while a newer update waits behind
+it in the same way. The select step forwards the write of its own cycle and
+the parked update, because the RAM read of that cycle sees neither.
+
+Halt and release
+----------------
+
+``i_halt_valid`` marks a session halted. From the next cycle its segments
+are dropped without an ACK event, as after a SYN or RST. A remove command does
+not uninstall the session. The session keeps receiving, so ACK processing
+goes on while its data drains, and it is uninstalled by
+``i_release_valid`` once the retransmit manager has finished the removal.
+Frames for it then go to the host as raw frames. An install clears the
+halted mark.
 
 Drop rules
 ----------
@@ -79,7 +134,7 @@ first matching row applies.
    * - not TCP
      - forwarded raw to the host
      - ``RST_NOT_TCP``
-   * - session halted by an earlier SYN or RST
+   * - session halted by an earlier SYN or RST, or by ``i_halt_valid``
      - dropped
      - none
    * - RST with its sequence in [``rcv_nxt``, ``rcv_nxt`` + window)
@@ -190,8 +245,10 @@ The testbench ``dv/unit/tcp_rx/tb_gsk_tcp_rx.sv`` drives both ports at the
 XGMII level and checks every output against a transaction-level model of the
 drop rules. It runs in-order, trimmed, out-of-order and duplicate segments,
 TCP options, raw and foreign frames, bad FCS and checksums, FIN, SYN and RST
-inside and outside the window, a full payload FIFO, remove and reinstall, VLAN
-tags, and a stalled host that fills the receive buffer. Acknowledgments are
+inside and outside the window, a full payload FIFO, remove, release and
+reinstall, a halted session, an update of one session parked behind the
+install of another, VLAN tags, and a stalled host that fills the receive
+buffer. Acknowledgments are
 checked equal to ``snd_nxt``, above it and around the sequence wrap, with an
 update in the install cycle, and with an update swept across the compare
 step. Random traffic runs with backpressure on every handshake and with

@@ -158,10 +158,12 @@ retransmit manager, host interface) are ``valid``/``ready`` beats of 4 bytes,
 the first byte in lane 0 and ``keep`` on the last beat. The header is 54 bytes,
 or 58 with a VLAN tag, so its last beat carries two bytes; the MAC shifts the
 payload to follow it. A raw host frame is one stream from the destination
-address to the end of the payload, without FCS. The MAC starts a frame only
-when its header beat and its first payload beat are valid. From then on both
-sources deliver one beat a cycle. A source that runs dry makes the MAC abort
-the frame with ``ABORT_UNDERRUN``, which an assertion also flags.
+address to the end of the payload, without FCS. The MAC starts a frame with
+a header on its grant alone and takes header beat 0 two cycles after the
+grant. The first payload beat is due 13 beats later (14 with a tag). A raw
+frame starts once its first beat is valid. From then on both sources deliver
+one beat a cycle. A source that runs dry makes the MAC abort the frame with
+``ABORT_UNDERRUN`` and count ``TST_UNDERRUN``, and an assertion flags it.
 
 ``o_wire_vrd`` gives the verdict of the oldest granted new segment that has
 not ended. A host segment is always known and good. The MAC never sends the

@@ -1,0 +1,122 @@
+MAC transmit
+============
+
+``gsk_mac_tx`` drives one order port. It grants the next frame among four
+classes, assembles the frame from the header stream of TCP transmit and the
+payload stream of the frame's class, and encodes it on XGMII with the
+preamble, padding, FCS and the inter-frame gap. There is one instance per
+port (parameter ``PORT``).
+
+Arbitration
+-----------
+
+The classes are served by deficit round robin in ``tx_class_e`` order. All
+four classes are tried in the same cycle, starting at the class that the
+round-robin pointer rests on, and the first one whose credit covers its
+frame is picked. A class that is passed over with a frame waiting keeps the
+quantum of that visit, and a class with nothing waiting loses its deficit.
+The pick is combinational in the offer cycle and ``o_grant_valid`` is its
+register, so a grant follows an offer on an idle port by one cycle whatever
+class the pointer rests on.
+
+The frame length that a class pays is ``max(60, header + len)`` plus the FCS,
+where the header is 54 bytes (58 with a tag) for the new, retransmit and ACK
+classes and 0 for raw frames. The credit less the header and the credit less
+60 are both formed from registers, so the late length input passes through
+one comparator only. ``i_quantum`` and ``i_vlan_en`` are registered in the
+unit and apply to frames granted from the next cycle on.
+
+At most two granted frames are held: the one on the wire and the next. The
+next frame is granted while the current one is on the wire, and its record
+is written in the grant cycle from the offer, which its owner holds unchanged
+in that cycle.
+
+Frame start
+-----------
+
+A frame with a header starts on its grant alone. The start word is decided in
+the grant cycle, held in the encoder's word register in the next cycle, and
+driven on TXD in the cycle after that. On an idle port the start character is
+therefore on TXD three cycles after the offer. A raw frame has no header to
+cover the latency of the host interface, so it starts once its first beat is
+valid. Back-to-back frames start at the end of the gap.
+
+.. list-table:: Deadlines of the sources, counted from the grant cycle
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Beat
+     - Untagged
+     - Tagged
+   * - header beat 0 (taken while the start character is on TXD)
+     - 2
+     - 2
+   * - payload beat 0
+     - 15
+     - 16
+   * - every later beat of either stream
+     - one cycle after the previous one
+     - one cycle after the previous one
+
+Verdict, cancel and abort
+-------------------------
+
+``i_wire_vrd`` follows grants and done pulses by one cycle, so for a frame
+granted on an idle port it becomes the frame's own verdict in the cycle after
+the start decision. In that cycle the start word is still in the encoder. A
+verdict that is known bad then, or earlier, cancels the frame. The start word
+is replaced by idle, ``o_tx_start`` does not pulse, and both streams are
+drained. Nothing of the frame reaches TXD. A verdict that turns bad later, or
+that is not known good when the FCS is due, aborts the frame with the error
+word, the complemented FCS and a terminate, as the interface specification
+describes. The deficit idle count moves only when a frame actually follows
+at the shortest gap, so a cancelled start leaves it unchanged.
+
+Underrun
+--------
+
+Once a frame has started, its header and payload sources must each deliver
+one beat a cycle. A missing beat aborts the frame with ``ABORT_UNDERRUN`` and
+counts ``TST_UNDERRUN``. An order that underruns is rolled back like any
+other aborted order and reported with ``REC_ABORT``. The assertion
+``no_underrun`` flags every underrun, because a correct neighbour never
+causes one. The underrun test turns that assertion off with ``$assertoff``.
+
+Verification
+------------
+
+The testbench ``dv/unit/mac_tx/tb_gsk_mac_tx.sv`` drives the four class
+offers and the three streams and decodes TXD with a reference CRC. Every
+frame's bytes, FCS, abort word and done pulse are checked. The header source
+presents beat 0 at the latest two cycles after the grant. The checks include
+the following:
+
+- grant one cycle and start character three cycles after an offer on an idle
+  port for the new, retransmit and ACK classes, with header beat 0 taken in
+  the start cycle,
+- a verdict that is bad at the grant of a frame on an idle port cancels it
+  with nothing on TXD,
+- 60 back-to-back minimum frames 21 cycles apart, and 24 maximum frames at
+  line rate with a mean gap of 12 bytes,
+- 40 back-to-back retransmissions, then 60 retransmissions beside 60 new
+  segments with quanta of 3,000 and 1,500, each run with every gap between
+  9 and 15 bytes, a mean gap within 3 bytes of 12, exactly the cycles that the
+  bytes need, and shares within 0.05 of the quanta while both classes wait,
+- class shares with all four classes waiting, random classes and verdicts,
+  and a reset in mid-traffic,
+- ``TST_FRAMES`` equal to the started frames, ``TST_ABORTS`` to the aborted
+  ones and ``TST_UNDERRUN`` zero,
+- with ``+underrun``, a payload source that stalls for 6 cycles inside a
+  frame, which must abort with ``ABORT_UNDERRUN`` and count once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Run
+   * - ``mac_tx_unit``, ``mac_tx_unit_seed2``
+     - simulator, default seed and seed 2
+   * - ``mac_tx_unit_vl``
+     - the same under Verilator
+   * - ``mac_tx_underrun``, ``mac_tx_underrun_vl``
+     - with ``+underrun``, simulator and Verilator
