@@ -101,9 +101,10 @@ Weaknesses
        receive session table (4,224 bits) and the host counters (4,640 bits)
        are flops, because every bit is read or stepped in parallel.
    * - Out-of-range reads
-     - Elaboration warns that indexed reads in feed receive, the scheduler
-       and the host interface can pass the end of arrays that
-       are not a power of two deep. The indices stay in range in every test.
+     - Elaboration of ``gsk_toe`` warns that indexed reads in feed receive,
+       the dedup front, the scheduler, the host interface and the three-deep
+       prefetch FIFO (``gsk_fifo``) can pass the end of arrays that are not a
+       power of two deep. The indices stay in range in every test.
    * - Macro models
      - The wrappers' simulation models hold read data between reads. The
        platform's models give X while disabled, so the wrappers rely on a
