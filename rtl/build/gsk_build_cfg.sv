@@ -210,7 +210,7 @@ module gsk_build_cfg
           end else if (field == DESC_CTRL && req_r.write) begin
             if (!req_r.wdata[0]) begin
               enabled_r[tpl] <= 1'b0;
-            end else if (enabled_r[tpl] || i_held) begin
+            end else if (enabled_r[tpl] || i_in_use || i_held) begin
               o_cfg_rsp.err <= 1'b1;
               o_refused     <= 1'b1;
             end else begin

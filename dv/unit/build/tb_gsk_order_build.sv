@@ -548,6 +548,7 @@ module tb_gsk_order_build;
       $fatal(1, "template 6 should be in use and disabled, status %h", rdata);
     cfg_write(6 * 256 + 8, 32'h0, 1'b1);
     cfg_write('h8008 + 6 * 16, 32'h0, 1'b1);
+    cfg_write('h800c + 6 * 16, 32'd1, 1'b1);
     ready_percent = 100;
     drain(2000);
     tpl_bytes[6][8] = 8'h5a;
@@ -664,7 +665,7 @@ module tb_gsk_order_build;
     for (int w = 1; w <= 8; w++) if (widths_seen[w] == 0) $fatal(1, "width %0d never used", w);
     if (refused_pulses != refusals)
       $fatal(1, "%0d refusal pulses for %0d refusals", refused_pulses, refusals);
-    if (odd_offsets == 0 || default_used == 0 || !both_ports_seen || refusals != 15)
+    if (odd_offsets == 0 || default_used == 0 || !both_ports_seen || refusals != 16)
       $fatal(
           1,
           "coverage holes: odd %0d default %0d both %0d refusals %0d",
