@@ -1853,7 +1853,7 @@ answers SLVERR and changes nothing.
 Enabling computes the template's base sum, the one's-complement sum of its
 payload with the enabled slots' bytes taken as zero, and the write answers
 when the template is ready. The enable is refused with SLVERR when the
-template is already enabled, when the length is 0 or above 256, when an
+template is already enabled or in use, when the length is 0 or above 256, when an
 enabled slot has a width of 0 or above 8, ends past the length, or overlaps
 another enabled slot, or when the enabled slots are not slots 0 to ``n - 1``.
 Disabling takes effect at once. A trigger that reaches the head of its
