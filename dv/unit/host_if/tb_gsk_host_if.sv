@@ -320,7 +320,7 @@ module tb_gsk_host_if;
       'h980,
       'hA00
   };
-  int counter_size[13] = '{20, 20, 15, 5, 11, 3, 7, 4, 17, 17, 7, 7, 9};
+  int counter_size[13] = '{20, 20, 15, 5, 11, 3, 7, 4, 17, 17, 8, 8, 9};
   localparam int HOST_BLOCK = 12;
 
   // host stream counters
@@ -354,8 +354,8 @@ module tb_gsk_host_if;
       'h790,
       'h844,
       'h8C4,
-      'h91C,
-      'h99C,
+      'h920,
+      'h9A0,
       'hA24,
       'hA80,
       'h0FFC,
