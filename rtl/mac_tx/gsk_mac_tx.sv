@@ -562,8 +562,13 @@ module gsk_mac_tx
     o_grant_valid && count_r == 2'd1 && !started_r && hold_r <= 2'd1 && gap_r == '0
       && o_grant.class_id != CLS_RAW |-> begin_frame);
 
-  verdict_checked_before_pins :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) begin_frame |=> state_r == A_PRE);
+  start_on_pins_unless_killed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    begin_frame ##1 !kill |=> o_tx_start && o_txd[7:0] == XGMII_START);
+
+  killed_start_not_on_pins :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    kill |=> !o_tx_start && o_txc == '1 && o_txd == {4{XGMII_IDLE}});
 
   gap_at_least_nine :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) end_wire |-> ##1 !begin_frame [* 2]);
