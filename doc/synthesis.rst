@@ -124,7 +124,7 @@ the current RTL, each with a target of at least +320 ps alone.
 ==============  =====================  ======  ======  ===========
 Unit            Make target            Cells   Macros  Worst slack
 ==============  =====================  ======  ======  ===========
-order builder   ``make synth-build``   37,028  11      +700
+order builder   ``make synth-build``   37,093  11      +696
 TCP receive     ``make synth-tcp_rx``  77,898  16      +805
 MAC transmit    ``make synth-mac_tx``  2,703   0       +728
 ==============  =====================  ======  ======  ===========
