@@ -638,6 +638,11 @@ sequence number.
      - 3
      - reserved, never given (a removal waits for the frame on the wire)
 
+An underrun can abort a frame of any class, and it is counted in
+``TST_UNDERRUN`` of the port. An order aborted by an underrun is reported
+with ``REC_ABORT`` and rolled back like an order aborted by its verdict. A
+correct block never underruns, so the count is a fault indication.
+
 TCP sessions
 ------------
 
@@ -1765,7 +1770,11 @@ share of first copies that took the exact-table path.
      - raw host frames sent
    * - 6
      - ``TST_ABORTS``
-     - frames aborted
+     - frames aborted on the wire (a cancelled frame never started)
+   * - 7
+     - ``TST_UNDERRUN``
+     - frames aborted with ``ABORT_UNDERRUN``, also counted in
+       ``TST_ABORTS``
 
 .. list-table:: Host stream counters
    :header-rows: 1
@@ -1868,7 +1877,7 @@ answers SLVERR and changes nothing.
 Enabling computes the template's base sum, the one's-complement sum of its
 payload with the enabled slots' bytes taken as zero, and the write answers
 when the template is ready. The enable is refused with SLVERR when the
-template is already enabled, when the length is 0 or above 256, when an
+template is already enabled or in use, when the length is 0 or above 256, when an
 enabled slot has a width of 0 or above 8, ends past the length, or overlaps
 another enabled slot, or when the enabled slots are not slots 0 to ``n - 1``.
 Disabling takes effect at once. A trigger that reaches the head of its
