@@ -25,6 +25,11 @@ module gsk_retx
     input logic     i_dupack_valid,
     input sess_t    i_dupack,
 
+    // scheduler window state and receive halts
+    input logic      [NUM_SESSIONS-1:0] i_wnd_blocked,
+    input logic                         i_rx_evt_valid,
+    input sess_evt_t                    i_rx_evt,
+
     // per port retransmit class
     output logic     [NUM_PORTS-1:0] o_rtx_req_valid,
     output rtx_req_t [NUM_PORTS-1:0] o_rtx_req,
@@ -38,6 +43,17 @@ module gsk_retx
     output logic      o_sess_evt_valid,
     input  logic      i_sess_evt_ready,
     output sess_evt_t o_sess_evt,
+
+    output logic  o_probe_valid,
+    output sess_t o_probe,
+    output logic  o_halt_valid,
+    output sess_t o_halt,
+    output logic  o_release_valid,
+    output sess_t o_release,
+
+    output logic       o_hoff_valid,
+    input  logic       i_hoff_ready,
+    output hoff_beat_t o_hoff,
 
     output logic o_init_done,
 
@@ -59,6 +75,11 @@ module gsk_retx
 
   logic        [   NUM_PORTS-1:0]                   grant_new;
   logic        [   NUM_PORTS-1:0]                   beat_valid;
+  logic        [   NUM_PORTS-1:0][            31:0] beat_data;
+  logic        [   NUM_PORTS-1:0]                   beat_last;
+  logic        [   NUM_PORTS-1:0]                   reserve_d_r;
+  sess_t       [   NUM_PORTS-1:0]                   reserve_session_d_r;
+  block_cnt_t  [NUM_SESSIONS-1:0]                   sess_blocks_base;
   logic        [   NUM_PORTS-1:0]                   done_new;
   logic        [   NUM_PORTS-1:0]                   done_aborted;
   logic        [   NUM_PORTS-1:0]                   reserve_valid;
@@ -74,6 +95,55 @@ module gsk_retx
   logic        [   NUM_PORTS-1:0]                   seg_freed;
   logic        [   NUM_PORTS-1:0]                   seg_rolled_back;
   logic        [   NUM_PORTS-1:0]                   cap_hit;
+
+  logic        [NUM_SESSIONS-1:0]                   installed_r;
+  logic        [NUM_SESSIONS-1:0]                   halted_r;
+  seq_t        [NUM_SESSIONS-1:0]                   snd_nxt_r;
+  seq_t        [NUM_SESSIONS-1:0]                   tail_end_r;
+  logic        [NUM_SESSIONS-1:0][             1:0] dupack_count_r;
+  logic        [NUM_SESSIONS-1:0]                   rto_pend_r;
+  logic        [NUM_SESSIONS-1:0]                   fast_pend_r;
+  logic        [NUM_SESSIONS-1:0]                   halt_evt_pend_r;
+  logic        [NUM_SESSIONS-1:0]                   active;
+  logic        [NUM_SESSIONS-1:0]                   hoff_req;
+  logic        [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_sessions;
+  logic        [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_busy;
+  logic        [NUM_SESSIONS-1:0]                   rtx_busy;
+  logic        [   NUM_PORTS-1:0]                   commit_valid;
+  sess_t       [   NUM_PORTS-1:0]                   commit_session;
+  seq_t        [   NUM_PORTS-1:0]                   commit_seq_end;
+  logic        [   NUM_PORTS-1:0]                   job_take;
+  sess_t       [   NUM_PORTS-1:0]                   job_session;
+  rd_kind_e    [   NUM_PORTS-1:0]                   job_kind;
+  logic        [   NUM_PORTS-1:0]                   hoff_done;
+  sess_t       [   NUM_PORTS-1:0]                   hoff_done_session;
+  logic        [   NUM_PORTS-1:0]                   rtx_grant;
+  logic        [   NUM_PORTS-1:0]                   rtx_done;
+  logic        [   NUM_PORTS-1:0]                   port_hoff_valid;
+  logic        [   NUM_PORTS-1:0]                   port_hoff_ready;
+  hoff_beat_t  [   NUM_PORTS-1:0]                   port_hoff;
+  logic                                             hoff_hold_r;
+  logic                                             hoff_port_r;
+  logic                                             hoff_port;
+
+  logic                                             timer_init_done;
+  logic                                             expire_valid;
+  sess_t                                            expire_session;
+  logic                                             halt_valid;
+  sess_t                                            halt_session;
+  logic                                             rx_halt;
+  logic                                             dupack_live;
+
+  logic                                             halt_pick_valid;
+  logic        [NUM_SESSIONS-1:0]                   halt_pick;
+  sess_t                                            halt_pick_idx;
+  logic                                             halt_load;
+  logic                                             evt_move;
+  logic                                             pick_valid_r;
+  sess_t                                            pick_session_r;
+  logic                                             pick_halt_r;
+  logic                                             release_valid_r;
+  sess_t                                            release_r;
 
   logic        [NUM_SESSIONS-1:0]                   remove_pend_r;
   logic        [NUM_SESSIONS-1:0]                   remove_ready_r;
@@ -92,25 +162,68 @@ module gsk_retx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sess_port_r <= '0;
-      flush_r     <= '0;
       block_cap_r <= '0;
-    end else if (i_sess_cmd_valid) begin
-      if (i_sess_cmd.op == SCMD_INSTALL) begin
+      installed_r <= '0;
+    end else begin
+      if (release_valid_r) begin
+        installed_r[release_r] <= 1'b0;
+      end
+      if (i_sess_cmd_valid && i_sess_cmd.op == SCMD_INSTALL) begin
         sess_port_r[i_sess_cmd.session] <= i_sess_cmd.cfg.port;
-        flush_r[i_sess_cmd.session]     <= 1'b0;
         block_cap_r[i_sess_cmd.session] <= i_sess_cmd.cfg.block_cap;
-      end else if (i_sess_cmd.op == SCMD_REMOVE) begin
-        flush_r[i_sess_cmd.session] <= 1'b1;
+        installed_r[i_sess_cmd.session] <= 1'b1;
       end
     end
   end
 
+  // A halted session that is removed hands its segments to the host, and
+  // only then may the walker free them whatever their sequence numbers.
+  assign rx_halt = i_rx_evt_valid && (i_rx_evt.kind == SEV_RST || i_rx_evt.kind == SEV_SYN);
+
   always_ff @(posedge i_clk) begin
-    if (i_sess_cmd_valid && i_sess_cmd.op == SCMD_INSTALL) begin
-      snd_una_r[i_sess_cmd.session] <= i_sess_cmd.cfg.snd_una;
+    if (!i_rst_n) begin
+      halted_r <= '0;
+      flush_r  <= '0;
+    end else begin
+      if (halt_valid) begin
+        halted_r[halt_session] <= 1'b1;
+      end
+      if (rx_halt) begin
+        halted_r[i_rx_evt.session] <= 1'b1;
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (hoff_done[port]) begin
+          flush_r[hoff_done_session[port]] <= 1'b1;
+        end
+      end
+      if (i_sess_cmd_valid && i_sess_cmd.op == SCMD_INSTALL) begin
+        halted_r[i_sess_cmd.session] <= 1'b0;
+        flush_r[i_sess_cmd.session]  <= 1'b0;
+      end
     end
+  end
+
+  assign active  = installed_r & ~halted_r;
+  assign hoff_req = installed_r & halted_r & remove_pend_r & ~flush_r;
+
+  // send state copies
+  always_ff @(posedge i_clk) begin
     if (i_wnd_upd_valid && i_wnd_upd.una_moved) begin
       snd_una_r[i_wnd_upd.session] <= i_wnd_upd.snd_una;
+    end
+    if (i_wnd_upd_valid) begin
+      snd_nxt_r[i_wnd_upd.session] <= i_wnd_upd.snd_nxt;
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (commit_valid[port]) begin
+        tail_end_r[commit_session[port]] <= commit_seq_end[port];
+      end
+    end
+    // bytes sent before the install are the host's, so the tail starts at snd_una
+    if (i_sess_cmd_valid && i_sess_cmd.op == SCMD_INSTALL) begin
+      snd_una_r[i_sess_cmd.session]  <= i_sess_cmd.cfg.snd_una;
+      snd_nxt_r[i_sess_cmd.session]  <= i_sess_cmd.cfg.snd_nxt;
+      tail_end_r[i_sess_cmd.session] <= i_sess_cmd.cfg.snd_una;
     end
   end
 
@@ -119,15 +232,103 @@ module gsk_retx
     if (i_wnd_upd_valid && i_wnd_upd.una_moved) begin
       walk_set[sess_port_r[i_wnd_upd.session]][i_wnd_upd.session] = 1'b1;
     end
-    if (i_sess_cmd_valid && i_sess_cmd.op == SCMD_REMOVE) begin
-      walk_set[sess_port_r[i_sess_cmd.session]][i_sess_cmd.session] = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (hoff_done[port]) begin
+        walk_set[sess_port_r[hoff_done_session[port]]][hoff_done_session[port]] = 1'b1;
+      end
+    end
+  end
+
+  // timer wheel
+  gsk_retx_timer u_timer (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_install_valid  (i_sess_cmd_valid && i_sess_cmd.op == SCMD_INSTALL),
+      .i_install_session(i_sess_cmd.session),
+      .i_rto_init       (i_sess_cmd.cfg.rto_init),
+      .i_rto_max        (i_sess_cmd.cfg.rto_max),
+      .i_retry_limit    (i_sess_cmd.cfg.retry_limit),
+      .i_una_valid      (i_wnd_upd_valid && i_wnd_upd.una_moved),
+      .i_una_session    (i_wnd_upd.session),
+      .i_snd_una        (snd_una_r),
+      .i_tail_end       (tail_end_r),
+      .i_active         (active),
+      .i_wnd_blocked    (i_wnd_blocked),
+      .o_expire_valid   (expire_valid),
+      .o_expire         (expire_session),
+      .o_probe_valid    (o_probe_valid),
+      .o_probe          (o_probe),
+      .o_halt_valid     (halt_valid),
+      .o_halt           (halt_session),
+      .o_init_done      (timer_init_done)
+  );
+
+  assign o_halt_valid = halt_valid;
+  assign o_halt = halt_session;
+
+  // resend requests and duplicate acknowledgments
+  assign dupack_live = i_dupack_valid && active[i_dupack];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rto_pend_r     <= '0;
+      fast_pend_r    <= '0;
+      dupack_count_r <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (job_take[port] && job_kind[port] != RD_HOFF) begin
+          fast_pend_r[job_session[port]] <= 1'b0;
+          if (job_kind[port] == RD_RTO) begin
+            rto_pend_r[job_session[port]] <= 1'b0;
+          end
+        end
+      end
+      if (expire_valid) begin
+        rto_pend_r[expire_session] <= 1'b1;
+      end
+      if (dupack_live && dupack_count_r[i_dupack] != 2'd3) begin
+        dupack_count_r[i_dupack] <= dupack_count_r[i_dupack] + 1'b1;
+        if (dupack_count_r[i_dupack] == 2'd2) begin
+          fast_pend_r[i_dupack] <= 1'b1;
+        end
+      end
+      if (i_wnd_upd_valid && i_wnd_upd.una_moved) begin
+        dupack_count_r[i_wnd_upd.session] <= '0;
+      end
+      for (int session = 0; session < NUM_SESSIONS; session++) begin
+        if (!active[session]) begin
+          rto_pend_r[session]  <= 1'b0;
+          fast_pend_r[session] <= 1'b0;
+        end
+      end
+      if (i_sess_cmd_valid && i_sess_cmd.op == SCMD_INSTALL) begin
+        dupack_count_r[i_sess_cmd.session] <= '0;
+      end
     end
   end
 
   // port rings
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     assign grant_new[port] = i_grant_valid[port] && i_grant[port].class_id == CLS_NEW;
-    assign beat_valid[port] = i_pay_valid[port] && i_pay_ready[port];
+    assign rtx_grant[port] = i_grant_valid[port] && i_grant[port].class_id == CLS_RETX;
+    assign rtx_done[port] = i_tx_done_valid[port] && i_tx_done[port].class_id == CLS_RETX;
+    for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_session
+      assign port_sessions[port][session] = sess_port_r[session] == 1'(port);
+    end
+    // beats are registered here to keep the mac's ready off the ring count
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        beat_valid[port] <= 1'b0;
+      end else begin
+        beat_valid[port] <= i_pay_valid[port] && i_pay_ready[port];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      beat_data[port] <= i_pay[port].data;
+      beat_last[port] <= i_pay[port].last;
+    end
+
     assign done_new[port] = i_tx_done_valid[port] && i_tx_done[port].class_id == CLS_NEW;
     assign done_aborted[port] = i_tx_done[port].aborted || i_tx_done[port].cancelled;
 
@@ -141,13 +342,33 @@ module gsk_retx
         .i_psum_valid     (i_psum_valid[port]),
         .i_psum           (i_psum[port]),
         .i_beat_valid     (beat_valid[port]),
-        .i_beat_data      (i_pay[port].data),
-        .i_beat_last      (i_pay[port].last),
+        .i_beat_data      (beat_data[port]),
+        .i_beat_last      (beat_last[port]),
         .i_done_valid     (done_new[port]),
         .i_done_aborted   (done_aborted[port]),
         .i_walk_set       (walk_set[port]),
         .i_snd_una        (snd_una_r),
+        .i_tail_end       (tail_end_r),
         .i_flush          (flush_r),
+        .i_rto_req        (rto_pend_r & port_sessions[port]),
+        .i_fast_req       (fast_pend_r & port_sessions[port]),
+        .i_hoff_req       (hoff_req & port_sessions[port]),
+        .o_job_take       (job_take[port]),
+        .o_job_session    (job_session[port]),
+        .o_job_kind       (job_kind[port]),
+        .o_hoff_done      (hoff_done[port]),
+        .o_hoff_done_session(hoff_done_session[port]),
+        .o_busy           (port_busy[port]),
+        .o_rtx_req_valid  (o_rtx_req_valid[port]),
+        .o_rtx_req        (o_rtx_req[port]),
+        .i_rtx_grant      (rtx_grant[port]),
+        .i_rtx_done       (rtx_done[port]),
+        .o_rtx_pay_valid  (o_rtx_pay_valid[port]),
+        .i_rtx_pay_ready  (i_rtx_pay_ready[port]),
+        .o_rtx_pay        (o_rtx_pay[port]),
+        .o_hoff_valid     (port_hoff_valid[port]),
+        .i_hoff_ready     (port_hoff_ready[port]),
+        .o_hoff           (port_hoff[port]),
         .o_reserve_valid  (reserve_valid[port]),
         .o_reserve_session(reserve_session[port]),
         .o_reserve_blocks (reserve_blocks[port]),
@@ -159,41 +380,64 @@ module gsk_retx
         .o_free_blocks    (o_free_blocks[port]),
         .o_init_done      (init_done[port]),
         .o_seg_committed  (seg_committed[port]),
+        .o_commit_session (commit_session[port]),
+        .o_commit_seq_end (commit_seq_end[port]),
         .o_seg_freed      (seg_freed[port]),
         .o_seg_rolled_back(seg_rolled_back[port])
     );
 
-    assign cap_hit[port] = reserve_valid[port]
-        && sess_blocks_r[reserve_session[port]] + block_cnt_t'(reserve_blocks[port])
-        >= block_cap_r[reserve_session[port]];
+    assign commit_valid[port] = seg_committed[port];
+
+    // the cap is checked a cycle after the grant, on the count that holds it
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        reserve_d_r[port] <= 1'b0;
+      end else begin
+        reserve_d_r[port] <= reserve_valid[port];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      reserve_session_d_r[port] <= reserve_session[port];
+    end
+
+    assign cap_hit[port] = reserve_d_r[port]
+        && sess_blocks_r[reserve_session_d_r[port]] >= block_cap_r[reserve_session_d_r[port]];
   end
 
   // session block counts
+  // A session reserves only on its own port, so the late grant term is a
+  // single add after the returns that are known early.
+  always_comb begin
+    for (int session = 0; session < NUM_SESSIONS; session++) begin
+      sess_blocks_base[session] = sess_blocks_r[session];
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (unused_valid[port] && unused_session[port] == sess_t'(session)) begin
+          sess_blocks_base[session] = sess_blocks_base[session] - block_cnt_t'(unused_blocks[port]);
+        end
+        if (free_valid[port] && free_session[port] == sess_t'(session)) begin
+          sess_blocks_base[session] = sess_blocks_base[session] - 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sess_blocks_r <= '0;
     end else begin
       for (int session = 0; session < NUM_SESSIONS; session++) begin
-        block_cnt_t count;
-        count = sess_blocks_r[session];
-        for (int port = 0; port < NUM_PORTS; port++) begin
-          if (reserve_valid[port] && reserve_session[port] == sess_t'(session)) begin
-            count = count + block_cnt_t'(reserve_blocks[port]);
-          end
-          if (unused_valid[port] && unused_session[port] == sess_t'(session)) begin
-            count = count - block_cnt_t'(unused_blocks[port]);
-          end
-          if (free_valid[port] && free_session[port] == sess_t'(session)) begin
-            count = count - 1'b1;
-          end
-        end
-        sess_blocks_r[session] <= count;
+        logic port;
+        port = sess_port_r[session];
+        sess_blocks_r[session] <= sess_blocks_base[session]
+            + ((reserve_valid[port] && reserve_session[port] == sess_t'(session))
+               ? block_cnt_t'(reserve_blocks[port]) : '0);
       end
     end
   end
 
   assign o_sess_blocks = sess_blocks_r;
-  assign o_init_done   = &init_done;
+  assign o_init_done   = &init_done && timer_init_done;
 
   // Two ports can count the same event in one cycle, so pulses queue
   // here and leave one a cycle.
@@ -222,13 +466,36 @@ module gsk_retx
 
   assign o_stat = stat_r;
 
-  // retransmit class and session events
-  assign o_rtx_req_valid = '0;
-  assign o_rtx_req = '0;
-  assign o_rtx_pay_valid = '0;
-  assign o_rtx_pay = '0;
+  // handoff beats, one segment at a time from either port
+  assign hoff_port = hoff_hold_r ? hoff_port_r
+      : (port_hoff_valid[!hoff_port_r] ? !hoff_port_r : hoff_port_r);
+  assign o_hoff_valid = port_hoff_valid[hoff_port];
+  assign o_hoff = port_hoff[hoff_port];
 
-  // removed sessions are reported once every block they held is back
+  always_comb begin
+    port_hoff_ready = '0;
+    port_hoff_ready[hoff_port] = i_hoff_ready;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hoff_hold_r <= 1'b0;
+      hoff_port_r <= 1'b0;
+    end else begin
+      hoff_hold_r <= o_hoff_valid && !(i_hoff_ready && o_hoff.beat.last);
+      hoff_port_r <= hoff_port;
+    end
+  end
+
+  // A removal completes once every block of the session is back and no
+  // resend of it is queued or on the wire.
+  always_comb begin
+    rtx_busy = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      rtx_busy = rtx_busy | port_busy[port];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       remove_pend_r  <= '0;
@@ -236,7 +503,7 @@ module gsk_retx
     end else begin
       for (int session = 0; session < NUM_SESSIONS; session++) begin
         remove_ready_r[session] <= remove_pend_r[session] && sess_blocks_r[session] == '0
-            && !(removed_load && removed_pick[session]);
+            && !rtx_busy[session] && !(removed_load && removed_pick[session]);
       end
       if (removed_load) begin
         remove_pend_r[removed_pick_idx] <= 1'b0;
@@ -259,37 +526,98 @@ module gsk_retx
       .o_grant_idx(removed_pick_idx)
   );
 
-  assign removed_load = removed_pick_valid && (!evt_valid_r || i_sess_evt_ready)
-      && !(i_sess_cmd_valid && i_sess_cmd.session == removed_pick_idx);
+  // halts are reported ahead of removals
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      halt_evt_pend_r <= '0;
+    end else begin
+      if (halt_load) begin
+        halt_evt_pend_r[halt_pick_idx] <= 1'b0;
+      end
+      if (halt_valid) begin
+        halt_evt_pend_r[halt_session] <= 1'b1;
+      end
+    end
+  end
+
+  gsk_rr_arb #(
+      .N(NUM_SESSIONS)
+  ) u_halt_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (halt_evt_pend_r),
+      .i_accept   (halt_load),
+      .o_valid    (halt_pick_valid),
+      .o_grant    (halt_pick),
+      .o_grant_idx(halt_pick_idx)
+  );
+
+  // The pick is registered before the send state is read, so the event
+  // leaves two cycles after its arbitration.
+  assign evt_move = pick_valid_r && (!evt_valid_r || i_sess_evt_ready);
+  assign halt_load = halt_pick_valid && (!pick_valid_r || evt_move);
+  assign removed_load = removed_pick_valid && !halt_pick_valid && (!pick_valid_r || evt_move);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+    end else if (halt_load || removed_load) begin
+      pick_valid_r <= 1'b1;
+    end else if (evt_move) begin
+      pick_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (halt_load || removed_load) begin
+      pick_session_r <= halt_load ? halt_pick_idx : removed_pick_idx;
+      pick_halt_r    <= halt_load;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       evt_valid_r <= 1'b0;
       evt_r       <= '0;
-    end else if (removed_load) begin
+    end else if (evt_move) begin
       evt_valid_r   <= 1'b1;
-      evt_r.session <= removed_pick_idx;
-      evt_r.kind    <= SEV_REMOVED;
-      evt_r.seq     <= snd_una_r[removed_pick_idx];
-      evt_r.ack     <= '0;
+      evt_r.session <= pick_session_r;
+      evt_r.kind    <= pick_halt_r ? SEV_RTO_HALT : SEV_REMOVED;
+      evt_r.seq     <= snd_una_r[pick_session_r];
+      evt_r.ack     <= snd_nxt_r[pick_session_r];
     end else if (i_sess_evt_ready) begin
       evt_valid_r <= 1'b0;
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_valid_r <= 1'b0;
+    end else begin
+      release_valid_r <= removed_load;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (removed_load) begin
+      release_r <= removed_pick_idx;
+    end
+  end
+
+  assign o_release_valid = release_valid_r;
+  assign o_release = release_r;
+
   assign o_sess_evt_valid = evt_valid_r;
   assign o_sess_evt = evt_r;
 
   // verilator lint_off UNUSEDSIGNAL
-  // inputs of the retransmit class, which is not built yet
+  // fields of shared types that this unit does not use
   logic unused_inputs;
   assign unused_inputs = ^{
     i_wnd_upd.snd_wnd,
-    i_wnd_upd.snd_nxt,
-    i_dupack_valid,
-    i_dupack,
-    i_rtx_pay_ready,
-    i_sess_evt_ready,
+    i_rx_evt.seq,
+    i_rx_evt.ack,
+    halt_pick,
     i_tx_done[0].reason,
     i_tx_done[1].reason,
     i_tx_req[0].is_hseg,
@@ -320,6 +648,10 @@ module gsk_retx
       o_sess_evt
   ));
 
+  hoff_beat_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hoff_valid && !i_hoff_ready |=> o_hoff_valid && $stable(o_hoff));
+
   removed_only_when_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       removed_load |-> sess_blocks_r[removed_pick_idx] == '0);
@@ -345,7 +677,16 @@ module gsk_retx
 
     no_new_segment_while_removed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant_new[port] |-> !flush_r[i_tx_req[port].session]);
+      grant_new[port] |-> !remove_pend_r[i_tx_req[port].session]);
+
+    no_resend_of_halted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      job_take[port] && job_kind[port] != RD_HOFF |-> active[job_session[port]]);
+
+    handoff_only_when_halted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      job_take[port] && job_kind[port] == RD_HOFF |-> halted_r[job_session[port]]
+      && remove_pend_r[job_session[port]]);
   end
 
   stat_queue_bounded :

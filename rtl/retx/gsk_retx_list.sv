@@ -17,9 +17,18 @@ module gsk_retx_list
     input seq_t [NUM_SESSIONS-1:0] i_snd_una,
     input logic [NUM_SESSIONS-1:0] i_flush,
 
-    // a segment being resent, never freed while pinned
-    input logic   i_pin_valid,
-    input block_t i_pin_block,
+    // segments being read, never freed while pinned
+    input logic   [NUM_PINS-1:0] i_pin_valid,
+    input block_t [NUM_PINS-1:0] i_pin_block,
+
+    // list state of one session and a second link read port for the reader
+    input  sess_t  i_query_session,
+    output logic   o_query_live,
+    output block_t o_query_head,
+    output logic   o_query_settled,
+    input  logic   i_chain_rd,
+    input  block_t i_chain_rd_addr,
+    output block_t o_chain_rd_data,
 
     output logic   o_free_valid,
     output sess_t  o_free_session,
@@ -215,6 +224,21 @@ module gsk_retx_list
       .o_rd_data(link_ram_data)
   );
 
+  // The reader walks committed chains only, whose links were written at
+  // least a cycle before, so its copy needs no write bypass.
+  gsk_ram_1r1w #(
+      .DEPTH(NUM_BLOCKS),
+      .WIDTH(BLOCK_W)
+  ) u_chain_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (link_wr),
+      .i_wr_addr(link_wr_addr),
+      .i_wr_data(link_wr_data),
+      .i_rd_en  (i_chain_rd),
+      .i_rd_addr(i_chain_rd_addr),
+      .o_rd_data(o_chain_rd_data)
+  );
+
   // The RAM returns old data for a read of the address written in the same
   // cycle, so the walker takes the write data instead.
   always_ff @(posedge i_clk) begin
@@ -274,7 +298,14 @@ module gsk_retx_list
   assign seg_rd_addr = next_step ? link_rd_data : head_r[walk_grant_idx];
 
   assign covered = i_flush[session_r] || seq_le(seg_rd_data.seq_end, i_snd_una[session_r]);
-  assign pinned = i_pin_valid && i_pin_block == seg_first_r;
+  always_comb begin
+    pinned = 1'b0;
+    for (int pin = 0; pin < NUM_PINS; pin++) begin
+      if (i_pin_valid[pin] && i_pin_block[pin] == seg_first_r) begin
+        pinned = 1'b1;
+      end
+    end
+  end
   assign requeue = state_r == WALK_CHECK && covered && pinned;
 
   // block walk
@@ -337,6 +368,14 @@ module gsk_retx_list
       end
     endcase
   end
+
+  // A list is settled for the reader when no walk of it is pending or
+  // running, so its head is the oldest segment not yet acknowledged.
+  assign o_query_live = live_r[i_query_session];
+  assign o_query_head = head_r[i_query_session];
+  assign o_query_settled = !walk_pend_r[i_query_session]
+      && !(state_r != WALK_IDLE && !abort_job_r && session_r == i_query_session)
+      && !(walk_start && walk_grant_idx == i_query_session);
 
   assign o_free_valid = state_r == WALK_FREE;
   assign o_free_session = session_r;

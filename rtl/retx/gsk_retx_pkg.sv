@@ -54,6 +54,15 @@ package gsk_retx_pkg;
     seg_blocks_t count;
   } free_job_t;
 
+  // segments a port reader may hold pinned, one selected and four queued
+  localparam int NUM_PINS = 5;
+
+  typedef enum logic [1:0] {
+    RD_RTO,
+    RD_FAST,
+    RD_HOFF
+  } rd_kind_e;
+
   function automatic seg_blocks_t blocks_for_len(input seg_len_t len);
     logic [SEG_LEN_W:0] bytes;
     bytes = {1'b0, len} + (SEG_LEN_W + 1)'(SEG_DESC_BYTES + BLOCK_BYTES - 1);

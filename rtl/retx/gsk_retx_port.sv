@@ -19,7 +19,30 @@ module gsk_retx_port
 
     input logic [NUM_SESSIONS-1:0] i_walk_set,
     input seq_t [NUM_SESSIONS-1:0] i_snd_una,
+    input seq_t [NUM_SESSIONS-1:0] i_tail_end,
     input logic [NUM_SESSIONS-1:0] i_flush,
+
+    input  logic     [NUM_SESSIONS-1:0] i_rto_req,
+    input  logic     [NUM_SESSIONS-1:0] i_fast_req,
+    input  logic     [NUM_SESSIONS-1:0] i_hoff_req,
+    output logic                        o_job_take,
+    output sess_t                       o_job_session,
+    output rd_kind_e                    o_job_kind,
+    output logic                        o_hoff_done,
+    output sess_t                       o_hoff_done_session,
+    output logic     [NUM_SESSIONS-1:0] o_busy,
+
+    output logic     o_rtx_req_valid,
+    output rtx_req_t o_rtx_req,
+    input  logic     i_rtx_grant,
+    input  logic     i_rtx_done,
+    output logic     o_rtx_pay_valid,
+    input  logic     i_rtx_pay_ready,
+    output beat_t    o_rtx_pay,
+
+    output logic       o_hoff_valid,
+    input  logic       i_hoff_ready,
+    output hoff_beat_t o_hoff,
 
     output logic        o_reserve_valid,
     output sess_t       o_reserve_session,
@@ -34,6 +57,8 @@ module gsk_retx_port
     output logic       o_init_done,
 
     output logic o_seg_committed,
+    output sess_t o_commit_session,
+    output seq_t o_commit_seq_end,
     output logic o_seg_freed,
     output logic o_seg_rolled_back
 );
@@ -54,10 +79,20 @@ module gsk_retx_port
   logic row_we;
   logic [ROW_ADDR_W-1:0] row_addr;
   logic [ROW_BITS-1:0] row_data;
-  // verilator lint_off UNUSEDSIGNAL
-  // rows are only read back by the retransmit path, which is not built yet
   logic [ROW_BITS-1:0] row_rdata;
-  // verilator lint_on UNUSEDSIGNAL
+  logic row_rd;
+  logic [ROW_ADDR_W-1:0] row_rd_addr;
+  logic row_rd_grant;
+
+  sess_t query_session;
+  logic query_live;
+  block_t query_head;
+  logic query_settled;
+  logic chain_rd;
+  block_t chain_rd_addr;
+  block_t chain_rd_data;
+  logic [NUM_PINS-1:0] pin_valid;
+  block_t [NUM_PINS-1:0] pin_block;
 
   logic link_valid;
   block_t link_addr;
@@ -71,6 +106,9 @@ module gsk_retx_port
   block_t free_block;
 
   block_cnt_t avail_r;
+  logic ring_push_r;
+  logic init_done_d_r;
+  sess_t list_free_session;
 
   // ring fill after reset
   always_ff @(posedge i_clk) begin
@@ -134,16 +172,58 @@ module gsk_retx_port
       .o_retire         (retire)
   );
 
+  // payload writes cannot wait, so reads take the cycles without one
+  assign row_rd_grant = row_rd && !row_we;
+
   gsk_ram_sp #(
       .DEPTH(NUM_ROWS),
       .WIDTH(ROW_BITS)
   ) u_data_ram (
       .i_clk  (i_clk),
-      .i_en   (row_we),
+      .i_en   (row_we || row_rd),
       .i_we   (row_we),
-      .i_addr (row_addr),
+      .i_addr (row_we ? row_addr : row_rd_addr),
       .i_wdata(row_data),
       .o_rdata(row_rdata)
+  );
+
+  gsk_retx_rd u_rd (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_rto_req          (i_rto_req),
+      .i_fast_req         (i_fast_req),
+      .i_hoff_req         (i_hoff_req),
+      .o_job_take         (o_job_take),
+      .o_job_session      (o_job_session),
+      .o_job_kind         (o_job_kind),
+      .o_hoff_done        (o_hoff_done),
+      .o_hoff_done_session(o_hoff_done_session),
+      .i_snd_una          (i_snd_una),
+      .i_tail_end         (i_tail_end),
+      .o_query_session    (query_session),
+      .i_query_live       (query_live),
+      .i_query_head       (query_head),
+      .i_query_settled    (query_settled),
+      .o_chain_rd         (chain_rd),
+      .o_chain_rd_addr    (chain_rd_addr),
+      .i_chain_rd_data    (chain_rd_data),
+      .o_pin_valid        (pin_valid),
+      .o_pin_block        (pin_block),
+      .o_row_rd           (row_rd),
+      .o_row_rd_addr      (row_rd_addr),
+      .i_row_rd_grant     (row_rd_grant),
+      .i_row_rdata        (row_rdata),
+      .o_rtx_req_valid    (o_rtx_req_valid),
+      .o_rtx_req          (o_rtx_req),
+      .i_rtx_grant        (i_rtx_grant),
+      .i_rtx_done         (i_rtx_done),
+      .o_rtx_pay_valid    (o_rtx_pay_valid),
+      .i_rtx_pay_ready    (i_rtx_pay_ready),
+      .o_rtx_pay          (o_rtx_pay),
+      .o_hoff_valid       (o_hoff_valid),
+      .i_hoff_ready       (i_hoff_ready),
+      .o_hoff             (o_hoff),
+      .o_busy             (o_busy)
   );
 
   gsk_retx_list u_list (
@@ -158,33 +238,58 @@ module gsk_retx_port
       .i_walk_set      (i_walk_set),
       .i_snd_una       (i_snd_una),
       .i_flush         (i_flush),
-      .i_pin_valid     (1'b0),
-      .i_pin_block     ('0),
+      .i_pin_valid     (pin_valid),
+      .i_pin_block     (pin_block),
+      .i_query_session (query_session),
+      .o_query_live    (query_live),
+      .o_query_head    (query_head),
+      .o_query_settled (query_settled),
+      .i_chain_rd      (chain_rd),
+      .i_chain_rd_addr (chain_rd_addr),
+      .o_chain_rd_data (chain_rd_data),
       .o_free_valid    (free_valid),
-      .o_free_session  (o_free_session),
+      .o_free_session  (list_free_session),
       .o_free_block    (free_block),
       .o_seg_freed     (o_seg_freed)
   );
 
-  // blocks neither owned nor reserved
-  assign o_unused_valid = retire_valid && retire_aborted;
-  assign o_unused_session = retire.session;
-  assign o_unused_blocks = retire.blocks - retire.taken;
-  assign o_free_valid = free_valid;
+  // Returned blocks are counted a cycle after they reach the ring, so the
+  // counts take registered events only. Grants still count at once.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_push_r    <= 1'b0;
+      o_unused_valid <= 1'b0;
+      o_free_valid   <= 1'b0;
+      init_done_d_r  <= 1'b0;
+    end else begin
+      ring_push_r    <= ring_push;
+      o_unused_valid <= retire_valid && retire_aborted;
+      o_free_valid   <= free_valid;
+      init_done_d_r  <= init_done_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_unused_session <= retire.session;
+    o_unused_blocks  <= retire.blocks - retire.taken;
+    o_free_session   <= list_free_session;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       avail_r <= '0;
     end else begin
-      avail_r <= avail_r + block_cnt_t'(ring_push)
+      avail_r <= avail_r + block_cnt_t'(ring_push_r)
           - (o_reserve_valid ? block_cnt_t'(o_reserve_blocks) : '0)
           + (o_unused_valid ? block_cnt_t'(o_unused_blocks) : '0);
     end
   end
 
   assign o_free_blocks = avail_r;
-  assign o_init_done = init_done_r;
+  assign o_init_done = init_done_d_r;
   assign o_seg_committed = retire_valid && !retire_aborted;
+  assign o_commit_session = retire.session;
+  assign o_commit_seq_end = retire.seq_end;
   assign o_seg_rolled_back = retire_valid && retire_aborted;
 
 `ifndef SYNTHESIS
@@ -228,7 +333,7 @@ module gsk_retx_port
 
   free_count_matches_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(avail_r) + reserved_count == int'(ring_count));
+    int'(avail_r) + int'(ring_push_r) + reserved_count == int'(ring_count));
 
   no_grant_during_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant_valid |-> init_done_r);
