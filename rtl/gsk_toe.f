@@ -41,7 +41,9 @@ rtl/tcp_tx/gsk_tcp_tx.sv
 rtl/retx/gsk_retx_pkg.sv
 rtl/retx/gsk_retx_wr.sv
 rtl/retx/gsk_retx_list.sv
+rtl/retx/gsk_retx_rd.sv
 rtl/retx/gsk_retx_port.sv
+rtl/retx/gsk_retx_timer.sv
 rtl/retx/gsk_retx.sv
 rtl/tcp_rx/gsk_tcp_rx_pkg.sv
 rtl/tcp_rx/gsk_tcp_rx_parse.sv

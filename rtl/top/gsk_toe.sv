@@ -154,6 +154,21 @@ module gsk_toe
   logic           [              1:0]                  sess_evt_ready;
   sess_evt_t      [              1:0]                  sess_evt;
 
+  // timers, halts and the drain of closing sessions
+  // verilator lint_off UNUSEDSIGNAL
+  // outputs of the retransmit manager that no unit reads yet
+  logic           [ NUM_SESSIONS-1:0]                  wnd_blocked;
+  logic                                                probe_valid;
+  sess_t                                               probe;
+  logic                                                halt_valid;
+  sess_t                                               halt;
+  logic                                                release_valid;
+  sess_t                                               release_session;
+  logic                                                hoff_valid;
+  logic                                                hoff_ready;
+  hoff_beat_t                                          hoff;
+  // verilator lint_on UNUSEDSIGNAL
+
   // per port transmit
   logic           [    NUM_PORTS-1:0]                  tx_req_valid;
   tx_req_t        [    NUM_PORTS-1:0]                  tx_req;
@@ -195,6 +210,10 @@ module gsk_toe
   logic           [    NUM_PORTS-1:0][  TST_COUNT-1:0] mac_stat;
 
   assign init_done = dedup_init_done & exact_init_done & retx_init_done;
+
+  // no driver yet for the blocked window or the host side of the handoff
+  assign wnd_blocked = '0;
+  assign hoff_ready = 1'b0;
 
   // triggers are off while ctrl enable is clear, so no group matches
   group_t [NUM_GROUPS-1:0] feed_groups;
@@ -434,6 +453,9 @@ module gsk_toe
       .i_wnd_upd       (wnd_upd),
       .i_dupack_valid  (dupack_valid),
       .i_dupack        (dupack),
+      .i_wnd_blocked   (wnd_blocked),
+      .i_rx_evt_valid  (sess_evt_valid[0] && sess_evt_ready[0]),
+      .i_rx_evt        (sess_evt[0]),
       .o_rtx_req_valid (rtx_req_valid),
       .o_rtx_req       (rtx_req),
       .o_rtx_pay_valid (rtx_pay_valid),
@@ -444,6 +466,15 @@ module gsk_toe
       .o_sess_evt_valid(sess_evt_valid[1]),
       .i_sess_evt_ready(sess_evt_ready[1]),
       .o_sess_evt      (sess_evt[1]),
+      .o_probe_valid   (probe_valid),
+      .o_probe         (probe),
+      .o_halt_valid    (halt_valid),
+      .o_halt          (halt),
+      .o_release_valid (release_valid),
+      .o_release       (release_session),
+      .o_hoff_valid    (hoff_valid),
+      .i_hoff_ready    (hoff_ready),
+      .o_hoff          (hoff),
       .o_init_done     (retx_init_done),
       .o_stat          (retx_stat)
   );
