@@ -29,12 +29,25 @@ module tb_gsk_retx;
     byte       data[];
   } frame_t;
 
+  // a resend as the mac model grants it
   typedef struct {
-    seq_t  seq;
-    int    len;
-    int    blocks;
-    csum_t psum;
-    byte   data[];
+    int     session;
+    seq_t   seq;
+    int     len;
+    longint offer_cycle;
+    longint grant_cycle;
+    longint end_cycle;
+    int     index;
+    byte    data[];
+  } resend_t;
+
+  typedef struct {
+    seq_t   seq;
+    int     len;
+    int     blocks;
+    csum_t  psum;
+    longint commit_cycle;
+    byte    data[];
   } segment_t;
 
   typedef struct {
@@ -76,6 +89,18 @@ module tb_gsk_retx;
   sess_evt_t                     sess_evt;
   logic                          init_done;
   logic       [   BST_COUNT-1:0] stat;
+  logic       [NUM_SESSIONS-1:0] wnd_blocked;
+  logic                          rx_evt_valid;
+  sess_evt_t                     rx_evt;
+  logic                          probe_valid;
+  sess_t                         probe;
+  logic                          halt_valid;
+  sess_t                         halt;
+  logic                          release_valid;
+  sess_t                         release_session;
+  logic                          hoff_valid;
+  logic                          hoff_ready;
+  hoff_beat_t                    hoff;
 
   gsk_retx dut (
       .i_clk           (clk),
@@ -96,6 +121,9 @@ module tb_gsk_retx;
       .i_wnd_upd       (wnd_upd),
       .i_dupack_valid  (dupack_valid),
       .i_dupack        (dupack),
+      .i_wnd_blocked   (wnd_blocked),
+      .i_rx_evt_valid  (rx_evt_valid),
+      .i_rx_evt        (rx_evt),
       .o_rtx_req_valid (rtx_req_valid),
       .o_rtx_req       (rtx_req),
       .o_rtx_pay_valid (rtx_pay_valid),
@@ -106,6 +134,15 @@ module tb_gsk_retx;
       .o_sess_evt_valid(sess_evt_valid),
       .i_sess_evt_ready(sess_evt_ready),
       .o_sess_evt      (sess_evt),
+      .o_probe_valid   (probe_valid),
+      .o_probe         (probe),
+      .o_halt_valid    (halt_valid),
+      .o_halt          (halt),
+      .o_release_valid (release_valid),
+      .o_release       (release_session),
+      .o_hoff_valid    (hoff_valid),
+      .i_hoff_ready    (hoff_ready),
+      .o_hoff          (hoff),
       .o_init_done     (init_done),
       .o_stat          (stat)
   );
@@ -129,6 +166,32 @@ module tb_gsk_retx;
   sess_cmd_t  cmd_queue                    [           $];
   int         ack_session                  [           $];
   seq_t       ack_una                      [           $];
+  int         upd_session                  [           $];
+  bit         removed                      [NUM_SESSIONS];
+  bit         halted                       [NUM_SESSIONS];
+  segment_t   archive                      [NUM_SESSIONS] [seq_t];
+  resend_t    rtx_wire                     [   NUM_PORTS] [$];
+  resend_t    resent                       [           $];
+  int         rtx_beat                     [   NUM_PORTS];
+  longint     rtx_pay_at                   [   NUM_PORTS];
+  longint     offer_cycle                  [   NUM_PORTS];
+  bit         offer_seen                   [   NUM_PORTS];
+  bit         rtx_allowed;
+  bit         rtx_hold;
+  bit         rtx_line_rate;
+  int         rtx_stall_pct;
+  int         hoff_stall_pct;
+  segment_t   hoff_expected                [NUM_SESSIONS] [$];
+  int         hoff_beat_index;
+  int         hoff_segments;
+  longint     probe_cycles                 [NUM_SESSIONS] [$];
+  longint     halt_cycles                  [NUM_SESSIONS] [$];
+  int         halt_expected                [           $];
+  int         released                     [           $];
+  int         dupack_queue                 [           $];
+  int         last_grant_blocks            [   NUM_PORTS];
+  int         rst_queue                    [           $];
+  int         halt_events;
 
   // knobs
   bit         traffic_on;
@@ -209,9 +272,29 @@ module tb_gsk_retx;
     cmd_queue.delete();
     ack_session.delete();
     ack_una.delete();
+    upd_session.delete();
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      removed[s] = 0;
+      halted[s] = 0;
+      archive[s].delete();
+      hoff_expected[s].delete();
+      probe_cycles[s].delete();
+      halt_cycles[s].delete();
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rtx_wire[p].delete();
+      rtx_beat[p] = 0;
+      offer_seen[p] = 0;
+    end
+    resent.delete();
+    released.delete();
+    halt_expected.delete();
+    hoff_beat_index = 0;
   endfunction
 
-  function automatic void install(int session, seq_t una, int cap);
+  // timers default to the longest timeout, which never expires in a test
+  function automatic void install_timed(int session, seq_t una, int cap, int rto_init,
+                                        int rto_max, int retry_limit);
     sess_cmd_t cmd;
     cmd = '0;
     cmd.op = SCMD_INSTALL;
@@ -220,11 +303,20 @@ module tb_gsk_retx;
     cmd.cfg.snd_una = una;
     cmd.cfg.snd_nxt = una;
     cmd.cfg.block_cap = block_cnt_t'(cap);
+    cmd.cfg.rto_init = 16'(rto_init);
+    cmd.cfg.rto_max = 16'(rto_max);
+    cmd.cfg.retry_limit = 4'(retry_limit);
     snd_una[session] = una;
     snd_nxt[session] = una;
     block_cap[session] = cap;
+    removed[session] = 0;
+    halted[session] = 0;
     seg_list[session].delete();
     cmd_queue.push_back(cmd);
+  endfunction
+
+  function automatic void install(int session, seq_t una, int cap);
+    install_timed(session, una, cap, 16'hffff, 16'hffff, 15);
   endfunction
 
   int removed_expected[$];
@@ -236,7 +328,7 @@ module tb_gsk_retx;
     cmd = '0;
     cmd.op = SCMD_REMOVE;
     cmd.session = sess_t'(session);
-    seg_list[session].delete();
+    removed[session] = 1;
     cmd_queue.push_back(cmd);
   endfunction
 
@@ -246,11 +338,13 @@ module tb_gsk_retx;
     int blocks;
     blocks = blocks_of(len);
     for (int s = port; s < session_count; s += NUM_PORTS) begin
-      if (!busy[s] && s < active_sessions && int'(sess_blocks[s]) + blocks <= block_cap[s]) begin
+      if (!busy[s] && !removed[s] && !halted[s] && s < active_sessions
+          && int'(sess_blocks[s]) + blocks <= block_cap[s]) begin
         candidates.push_back(s);
       end
     end
-    if (candidates.size() == 0 || int'(free_blocks[port]) < blocks) begin
+    // free_blocks does not yet count a grant of the cycle before
+    if (candidates.size() == 0 || int'(free_blocks[port]) - last_grant_blocks[port] < blocks) begin
       return -1;
     end
     return candidates[$urandom%candidates.size()];
@@ -280,6 +374,7 @@ module tb_gsk_retx;
   endfunction
 
   task automatic grant_segment(int port, frame_t frame);
+    last_grant_blocks[port] = frame.blocks;
     frame.grant_cycle = cycle;
     frame.done_after = cycle + longint'(rand_range(2, 40));
     busy[frame.session] = 1;
@@ -305,6 +400,99 @@ module tb_gsk_retx;
     end
   endtask
 
+  // A resend must name a committed segment of its session and carry the
+  // length and sum it was first sent with.
+  task automatic grant_resend(int port);
+    resend_t item;
+    frame_t  frame;
+    int      session;
+    session = int'(rtx_req[port].session);
+    if (!rtx_allowed) fail($sformatf("resend offered on port %0d", port));
+    if (port_of(session) != port) fail($sformatf("resend of session %0d on port %0d", session, port));
+    if (!archive[session].exists(rtx_req[port].seq)) begin
+      fail($sformatf("resend of session %0d at %h was never sent", session, rtx_req[port].seq));
+    end
+    if (int'(rtx_req[port].len) != archive[session][rtx_req[port].seq].len
+        || rtx_req[port].psum != archive[session][rtx_req[port].seq].psum) begin
+      fail($sformatf("resend of session %0d at %h: length %0d sum %h", session, rtx_req[port].seq,
+                     rtx_req[port].len, rtx_req[port].psum));
+    end
+    item.session = session;
+    item.seq = rtx_req[port].seq;
+    item.len = int'(rtx_req[port].len);
+    item.offer_cycle = offer_cycle[port];
+    item.grant_cycle = cycle;
+    item.data = archive[session][rtx_req[port].seq].data;
+    item.end_cycle = 0;
+    item.index = resent.size();
+    if (rtx_wire[port].size() == 0) rtx_pay_at[port] = cycle + 14;
+    rtx_wire[port].push_back(item);
+    resent.push_back(item);
+    offer_seen[port] = 0;
+    grant_valid[port] <= 1'b1;
+    grant[port].class_id <= CLS_RETX;
+    frame.is_new = 0;
+    frame.class_id = CLS_RETX;
+    frame.grant_cycle = cycle;
+    frame.done_after = cycle;
+    frame.pay_done = 0;
+    frames[port].push_back(frame);
+  endtask
+
+  // resend payload as the mac takes it, one beat a cycle once the header is out
+  task automatic drive_resend(int port);
+    // the offer seen in a grant cycle is the one being granted
+    if (rtx_req_valid[port] && !offer_seen[port]
+        && !(grant_valid[port] && grant[port].class_id == CLS_RETX)) begin
+      offer_seen[port]  = 1;
+      offer_cycle[port] = cycle;
+    end
+    if (rtx_pay_valid[port] && rtx_pay_ready[port]) begin
+      resend_t item;
+      int first;
+      if (rtx_wire[port].size() == 0) fail($sformatf("resend beat before a grant on port %0d", port));
+      item  = rtx_wire[port][0];
+      first = rtx_beat[port] * 4;
+      for (int lane = 0; lane < 4; lane++) begin
+        if (first + lane < item.len && rtx_pay[port].data[lane*8+:8] !== item.data[first+lane]) begin
+          fail($sformatf("resend of session %0d at %h, byte %0d: %h, expected %h", item.session,
+                         item.seq, first + lane, rtx_pay[port].data[lane*8+:8],
+                         item.data[first+lane]));
+        end
+        if (rtx_pay[port].last && rtx_pay[port].keep[lane] != (first + lane < item.len)) begin
+          fail($sformatf("resend of session %0d at %h: keep %b", item.session, item.seq,
+                         rtx_pay[port].keep));
+        end
+      end
+      if (rtx_pay[port].last != (first + 4 >= item.len)) begin
+        fail($sformatf("resend of session %0d at %h: last on beat %0d", item.session, item.seq,
+                       rtx_beat[port]));
+      end
+      if (rtx_pay[port].last) begin
+        resent[item.index].end_cycle = cycle;
+        void'(rtx_wire[port].pop_front());
+        for (int k = 0; k < frames[port].size(); k++) begin
+          if (frames[port][k].class_id == CLS_RETX && !frames[port][k].pay_done) begin
+            frames[port][k].pay_done = 1;
+            break;
+          end
+        end
+        rtx_beat[port]   = 0;
+        rtx_pay_at[port] = cycle + 20;
+      end else begin
+        rtx_beat[port]++;
+      end
+    end else if (rtx_pay_ready[port] && rtx_line_rate && rtx_wire[port].size() > 0
+                 && cycle > rtx_pay_at[port]) begin
+      fail($sformatf("resend payload ran dry on port %0d", port));
+    end
+    if (rtx_wire[port].size() > 0 && cycle + 1 >= rtx_pay_at[port] && !chance(rtx_stall_pct)) begin
+      rtx_pay_ready[port] <= 1'b1;
+    end else begin
+      rtx_pay_ready[port] <= 1'b0;
+    end
+  endtask
+
   // stimulus, one port
   task automatic drive_port(int port);
     frame_t frame;
@@ -314,9 +502,14 @@ module tb_gsk_retx;
     grant_valid[port] <= 1'b0;
     psum_valid[port] <= 1'b0;
     tx_done_valid[port] <= 1'b0;
+    if (!grant_valid[port] || grant[port].class_id != CLS_NEW) last_grant_blocks[port] = 0;
 
-    // grant
-    if (init_done && directed[port].size() > 0 && frames[port].size() < MAX_OUTSTANDING
+    // grant, resends first
+    if (rtx_req_valid[port] && !rtx_hold && frames[port].size() < MAX_OUTSTANDING
+        && (rtx_wire[port].size() == 0 || (rtx_wire[port].size() == 1 && cycle >= rtx_pay_at[port]))
+        && !grant_valid[port]) begin
+      grant_resend(port);
+    end else if (init_done && directed[port].size() > 0 && frames[port].size() < MAX_OUTSTANDING
         && payloads[port].size() < MAX_PAYLOADS) begin
       grant_segment(port, directed[port].pop_front());
     end else if (traffic_on && init_done && frames[port].size() < MAX_OUTSTANDING
@@ -325,7 +518,7 @@ module tb_gsk_retx;
         )) begin
       if (chance(other_class_pct)) begin
         frame.is_new = 0;
-        frame.class_id = tx_class_e'(rand_range(1, 3));
+        frame.class_id = chance(50) ? CLS_ACK : CLS_RAW;
         frame.grant_cycle = cycle;
         frame.done_after = cycle + longint'(rand_range(2, 30));
         grant_valid[port] <= 1'b1;
@@ -393,8 +586,9 @@ module tb_gsk_retx;
 
     // frame end, in grant order
     if (frames[port].size() > 0 && cycle >= frames[port][0].done_after
-        && (!frames[port][0].is_new || frames[port][0].fate != FATE_COMMIT
-            || frames[port][0].pay_done)) begin
+        && (frames[port][0].class_id == CLS_RETX ? frames[port][0].pay_done
+            : (!frames[port][0].is_new || frames[port][0].fate != FATE_COMMIT
+               || frames[port][0].pay_done))) begin
       frame = frames[port].pop_front();
       tx_done_valid[port] <= 1'b1;
       tx_done[port] <= '0;
@@ -411,9 +605,12 @@ module tb_gsk_retx;
           segment.len = frame.len;
           segment.blocks = frame.blocks;
           segment.psum = frame.psum;
+          segment.commit_cycle = cycle;
           segment.data = frame.data;
           seg_list[session].push_back(segment);
+          archive[session][segment.seq] = segment;
           snd_nxt[session] = frame.seq + seq_t'(frame.len);
+          upd_session.push_back(session);
           commits++;
           if (withheld[0] && session != 0 && port == 0) begin
             other_blocks_sent += longint'(frame.blocks);
@@ -433,15 +630,39 @@ module tb_gsk_retx;
     seq_t una;
 
     wnd_upd_valid <= 1'b0;
+    dupack_valid  <= 1'b0;
+    rx_evt_valid  <= 1'b0;
+    if (dupack_queue.size() > 0) begin
+      dupack_valid <= 1'b1;
+      dupack <= sess_t'(dupack_queue.pop_front());
+    end
+    if (rst_queue.size() > 0) begin
+      session = rst_queue.pop_front();
+      halted[session] = 1;
+      rx_evt_valid <= 1'b1;
+      rx_evt <= '0;
+      rx_evt.session <= sess_t'(session);
+      rx_evt.kind <= SEV_RST;
+    end
     if (ack_session.size() > 0) begin
       ack_to(ack_session.pop_front(), ack_una.pop_front());
+      return;
+    end
+    if (upd_session.size() > 0) begin
+      session = upd_session.pop_front();
+      wnd_upd_valid <= 1'b1;
+      wnd_upd.session <= sess_t'(session);
+      wnd_upd.snd_una <= snd_una[session];
+      wnd_upd.snd_wnd <= 32'd65535;
+      wnd_upd.snd_nxt <= snd_nxt[session];
+      wnd_upd.una_moved <= 1'b0;
       return;
     end
     if (!(acks_on && init_done && chance(ack_pct))) begin
       return;
     end
     for (int s = 0; s < session_count; s++) begin
-      if (seg_list[s].size() > 0 && !withheld[s]) candidates.push_back(s);
+      if (seg_list[s].size() > 0 && !withheld[s] && !halted[s]) candidates.push_back(s);
     end
     if (candidates.size() == 0) begin
       return;
@@ -478,12 +699,14 @@ module tb_gsk_retx;
   always @(posedge clk) begin
     if (!rst_n) begin
       grant_valid <= '0;
+      rtx_pay_ready <= '0;
       psum_valid <= '0;
       pay_valid <= '0;
       tx_done_valid <= '0;
       wnd_upd_valid <= 1'b0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
+        drive_resend(port);
         drive_port(port);
       end
       drive_acks();
@@ -507,11 +730,25 @@ module tb_gsk_retx;
       end
       if (init_done && free_blocks[0] == '0) zero_free_cycles++;
       if (init_done && int'(free_blocks[0]) < min_free) min_free = int'(free_blocks[0]);
-      if (sess_evt_valid && sess_evt_ready) begin
+      if (sess_evt_valid && sess_evt_ready && sess_evt.kind == SEV_RTO_HALT) begin
+        int session;
+        session = int'(sess_evt.session);
+        if (halt_cycles[session].size() == 0 || sess_evt.seq != snd_una[session]
+            || sess_evt.ack != snd_nxt[session]) begin
+          fail($sformatf("halt event of session %0d: seq %h ack %h", session, sess_evt.seq,
+                         sess_evt.ack));
+        end
+        halt_events++;
+      end else if (sess_evt_valid && sess_evt_ready) begin
         if (sess_evt.kind != SEV_REMOVED || removed_expected.size() == 0
             || !(int'(sess_evt.session) inside {removed_expected})) begin
           fail($sformatf(
                "unexpected session event %0d for session %0d", sess_evt.kind, sess_evt.session));
+        end else if (sess_evt.seq != snd_una[sess_evt.session]
+                     || sess_evt.ack != snd_nxt[sess_evt.session]
+                     || !(int'(sess_evt.session) inside {released})) begin
+          fail($sformatf("removed event of session %0d: seq %h ack %h", sess_evt.session,
+                         sess_evt.seq, sess_evt.ack));
         end else begin
           foreach (removed_expected[i]) begin
             if (removed_expected[i] == int'(sess_evt.session)) begin
@@ -522,9 +759,70 @@ module tb_gsk_retx;
           removed_seen++;
         end
       end
-      if (rtx_req_valid != '0 || rtx_pay_valid != '0) begin
-        fail("retransmit class raised");
+      if (release_valid) begin
+        if (!removed[release_session] || model_blocks(release_session) != 0) begin
+          fail($sformatf("session %0d released with %0d blocks owed", release_session,
+                         model_blocks(release_session)));
+        end
+        released.push_back(int'(release_session));
       end
+      if (probe_valid) begin
+        probe_cycles[probe].push_back(cycle);
+      end
+      if (halt_valid) begin
+        if (!rtx_allowed) fail($sformatf("session %0d halted", halt));
+        halt_cycles[halt].push_back(cycle);
+        halted[halt] = 1;
+      end
+    end
+  end
+
+  // handoff to the host, checked byte by byte against the model
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hoff_ready <= 1'b0;
+      hoff_beat_index = 0;
+    end else begin
+      if (hoff_valid && hoff_ready) begin
+        segment_t expected;
+        int first;
+        int session;
+        session = int'(hoff.session);
+        if (hoff_expected[session].size() == 0) begin
+          fail($sformatf("handoff of session %0d at %h not expected", session, hoff.seq));
+        end
+        expected = hoff_expected[session][0];
+        first = hoff_beat_index * 4;
+        if (hoff.seq != expected.seq || int'(hoff.len) != expected.len) begin
+          fail($sformatf("handoff of session %0d: seq %h len %0d, expected %h %0d", session,
+                         hoff.seq, hoff.len, expected.seq, expected.len));
+        end
+        for (int lane = 0; lane < 4; lane++) begin
+          if (first + lane < expected.len
+              && hoff.beat.data[lane*8+:8] !== expected.data[first+lane]) begin
+            fail($sformatf("handoff of session %0d at %h, byte %0d", session, hoff.seq,
+                           first + lane));
+          end
+        end
+        if (hoff.beat.last != (first + 4 >= expected.len)
+            || (hoff.beat.last && hoff.beat.keep != 4'((1 << (expected.len - first)) - 1))) begin
+          fail($sformatf("handoff of session %0d at %h: last %b keep %b on beat %0d", session,
+                         hoff.seq, hoff.beat.last, hoff.beat.keep, hoff_beat_index));
+        end
+        if (hoff.beat.last) begin
+          void'(hoff_expected[session].pop_front());
+          if (seg_list[session].size() == 0 || seg_list[session][0].seq != hoff.seq) begin
+            fail($sformatf("handoff of session %0d at %h is not its oldest segment", session,
+                           hoff.seq));
+          end
+          void'(seg_list[session].pop_front());
+          hoff_beat_index = 0;
+          hoff_segments++;
+        end else begin
+          hoff_beat_index++;
+        end
+      end
+      hoff_ready <= !chance(hoff_stall_pct);
     end
   end
 
@@ -796,9 +1094,17 @@ module tb_gsk_retx;
     run_traffic(20_000);
     checkpoint(0);
 
-    // removal frees a session whatever its sequence
+    // removal completes once the peer has acknowledged every segment
     remove(3);
     remove(8);
+    checkpoint(0);
+    if (released.size() != 0 && model_blocks(3) + model_blocks(8) != 0) begin
+      fail("removal completed with segments unacknowledged");
+    end
+    foreach (removed_expected[i]) begin
+      ack_session.push_back(removed_expected[i]);
+      ack_una.push_back(snd_nxt[removed_expected[i]]);
+    end
     checkpoint(0);
     wait_cycles(50);
     if (removed_seen != 2 || removed_expected.size() != 0) begin
@@ -862,6 +1168,417 @@ module tb_gsk_retx;
     checkpoint(1);
   endtask
 
+  // directed segments of one session, committed in order
+  task automatic send_segments(int session, int lens[$]);
+    foreach (lens[k]) begin
+      frame_t frame;
+      frame = new_segment(session, lens[k], FATE_COMMIT);
+      snd_nxt[session] = frame.seq + seq_t'(frame.len);
+      directed[port_of(session)].push_back(frame);
+    end
+    while (directed[0].size() + directed[1].size() + frames[0].size() + frames[1].size() > 0) begin
+      @(posedge clk);
+    end
+    wait_cycles(4);
+  endtask
+
+  task automatic wait_for(string what, int limit, ref bit done);
+    int waited;
+    waited = 0;
+    while (!done) begin
+      @(posedge clk);
+      if (++waited > limit) fail({"timed out waiting for ", what});
+    end
+  endtask
+
+  task automatic ack_session_to(int session, seq_t una);
+    ack_session.push_back(session);
+    ack_una.push_back(una);
+    while (ack_session.size() > 0) @(posedge clk);
+  endtask
+
+  function automatic int count_resent(int session);
+    int total;
+    total = 0;
+    foreach (resent[k]) if (resent[k].session == session) total++;
+    return total;
+  endfunction
+
+  function automatic void resent_of(int session, ref resend_t list[$]);
+    list.delete();
+    foreach (resent[k]) if (resent[k].session == session) list.push_back(resent[k]);
+  endfunction
+
+  // an interval that a timer armed for ticks must fall in, with the
+  // resend read latency allowed on top
+  task automatic check_interval(string what, longint elapsed, int ticks);
+    if (elapsed < longint'(ticks) * 1024 || elapsed > longint'(ticks + 1) * 1024) begin
+      fail($sformatf("%s after %0d cycles, timer of %0d ticks", what, elapsed, ticks));
+    end
+    $display("%s after %0d cycles, timer of %0d ticks", what, elapsed, ticks);
+    checks++;
+  endtask
+
+  // segments resent in rounds, each round the whole list in order and
+  // without a gap between frames
+  task automatic check_rounds(int session, segment_t expected[$], int rounds,
+                              ref longint starts[$]);
+    resend_t list[$];
+    resent_of(session, list);
+    if (list.size() != rounds * expected.size()) begin
+      fail($sformatf("session %0d: %0d resends, expected %0d rounds of %0d", session, list.size(),
+                     rounds, expected.size()));
+    end
+    starts.delete();
+    for (int round = 0; round < rounds; round++) begin
+      for (int k = 0; k < expected.size(); k++) begin
+        resend_t item;
+        item = list[round*expected.size()+k];
+        if (item.seq != expected[k].seq) begin
+          fail($sformatf("session %0d round %0d resend %0d at %h, expected %h", session, round, k,
+                         item.seq, expected[k].seq));
+        end
+        if (k > 0 && item.grant_cycle >= list[round*expected.size()+k-1].end_cycle) begin
+          fail($sformatf("session %0d round %0d: resend %0d granted after the previous ended",
+                         session, round, k));
+        end
+      end
+      starts.push_back(list[round*expected.size()].offer_cycle);
+    end
+    checks++;
+  endtask
+
+  task automatic test_rto();
+    segment_t first_list[$];
+    segment_t restart_list[$];
+    longint starts[$];
+    longint ack_cycle;
+    bit done;
+    rtx_allowed = 1;
+    rtx_line_rate = 1;
+
+    // session 0 crosses 2^32 inside its second segment
+    install_timed(0, 32'hffff_fa00, NUM_BLOCKS, 2, 8, 3);
+    install_timed(1, 32'h0001_0000, NUM_BLOCKS, 3, 12, 2);
+    install_timed(3, 32'h8000_0000, NUM_BLOCKS, 2, 8, 3);
+    while (cmd_queue.size() > 0) @(posedge clk);
+    wait_cycles(2);
+    send_segments(0, '{1460, 1000, 1460, 37});
+    send_segments(1, '{200, 300, 64});
+    send_segments(3, '{100});
+    first_list = seg_list[0];
+    restart_list = seg_list[1];
+    ack_session_to(3, snd_nxt[3]);
+
+    // restart on an advancing snd_una, backoff back to the initial timeout
+    done = 0;
+    fork
+      begin
+        while (count_resent(1) < 3 || rtx_wire[1].size() > 0) @(posedge clk);
+        done = 1;
+      end
+    join_none
+    wait_for("the first round of session 1", 6 * 1024, done);
+    ack_cycle = cycle;
+    ack_session_to(1, restart_list[0].seq + seq_t'(restart_list[0].len));
+    done = 0;
+    fork
+      begin
+        while (count_resent(1) < 5 || rtx_wire[1].size() > 0) @(posedge clk);
+        done = 1;
+      end
+    join_none
+    wait_for("the restarted round of session 1", 6 * 1024, done);
+    begin
+      resend_t list[$];
+      resent_of(1, list);
+      check_interval("session 1 first round", list[0].offer_cycle - restart_list[0].commit_cycle,
+                     3);
+      check_interval("session 1 round after the ack", list[3].offer_cycle - ack_cycle, 3);
+      if (list[3].seq != restart_list[1].seq || list[4].seq != restart_list[2].seq) begin
+        fail("session 1 resent an acknowledged segment after the restart");
+      end
+    end
+    ack_session_to(1, snd_nxt[1]);
+
+    // session 0 runs to its retry limit
+    done = 0;
+    fork
+      begin
+        while (halt_cycles[0].size() == 0) @(posedge clk);
+        done = 1;
+      end
+    join_none
+    wait_for("the halt of session 0", 40 * 1024, done);
+    wait_cycles(10 * 1024);
+    check_rounds(0, first_list, 3, starts);
+    check_interval("session 0 round 1", starts[0] - first_list[0].commit_cycle, 2);
+    check_interval("session 0 round 2", starts[1] - starts[0], 4);
+    check_interval("session 0 round 3", starts[2] - starts[1], 8);
+    check_interval("session 0 halt", halt_cycles[0][0] - first_list[0].commit_cycle, 2 + 4 + 8 + 8);
+    if (halt_cycles[0].size() != 1 || halt_events != 1) fail("session 0 halted more than once");
+    if (count_resent(3) != 0) fail("session 3 resent after its acknowledgment");
+    if (count_resent(1) != 5) fail("session 1 resent after its last acknowledgment");
+
+    // the halted session hands its data to the host on removal
+    hoff_expected[0] = seg_list[0];
+    remove(0);
+    done = 0;
+    fork
+      begin
+        while (removed_expected.size() > 0 || hoff_expected[0].size() > 0) @(posedge clk);
+        done = 1;
+      end
+    join_none
+    wait_for("the handoff of session 0", 20_000, done);
+    install(0, 32'h0, NUM_BLOCKS);
+    checkpoint(1);
+  endtask
+
+  task automatic test_fast();
+    resend_t list[$];
+    rtx_allowed = 1;
+    rtx_stall_pct = 20;
+    install_timed(4, 32'hffff_ff00, NUM_BLOCKS, 16'hffff, 16'hffff, 15);
+    while (cmd_queue.size() > 0) @(posedge clk);
+    wait_cycles(2);
+    send_segments(4, '{200, 200, 200});
+
+    // two duplicates are not enough, the third resends, the fourth does not
+    dupack_queue.push_back(4);
+    dupack_queue.push_back(4);
+    wait_cycles(400);
+    if (count_resent(4) != 0) fail("resend after two duplicate acknowledgments");
+    dupack_queue.push_back(4);
+    wait_cycles(400);
+    dupack_queue.push_back(4);
+    dupack_queue.push_back(4);
+    wait_cycles(400);
+    resent_of(4, list);
+    if (list.size() != 1 || list[0].seq != seg_list[4][0].seq) begin
+      fail($sformatf("%0d resends after four duplicates", list.size()));
+    end
+
+    // the count starts again when snd_una advances, across 2^32
+    ack_session_to(4, seg_list[4][0].seq + seq_t'(seg_list[4][0].len));
+    dupack_queue.push_back(4);
+    dupack_queue.push_back(4);
+    wait_cycles(400);
+    if (count_resent(4) != 1) fail("resend after two duplicates following an advance");
+    dupack_queue.push_back(4);
+    wait_cycles(400);
+    resent_of(4, list);
+    if (list.size() != 2 || list[1].seq != seg_list[4][0].seq) begin
+      fail("third duplicate after an advance did not resend the first unacknowledged segment");
+    end
+    checks++;
+    ack_session_to(4, snd_nxt[4]);
+    checkpoint(0);
+  endtask
+
+  task automatic test_persist();
+    longint start;
+    longint last;
+    rtx_allowed = 1;
+    install_timed(6, 32'h1234_0000, NUM_BLOCKS, 1, 4, 1);
+    while (cmd_queue.size() > 0) @(posedge clk);
+    wait_cycles(100);
+
+    // probes at 1, 2, 4 and 4 ticks, with no retry limit
+    @(negedge clk);
+    wnd_blocked[6] = 1'b1;
+    start = cycle;
+    wait_cycles(13 * 1024);
+    if (probe_cycles[6].size() != 4) fail($sformatf("%0d probes in 13 ticks", probe_cycles[6].size()));
+    check_interval("probe 1", probe_cycles[6][0] - start, 1);
+    check_interval("probe 2", probe_cycles[6][1] - probe_cycles[6][0], 2);
+    check_interval("probe 3", probe_cycles[6][2] - probe_cycles[6][1], 4);
+    check_interval("probe 4", probe_cycles[6][3] - probe_cycles[6][2], 4);
+    if (halt_cycles[6].size() != 0) fail("persist timer halted the session");
+
+    // an open window stops the probes
+    @(negedge clk);
+    wnd_blocked[6] = 1'b0;
+    last = probe_cycles[6].size();
+    wait_cycles(6 * 1024);
+    if (probe_cycles[6].size() != last) fail("probe with the window open");
+
+    // outstanding data runs the retransmission timer instead
+    send_segments(6, '{300});
+    @(negedge clk);
+    wnd_blocked[6] = 1'b1;
+    wait_cycles(1500);
+    if (probe_cycles[6].size() != last) fail("probe with data outstanding");
+    if (count_resent(6) != 1) fail("no resend with data outstanding and the window closed");
+    ack_session_to(6, snd_nxt[6]);
+    start = cycle;
+    wait_cycles(3 * 1024);
+    if (probe_cycles[6].size() != last + 1) fail("persist timer did not restart after the ack");
+    check_interval("probe after the ack", probe_cycles[6][last] - start, 1);
+    @(negedge clk);
+    wnd_blocked[6] = 1'b0;
+    foreach (probe_cycles[s]) begin
+      if (s != 6 && probe_cycles[s].size() != 0) fail($sformatf("probe of session %0d", s));
+    end
+    checkpoint(0);
+  endtask
+
+  task automatic test_drain();
+    bit done;
+    rtx_allowed = 1;
+    hoff_stall_pct = 30;
+    install(8, 32'hffff_fff0, NUM_BLOCKS);
+    install(10, 32'hffff_fe00, NUM_BLOCKS);
+    install_timed(13, 32'h4000_0000, NUM_BLOCKS, 1, 2, 1);
+    install(15, 32'h0000_1000, NUM_BLOCKS);
+    while (cmd_queue.size() > 0) @(posedge clk);
+    wait_cycles(2);
+
+    // a remove waits for the acknowledgment of every segment
+    send_segments(8, '{500, 40});
+    remove(8);
+    wait_cycles(3000);
+    if (released.size() != 0 || sess_blocks[8] == '0) fail("session 8 released with data owed");
+    ack_session_to(8, snd_nxt[8]);
+    done = 0;
+    fork
+      begin
+        while (removed_expected.size() > 0) @(posedge clk);
+        done = 1;
+      end
+    join_none
+    wait_for("the removal of session 8", 2000, done);
+
+    // a reset session hands its unacknowledged segments to the host
+    send_segments(10, '{300, 700, 1460});
+    ack_session_to(10, seg_list[10][0].seq + seq_t'(seg_list[10][0].len));
+    rst_queue.push_back(10);
+    wait_cycles(20);
+    hoff_expected[10] = seg_list[10];
+    remove(10);
+    done = 0;
+    fork
+      begin
+        while (removed_expected.size() > 0 || hoff_expected[10].size() > 0) @(posedge clk);
+        done = 1;
+      end
+    join_none
+    wait_for("the handoff of session 10", 20_000, done);
+    if (sess_blocks[10] != '0) fail("session 10 keeps blocks after its handoff");
+
+    // the retry limit halts a session, and its remove hands off the data
+    send_segments(13, '{100, 1200});
+    done = 0;
+    fork
+      begin
+        while (halt_cycles[13].size() == 0) @(posedge clk);
+        done = 1;
+      end
+    join_none
+    wait_for("the halt of session 13", 8 * 1024, done);
+    wait_cycles(100);
+    if (count_resent(13) != 2) fail($sformatf("session 13 resent %0d segments", count_resent(13)));
+    wait_cycles(3000);
+    if (count_resent(13) != 2) fail("session 13 resent after its halt");
+    hoff_expected[13] = seg_list[13];
+    remove(13);
+    done = 0;
+    fork
+      begin
+        while (removed_expected.size() > 0 || hoff_expected[13].size() > 0) @(posedge clk);
+        done = 1;
+      end
+    join_none
+    wait_for("the handoff of session 13", 20_000, done);
+
+    // a halted session with nothing outstanding is released at once
+    rst_queue.push_back(15);
+    wait_cycles(20);
+    remove(15);
+    done = 0;
+    fork
+      begin
+        while (removed_expected.size() > 0) @(posedge clk);
+        done = 1;
+      end
+    join_none
+    wait_for("the removal of session 15", 2000, done);
+    if (hoff_segments != 4) fail($sformatf("%0d segments handed off, expected 4", hoff_segments));
+    if (halt_events != 1) fail($sformatf("%0d halt events, expected 1", halt_events));
+    checks++;
+    install(8, 32'h0, NUM_BLOCKS);
+    install(10, 32'h0, NUM_BLOCKS);
+    install(13, 32'h0, NUM_BLOCKS);
+    install(15, 32'h0, NUM_BLOCKS);
+    checkpoint(1);
+  endtask
+
+  // an acknowledgment that lands while segments are selected for resending
+  task automatic test_pin();
+    resend_t list[$];
+    segment_t held[$];
+    bit done;
+    rtx_allowed = 1;
+    rtx_hold = 1;
+    install_timed(14, 32'hffff_f800, NUM_BLOCKS, 1, 1, 15);
+    withheld[14] = 1;
+    while (cmd_queue.size() > 0) @(posedge clk);
+    wait_cycles(2);
+    send_segments(14, '{1460, 1460, 1460});
+    held = seg_list[14];
+    done = 0;
+    fork
+      begin
+        while (!rtx_req_valid[0]) @(posedge clk);
+        done = 1;
+      end
+    join_none
+    wait_for("a resend offer of session 14", 3 * 1024, done);
+    wait_cycles(200);
+    ack_session_to(14, snd_nxt[14]);
+
+    // new segments on the same port take every free block meanwhile
+    set_knobs(100, 80, 0, MAX_SEG_BYTES);
+    active_sessions = 14;
+    other_class_pct = 0;
+    run_traffic(8000);
+    if (sess_blocks[14] == '0) fail("pinned segments of session 14 were freed");
+    rtx_hold = 0;
+    checkpoint(0);
+    resent_of(14, list);
+    if (list.size() == 0 || list.size() > 3) fail($sformatf("session 14 resent %0d", list.size()));
+    foreach (list[k]) begin
+      if (list[k].seq != held[k].seq) fail("session 14 resends out of order");
+    end
+    if (sess_blocks[14] != '0) fail("session 14 keeps blocks after its pins dropped");
+    $display("session 14: %0d of 3 acknowledged segments resent under their pins", list.size());
+    withheld[14] = 0;
+    checks++;
+    checkpoint(1);
+  endtask
+
+  // resends among random traffic, acknowledgments and frees in any order
+  task automatic test_mixed();
+    rtx_allowed = 1;
+    rtx_stall_pct = 10;
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      install_timed(s, $urandom, NUM_BLOCKS, 1, 4, 15);
+      withheld[s] = 0;
+    end
+    while (cmd_queue.size() > 0) @(posedge clk);
+    // acknowledgments rare enough that timers expire between them
+    set_knobs(60, 3, 10, MAX_SEG_BYTES);
+    other_class_pct = 10;
+    run_traffic(60_000);
+    checkpoint(0);
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      if (int'(sess_blocks[s]) != model_blocks(s)) fail("block counts after mixed traffic");
+    end
+    if (resent.size() < 50) fail($sformatf("only %0d resends in mixed traffic", resent.size()));
+    $display("mixed traffic: %0d resends", resent.size());
+    checkpoint(1);
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     cycle = 0;
@@ -886,8 +1603,17 @@ module tb_gsk_retx;
     wnd_upd = '0;
     dupack_valid = 1'b0;
     dupack = '0;
-    rtx_pay_ready = '1;
+    rtx_pay_ready = '0;
     sess_evt_ready = 1'b1;
+    wnd_blocked = '0;
+    rx_evt_valid = 1'b0;
+    rx_evt = '0;
+    rtx_allowed = 0;
+    rtx_hold = 0;
+    rtx_line_rate = 0;
+    rtx_stall_pct = 0;
+    hoff_stall_pct = 0;
+    hoff_segments = 0;
     model_reset();
     reset_dut(5);
     install_all(NUM_BLOCKS);
@@ -896,11 +1622,20 @@ module tb_gsk_retx;
     case (test_name)
       "unit": test_unit();
       "withheld": test_withheld();
+      "rto": test_rto();
+      "fast": test_fast();
+      "persist": test_persist();
+      "drain": test_drain();
+      "pin": test_pin();
+      "mixed": test_mixed();
       default: fail({"unknown test ", test_name});
     endcase
 
     wait_cycles(10);
     if (checks == 0 || commits == 0) fail("no check ran");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rtx_wire[p].size() != 0) fail($sformatf("port %0d: resend still on the wire", p));
+    end
     if (stat_seen[BST_SEGMENTS] != commits || stat_seen[BST_FREED] != commits
         || stat_seen[BST_ROLLBACK] != rollbacks) begin
       fail("statistics differ from the model");
