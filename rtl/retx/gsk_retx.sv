@@ -203,7 +203,7 @@ module gsk_retx
     end
   end
 
-  assign active  = installed_r & ~halted_r;
+  assign active   = installed_r & ~halted_r;
   assign hoff_req = installed_r & halted_r & remove_pend_r & ~flush_r;
 
   // send state copies
@@ -311,7 +311,7 @@ module gsk_retx
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     assign grant_new[port] = i_grant_valid[port] && i_grant[port].class_id == CLS_NEW;
     assign rtx_grant[port] = i_grant_valid[port] && i_grant[port].class_id == CLS_RETX;
-    assign rtx_done[port] = i_tx_done_valid[port] && i_tx_done[port].class_id == CLS_RETX;
+    assign rtx_done[port]  = i_tx_done_valid[port] && i_tx_done[port].class_id == CLS_RETX;
     for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_session
       assign port_sessions[port][session] = sess_port_r[session] == 1'(port);
     end
@@ -333,57 +333,57 @@ module gsk_retx
     assign done_aborted[port] = i_tx_done[port].aborted || i_tx_done[port].cancelled;
 
     gsk_retx_port u_port (
-        .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
-        .i_grant_valid    (grant_new[port]),
-        .i_grant_session  (i_tx_req[port].session),
-        .i_grant_seq      (i_tx_req[port].seq),
-        .i_grant_len      (i_tx_req[port].len),
-        .i_psum_valid     (i_psum_valid[port]),
-        .i_psum           (i_psum[port]),
-        .i_beat_valid     (beat_valid[port]),
-        .i_beat_data      (beat_data[port]),
-        .i_beat_last      (beat_last[port]),
-        .i_done_valid     (done_new[port]),
-        .i_done_aborted   (done_aborted[port]),
-        .i_walk_set       (walk_set[port]),
-        .i_snd_una        (snd_una_r),
-        .i_tail_end       (tail_end_r),
-        .i_flush          (flush_r),
-        .i_rto_req        (rto_pend_r & port_sessions[port]),
-        .i_fast_req       (fast_pend_r & port_sessions[port]),
-        .i_hoff_req       (hoff_req & port_sessions[port]),
-        .o_job_take       (job_take[port]),
-        .o_job_session    (job_session[port]),
-        .o_job_kind       (job_kind[port]),
-        .o_hoff_done      (hoff_done[port]),
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_grant_valid      (grant_new[port]),
+        .i_grant_session    (i_tx_req[port].session),
+        .i_grant_seq        (i_tx_req[port].seq),
+        .i_grant_len        (i_tx_req[port].len),
+        .i_psum_valid       (i_psum_valid[port]),
+        .i_psum             (i_psum[port]),
+        .i_beat_valid       (beat_valid[port]),
+        .i_beat_data        (beat_data[port]),
+        .i_beat_last        (beat_last[port]),
+        .i_done_valid       (done_new[port]),
+        .i_done_aborted     (done_aborted[port]),
+        .i_walk_set         (walk_set[port]),
+        .i_snd_una          (snd_una_r),
+        .i_tail_end         (tail_end_r),
+        .i_flush            (flush_r),
+        .i_rto_req          (rto_pend_r & port_sessions[port]),
+        .i_fast_req         (fast_pend_r & port_sessions[port]),
+        .i_hoff_req         (hoff_req & port_sessions[port]),
+        .o_job_take         (job_take[port]),
+        .o_job_session      (job_session[port]),
+        .o_job_kind         (job_kind[port]),
+        .o_hoff_done        (hoff_done[port]),
         .o_hoff_done_session(hoff_done_session[port]),
-        .o_busy           (port_busy[port]),
-        .o_rtx_req_valid  (o_rtx_req_valid[port]),
-        .o_rtx_req        (o_rtx_req[port]),
-        .i_rtx_grant      (rtx_grant[port]),
-        .i_rtx_done       (rtx_done[port]),
-        .o_rtx_pay_valid  (o_rtx_pay_valid[port]),
-        .i_rtx_pay_ready  (i_rtx_pay_ready[port]),
-        .o_rtx_pay        (o_rtx_pay[port]),
-        .o_hoff_valid     (port_hoff_valid[port]),
-        .i_hoff_ready     (port_hoff_ready[port]),
-        .o_hoff           (port_hoff[port]),
-        .o_reserve_valid  (reserve_valid[port]),
-        .o_reserve_session(reserve_session[port]),
-        .o_reserve_blocks (reserve_blocks[port]),
-        .o_unused_valid   (unused_valid[port]),
-        .o_unused_session (unused_session[port]),
-        .o_unused_blocks  (unused_blocks[port]),
-        .o_free_valid     (free_valid[port]),
-        .o_free_session   (free_session[port]),
-        .o_free_blocks    (o_free_blocks[port]),
-        .o_init_done      (init_done[port]),
-        .o_seg_committed  (seg_committed[port]),
-        .o_commit_session (commit_session[port]),
-        .o_commit_seq_end (commit_seq_end[port]),
-        .o_seg_freed      (seg_freed[port]),
-        .o_seg_rolled_back(seg_rolled_back[port])
+        .o_busy             (port_busy[port]),
+        .o_rtx_req_valid    (o_rtx_req_valid[port]),
+        .o_rtx_req          (o_rtx_req[port]),
+        .i_rtx_grant        (rtx_grant[port]),
+        .i_rtx_done         (rtx_done[port]),
+        .o_rtx_pay_valid    (o_rtx_pay_valid[port]),
+        .i_rtx_pay_ready    (i_rtx_pay_ready[port]),
+        .o_rtx_pay          (o_rtx_pay[port]),
+        .o_hoff_valid       (port_hoff_valid[port]),
+        .i_hoff_ready       (port_hoff_ready[port]),
+        .o_hoff             (port_hoff[port]),
+        .o_reserve_valid    (reserve_valid[port]),
+        .o_reserve_session  (reserve_session[port]),
+        .o_reserve_blocks   (reserve_blocks[port]),
+        .o_unused_valid     (unused_valid[port]),
+        .o_unused_session   (unused_session[port]),
+        .o_unused_blocks    (unused_blocks[port]),
+        .o_free_valid       (free_valid[port]),
+        .o_free_session     (free_session[port]),
+        .o_free_blocks      (o_free_blocks[port]),
+        .o_init_done        (init_done[port]),
+        .o_seg_committed    (seg_committed[port]),
+        .o_commit_session   (commit_session[port]),
+        .o_commit_seq_end   (commit_seq_end[port]),
+        .o_seg_freed        (seg_freed[port]),
+        .o_seg_rolled_back  (seg_rolled_back[port])
     );
 
     assign commit_valid[port] = seg_committed[port];
@@ -650,7 +650,9 @@ module gsk_retx
 
   hoff_beat_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_hoff_valid && !i_hoff_ready |=> o_hoff_valid && $stable(o_hoff));
+      o_hoff_valid && !i_hoff_ready |=> o_hoff_valid && $stable(
+      o_hoff
+  ));
 
   removed_only_when_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -56,11 +56,11 @@ module gsk_retx_port
     output block_cnt_t o_free_blocks,
     output logic       o_init_done,
 
-    output logic o_seg_committed,
+    output logic  o_seg_committed,
     output sess_t o_commit_session,
-    output seq_t o_commit_seq_end,
-    output logic o_seg_freed,
-    output logic o_seg_rolled_back
+    output seq_t  o_commit_seq_end,
+    output logic  o_seg_freed,
+    output logic  o_seg_rolled_back
 );
 
   localparam block_cnt_t ALL_BLOCKS = block_cnt_t'(NUM_BLOCKS);

@@ -6,14 +6,14 @@ module gsk_retx_rd
     input logic i_rst_n,
 
     // resend and handoff requests per session
-    input  logic [NUM_SESSIONS-1:0] i_rto_req,
-    input  logic [NUM_SESSIONS-1:0] i_fast_req,
-    input  logic [NUM_SESSIONS-1:0] i_hoff_req,
-    output logic                    o_job_take,
-    output sess_t                   o_job_session,
-    output rd_kind_e                o_job_kind,
-    output logic                    o_hoff_done,
-    output sess_t                   o_hoff_done_session,
+    input  logic     [NUM_SESSIONS-1:0] i_rto_req,
+    input  logic     [NUM_SESSIONS-1:0] i_fast_req,
+    input  logic     [NUM_SESSIONS-1:0] i_hoff_req,
+    output logic                        o_job_take,
+    output sess_t                       o_job_session,
+    output rd_kind_e                    o_job_kind,
+    output logic                        o_hoff_done,
+    output sess_t                       o_hoff_done_session,
 
     input seq_t [NUM_SESSIONS-1:0] i_snd_una,
     input seq_t [NUM_SESSIONS-1:0] i_tail_end,
@@ -216,8 +216,9 @@ module gsk_retx_rd
   assign rec_room = !rec_valid_r[rec_wr_ptr_r] && (sel_hoff_r || offer_count_r < 2'(NUM_OFFERS));
   assign rec_push = sel_state_r == SEL_PUSH && !sel_acked_r && rec_room;
   assign sel_desc_rd = sel_state_r == SEL_DESC;
-  assign sel_walk_done = sel_fast_r
-      || seq_le(sel_walk_end_r, sel_desc_r.seq + seq_t'(sel_desc_r.len));
+  assign sel_walk_done = sel_fast_r || seq_le(
+      sel_walk_end_r, sel_desc_r.seq + seq_t'(sel_desc_r.len)
+  );
 
   assign block_push = sel_state_r == SEL_LINK && block_ready;
   assign o_chain_rd = block_push;
@@ -226,9 +227,9 @@ module gsk_retx_rd
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sel_state_r <= SEL_IDLE;
-      sel_pin_r <= 1'b0;
+      sel_pin_r   <= 1'b0;
       hoff_mode_r <= 1'b0;
-      hoff_fin_r <= 1'b0;
+      hoff_fin_r  <= 1'b0;
     end else begin
       case (sel_state_r)
         SEL_IDLE: begin
@@ -306,8 +307,8 @@ module gsk_retx_rd
         sel_walk_end_r <= i_tail_end[sel_session_r];
       end
       SEL_HEAD: begin
-        sel_block_r     <= i_query_head;
-        sel_pin_block_r <= i_query_head;
+        sel_block_r        <= i_query_head;
+        sel_pin_block_r    <= i_query_head;
         hoff_fin_session_r <= sel_session_r;
       end
       SEL_WAIT: begin
@@ -440,15 +441,15 @@ module gsk_retx_rd
   assign o_row_rd_addr = sel_desc_rd ? {sel_block_r, 1'b0} : {block_head, rd_row_r[0]};
 
   always_comb begin
-    rd_item            = '0;
+    rd_item = '0;
     rd_item.first_word = rd_row_r == '0 ? WORD_IDX_W'(DESC_WORDS) : '0;
-    rd_item.last_word  = rd_row_last ? WORD_IDX_W'(rd_words - 1'b1) : WORD_IDX_W'(WORDS_PER_ROW - 1);
-    rd_item.seg_last   = rd_row_last;
-    rd_item.keep       = rd_rec.len[1:0] == 2'd0 ? 4'hf : 4'((1 << rd_rec.len[1:0]) - 1);
-    rd_item.hoff       = rd_rec.hoff;
-    rd_item.session    = rd_rec.session;
-    rd_item.seq        = rd_rec.seq;
-    rd_item.len        = rd_rec.len;
+    rd_item.last_word = rd_row_last ? WORD_IDX_W'(rd_words - 1'b1) : WORD_IDX_W'(WORDS_PER_ROW - 1);
+    rd_item.seg_last = rd_row_last;
+    rd_item.keep = rd_rec.len[1:0] == 2'd0 ? 4'hf : 4'((1 << rd_rec.len[1:0]) - 1);
+    rd_item.hoff = rd_rec.hoff;
+    rd_item.session = rd_rec.session;
+    rd_item.seq = rd_rec.seq;
+    rd_item.len = rd_rec.len;
   end
 
   always_ff @(posedge i_clk) begin
@@ -569,7 +570,9 @@ module gsk_retx_rd
 `ifndef SYNTHESIS
   offer_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rtx_req_valid && !i_rtx_grant |=> o_rtx_req_valid && $stable(o_rtx_req));
+    o_rtx_req_valid && !i_rtx_grant |=> o_rtx_req_valid && $stable(
+      o_rtx_req
+  ));
 
   grant_on_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rtx_grant |-> o_rtx_req_valid);
@@ -581,8 +584,7 @@ module gsk_retx_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rtx_done |-> wire_count_r != '0);
 
   wire_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(wire_count_r) <= NUM_ON_WIRE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(wire_count_r) <= NUM_ON_WIRE);
 
   row_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) row_push |-> row_ready);
@@ -592,11 +594,15 @@ module gsk_retx_rd
 
   rtx_beat_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rtx_pay_valid && !i_rtx_pay_ready |=> o_rtx_pay_valid && $stable(o_rtx_pay));
+    o_rtx_pay_valid && !i_rtx_pay_ready |=> o_rtx_pay_valid && $stable(
+      o_rtx_pay
+  ));
 
   hoff_beat_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_hoff_valid && !i_hoff_ready |=> o_hoff_valid && $stable(o_hoff));
+    o_hoff_valid && !i_hoff_ready |=> o_hoff_valid && $stable(
+      o_hoff
+  ));
 
   selected_segment_pinned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -4,11 +4,11 @@ module gsk_retx_timer
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic        i_install_valid,
-    input sess_t       i_install_session,
-    input logic [15:0] i_rto_init,
-    input logic [15:0] i_rto_max,
-    input logic [ 3:0] i_retry_limit,
+    input logic         i_install_valid,
+    input sess_t        i_install_session,
+    input logic  [15:0] i_rto_init,
+    input logic  [15:0] i_rto_max,
+    input logic  [ 3:0] i_retry_limit,
 
     input logic  i_una_valid,
     input sess_t i_una_session,
@@ -247,12 +247,14 @@ module gsk_retx_timer
 
 `ifndef SYNTHESIS
   visit_follows_sweep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    step_valid_r |=> step_session_r == $past(step_session_r) + 1'b1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid_r |=> step_session_r == $past(
+      step_session_r
+  ) + 1'b1);
 
   one_outcome_per_visit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({o_expire_valid, o_probe_valid, o_halt_valid}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_expire_valid, o_probe_valid, o_halt_valid}
+  ));
 
   running_timer_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
