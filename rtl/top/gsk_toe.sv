@@ -211,10 +211,6 @@ module gsk_toe
 
   assign init_done = dedup_init_done & exact_init_done & retx_init_done;
 
-  // no driver yet for the blocked window or the host side of the handoff
-  assign wnd_blocked = '0;
-  assign hoff_ready = 1'b0;
-
   // triggers are off while ctrl enable is clear, so no group matches
   group_t [NUM_GROUPS-1:0] feed_groups;
 
@@ -432,6 +428,10 @@ module gsk_toe
       .o_rd_state       (sess_rd_state),
       .o_stat           (tcp_tx_stat)
   );
+
+  // no driver yet for the blocked window or the host side of the handoff
+  assign wnd_blocked = '0;
+  assign hoff_ready  = 1'b0;
 
   // retransmit manager
   gsk_retx u_retx (
