@@ -1,3 +1,13 @@
+`define WAIT_UNTIL(cond, limit, what) \
+  begin \
+    int waited; \
+    waited = 0; \
+    while (!(cond)) begin \
+      @(posedge clk); \
+      if (++waited > (limit)) fail({"timed out waiting for ", what}); \
+    end \
+  end
+
 module tb_gsk_retx;
   import gsk_pkg::*;
   import gsk_retx_pkg::*;
@@ -154,15 +164,15 @@ module tb_gsk_retx;
   int         session_count = NUM_SESSIONS;
   bit         busy                         [NUM_SESSIONS];
   bit         withheld                     [NUM_SESSIONS];
-  segment_t   seg_list                     [NUM_SESSIONS] [$];
+  segment_t   seg_list                     [NUM_SESSIONS] [    $];
   int         reserved                     [NUM_SESSIONS];
-  frame_t     frames                       [   NUM_PORTS] [$];
-  frame_t     payloads                     [   NUM_PORTS] [$];
-  psum_item_t psums                        [   NUM_PORTS] [$];
+  frame_t     frames                       [   NUM_PORTS] [    $];
+  frame_t     payloads                     [   NUM_PORTS] [    $];
+  psum_item_t psums                        [   NUM_PORTS] [    $];
   int         beat_index                   [   NUM_PORTS];
   longint     pay_start                    [   NUM_PORTS];
   longint     last_psum_due                [   NUM_PORTS];
-  frame_t     directed                     [   NUM_PORTS] [$];
+  frame_t     directed                     [   NUM_PORTS] [    $];
   sess_cmd_t  cmd_queue                    [           $];
   int         ack_session                  [           $];
   seq_t       ack_una                      [           $];
@@ -170,7 +180,7 @@ module tb_gsk_retx;
   bit         removed                      [NUM_SESSIONS];
   bit         halted                       [NUM_SESSIONS];
   segment_t   archive                      [NUM_SESSIONS] [seq_t];
-  resend_t    rtx_wire                     [   NUM_PORTS] [$];
+  resend_t    rtx_wire                     [   NUM_PORTS] [    $];
   resend_t    resent                       [           $];
   int         rtx_beat                     [   NUM_PORTS];
   longint     rtx_pay_at                   [   NUM_PORTS];
@@ -181,11 +191,11 @@ module tb_gsk_retx;
   bit         rtx_line_rate;
   int         rtx_stall_pct;
   int         hoff_stall_pct;
-  segment_t   hoff_expected                [NUM_SESSIONS] [$];
+  segment_t   hoff_expected                [NUM_SESSIONS] [    $];
   int         hoff_beat_index;
   int         hoff_segments;
-  longint     probe_cycles                 [NUM_SESSIONS] [$];
-  longint     halt_cycles                  [NUM_SESSIONS] [$];
+  longint     probe_cycles                 [NUM_SESSIONS] [    $];
+  longint     halt_cycles                  [NUM_SESSIONS] [    $];
   int         halt_expected                [           $];
   int         released                     [           $];
   int         dupack_queue                 [           $];
@@ -275,7 +285,7 @@ module tb_gsk_retx;
     upd_session.delete();
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       removed[s] = 0;
-      halted[s] = 0;
+      halted[s]  = 0;
       archive[s].delete();
       hoff_expected[s].delete();
       probe_cycles[s].delete();
@@ -283,7 +293,7 @@ module tb_gsk_retx;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       rtx_wire[p].delete();
-      rtx_beat[p] = 0;
+      rtx_beat[p]   = 0;
       offer_seen[p] = 0;
     end
     resent.delete();
@@ -293,8 +303,8 @@ module tb_gsk_retx;
   endfunction
 
   // timers default to the longest timeout, which never expires in a test
-  function automatic void install_timed(int session, seq_t una, int cap, int rto_init,
-                                        int rto_max, int retry_limit);
+  function automatic void install_timed(int session, seq_t una, int cap, int rto_init, int rto_max,
+                                        int retry_limit);
     sess_cmd_t cmd;
     cmd = '0;
     cmd.op = SCMD_INSTALL;
@@ -408,14 +418,20 @@ module tb_gsk_retx;
     int      session;
     session = int'(rtx_req[port].session);
     if (!rtx_allowed) fail($sformatf("resend offered on port %0d", port));
-    if (port_of(session) != port) fail($sformatf("resend of session %0d on port %0d", session, port));
+    if (port_of(session) != port)
+      fail($sformatf("resend of session %0d on port %0d", session, port));
     if (!archive[session].exists(rtx_req[port].seq)) begin
       fail($sformatf("resend of session %0d at %h was never sent", session, rtx_req[port].seq));
     end
     if (int'(rtx_req[port].len) != archive[session][rtx_req[port].seq].len
         || rtx_req[port].psum != archive[session][rtx_req[port].seq].psum) begin
-      fail($sformatf("resend of session %0d at %h: length %0d sum %h", session, rtx_req[port].seq,
-                     rtx_req[port].len, rtx_req[port].psum));
+      fail($sformatf(
+           "resend of session %0d at %h: length %0d sum %h",
+           session,
+           rtx_req[port].seq,
+           rtx_req[port].len,
+           rtx_req[port].psum
+           ));
     end
     item.session = session;
     item.seq = rtx_req[port].seq;
@@ -450,23 +466,30 @@ module tb_gsk_retx;
     if (rtx_pay_valid[port] && rtx_pay_ready[port]) begin
       resend_t item;
       int first;
-      if (rtx_wire[port].size() == 0) fail($sformatf("resend beat before a grant on port %0d", port));
+      if (rtx_wire[port].size() == 0)
+        fail($sformatf("resend beat before a grant on port %0d", port));
       item  = rtx_wire[port][0];
       first = rtx_beat[port] * 4;
       for (int lane = 0; lane < 4; lane++) begin
         if (first + lane < item.len && rtx_pay[port].data[lane*8+:8] !== item.data[first+lane]) begin
-          fail($sformatf("resend of session %0d at %h, byte %0d: %h, expected %h", item.session,
-                         item.seq, first + lane, rtx_pay[port].data[lane*8+:8],
-                         item.data[first+lane]));
+          fail($sformatf(
+               "resend of session %0d at %h, byte %0d: %h, expected %h",
+               item.session,
+               item.seq,
+               first + lane,
+               rtx_pay[port].data[lane*8+:8],
+               item.data[first+lane]
+               ));
         end
         if (rtx_pay[port].last && rtx_pay[port].keep[lane] != (first + lane < item.len)) begin
-          fail($sformatf("resend of session %0d at %h: keep %b", item.session, item.seq,
-                         rtx_pay[port].keep));
+          fail($sformatf(
+               "resend of session %0d at %h: keep %b", item.session, item.seq, rtx_pay[port].keep));
         end
       end
       if (rtx_pay[port].last != (first + 4 >= item.len)) begin
-        fail($sformatf("resend of session %0d at %h: last on beat %0d", item.session, item.seq,
-                       rtx_beat[port]));
+        fail($sformatf(
+             "resend of session %0d at %h: last on beat %0d", item.session, item.seq, rtx_beat[port]
+             ));
       end
       if (rtx_pay[port].last) begin
         resent[item.index].end_cycle = cycle;
@@ -735,8 +758,8 @@ module tb_gsk_retx;
         session = int'(sess_evt.session);
         if (halt_cycles[session].size() == 0 || sess_evt.seq != snd_una[session]
             || sess_evt.ack != snd_nxt[session]) begin
-          fail($sformatf("halt event of session %0d: seq %h ack %h", session, sess_evt.seq,
-                         sess_evt.ack));
+          fail($sformatf(
+               "halt event of session %0d: seq %h ack %h", session, sess_evt.seq, sess_evt.ack));
         end
         halt_events++;
       end else if (sess_evt_valid && sess_evt_ready) begin
@@ -747,8 +770,12 @@ module tb_gsk_retx;
         end else if (sess_evt.seq != snd_una[sess_evt.session]
                      || sess_evt.ack != snd_nxt[sess_evt.session]
                      || !(int'(sess_evt.session) inside {released})) begin
-          fail($sformatf("removed event of session %0d: seq %h ack %h", sess_evt.session,
-                         sess_evt.seq, sess_evt.ack));
+          fail($sformatf(
+               "removed event of session %0d: seq %h ack %h",
+               sess_evt.session,
+               sess_evt.seq,
+               sess_evt.ack
+               ));
         end else begin
           foreach (removed_expected[i]) begin
             if (removed_expected[i] == int'(sess_evt.session)) begin
@@ -761,8 +788,13 @@ module tb_gsk_retx;
       end
       if (release_valid) begin
         if (!removed[release_session] || model_blocks(release_session) != 0) begin
-          fail($sformatf("session %0d released with %0d blocks owed", release_session,
-                         model_blocks(release_session)));
+          fail($sformatf(
+               "session %0d released with %0d blocks owed",
+               release_session,
+               model_blocks(
+                   release_session
+               )
+               ));
         end
         released.push_back(int'(release_session));
       end
@@ -794,26 +826,38 @@ module tb_gsk_retx;
         expected = hoff_expected[session][0];
         first = hoff_beat_index * 4;
         if (hoff.seq != expected.seq || int'(hoff.len) != expected.len) begin
-          fail($sformatf("handoff of session %0d: seq %h len %0d, expected %h %0d", session,
-                         hoff.seq, hoff.len, expected.seq, expected.len));
+          fail($sformatf(
+               "handoff of session %0d: seq %h len %0d, expected %h %0d",
+               session,
+               hoff.seq,
+               hoff.len,
+               expected.seq,
+               expected.len
+               ));
         end
         for (int lane = 0; lane < 4; lane++) begin
           if (first + lane < expected.len
               && hoff.beat.data[lane*8+:8] !== expected.data[first+lane]) begin
-            fail($sformatf("handoff of session %0d at %h, byte %0d", session, hoff.seq,
-                           first + lane));
+            fail($sformatf("handoff of session %0d at %h, byte %0d", session, hoff.seq, first + lane
+                 ));
           end
         end
         if (hoff.beat.last != (first + 4 >= expected.len)
             || (hoff.beat.last && hoff.beat.keep != 4'((1 << (expected.len - first)) - 1))) begin
-          fail($sformatf("handoff of session %0d at %h: last %b keep %b on beat %0d", session,
-                         hoff.seq, hoff.beat.last, hoff.beat.keep, hoff_beat_index));
+          fail($sformatf(
+               "handoff of session %0d at %h: last %b keep %b on beat %0d",
+               session,
+               hoff.seq,
+               hoff.beat.last,
+               hoff.beat.keep,
+               hoff_beat_index
+               ));
         end
         if (hoff.beat.last) begin
           void'(hoff_expected[session].pop_front());
           if (seg_list[session].size() == 0 || seg_list[session][0].seq != hoff.seq) begin
-            fail($sformatf("handoff of session %0d at %h is not its oldest segment", session,
-                           hoff.seq));
+            fail($sformatf(
+                 "handoff of session %0d at %h is not its oldest segment", session, hoff.seq));
           end
           void'(seg_list[session].pop_front());
           hoff_beat_index = 0;
@@ -1182,14 +1226,6 @@ module tb_gsk_retx;
     wait_cycles(4);
   endtask
 
-  task automatic wait_for(string what, int limit, ref bit done);
-    int waited;
-    waited = 0;
-    while (!done) begin
-      @(posedge clk);
-      if (++waited > limit) fail({"timed out waiting for ", what});
-    end
-  endtask
 
   task automatic ack_session_to(int session, seq_t una);
     ack_session.push_back(session);
@@ -1226,8 +1262,13 @@ module tb_gsk_retx;
     resend_t list[$];
     resent_of(session, list);
     if (list.size() != rounds * expected.size()) begin
-      fail($sformatf("session %0d: %0d resends, expected %0d rounds of %0d", session, list.size(),
-                     rounds, expected.size()));
+      fail($sformatf(
+           "session %0d: %0d resends, expected %0d rounds of %0d",
+           session,
+           list.size(),
+           rounds,
+           expected.size()
+           ));
     end
     starts.delete();
     for (int round = 0; round < rounds; round++) begin
@@ -1235,12 +1276,22 @@ module tb_gsk_retx;
         resend_t item;
         item = list[round*expected.size()+k];
         if (item.seq != expected[k].seq) begin
-          fail($sformatf("session %0d round %0d resend %0d at %h, expected %h", session, round, k,
-                         item.seq, expected[k].seq));
+          fail($sformatf(
+               "session %0d round %0d resend %0d at %h, expected %h",
+               session,
+               round,
+               k,
+               item.seq,
+               expected[k].seq
+               ));
         end
         if (k > 0 && item.grant_cycle >= list[round*expected.size()+k-1].end_cycle) begin
-          fail($sformatf("session %0d round %0d: resend %0d granted after the previous ended",
-                         session, round, k));
+          fail($sformatf(
+               "session %0d round %0d: resend %0d granted after the previous ended",
+               session,
+               round,
+               k
+               ));
         end
       end
       starts.push_back(list[round*expected.size()].offer_cycle);
@@ -1253,8 +1304,7 @@ module tb_gsk_retx;
     segment_t restart_list[$];
     longint starts[$];
     longint ack_cycle;
-    bit done;
-    rtx_allowed = 1;
+    rtx_allowed   = 1;
     rtx_line_rate = 1;
 
     // session 0 crosses 2^32 inside its second segment
@@ -1266,29 +1316,17 @@ module tb_gsk_retx;
     send_segments(0, '{1460, 1000, 1460, 37});
     send_segments(1, '{200, 300, 64});
     send_segments(3, '{100});
-    first_list = seg_list[0];
+    first_list   = seg_list[0];
     restart_list = seg_list[1];
     ack_session_to(3, snd_nxt[3]);
 
     // restart on an advancing snd_una, backoff back to the initial timeout
-    done = 0;
-    fork
-      begin
-        while (count_resent(1) < 3 || rtx_wire[1].size() > 0) @(posedge clk);
-        done = 1;
-      end
-    join_none
-    wait_for("the first round of session 1", 6 * 1024, done);
+    `WAIT_UNTIL(count_resent(1) >= 3 && rtx_wire[1].size() == 0, 6 * 1024,
+                    "the first round of session 1")
     ack_cycle = cycle;
     ack_session_to(1, restart_list[0].seq + seq_t'(restart_list[0].len));
-    done = 0;
-    fork
-      begin
-        while (count_resent(1) < 5 || rtx_wire[1].size() > 0) @(posedge clk);
-        done = 1;
-      end
-    join_none
-    wait_for("the restarted round of session 1", 6 * 1024, done);
+    `WAIT_UNTIL(count_resent(1) >= 5 && rtx_wire[1].size() == 0, 6 * 1024,
+                    "the restarted round of session 1")
     begin
       resend_t list[$];
       resent_of(1, list);
@@ -1302,14 +1340,7 @@ module tb_gsk_retx;
     ack_session_to(1, snd_nxt[1]);
 
     // session 0 runs to its retry limit
-    done = 0;
-    fork
-      begin
-        while (halt_cycles[0].size() == 0) @(posedge clk);
-        done = 1;
-      end
-    join_none
-    wait_for("the halt of session 0", 40 * 1024, done);
+    `WAIT_UNTIL(halt_cycles[0].size() != 0, 40 * 1024, "the halt of session 0")
     wait_cycles(10 * 1024);
     check_rounds(0, first_list, 3, starts);
     check_interval("session 0 round 1", starts[0] - first_list[0].commit_cycle, 2);
@@ -1323,21 +1354,15 @@ module tb_gsk_retx;
     // the halted session hands its data to the host on removal
     hoff_expected[0] = seg_list[0];
     remove(0);
-    done = 0;
-    fork
-      begin
-        while (removed_expected.size() > 0 || hoff_expected[0].size() > 0) @(posedge clk);
-        done = 1;
-      end
-    join_none
-    wait_for("the handoff of session 0", 20_000, done);
+    `WAIT_UNTIL(removed_expected.size() == 0 && hoff_expected[0].size() == 0, 20_000,
+                "the handoff of session 0")
     install(0, 32'h0, NUM_BLOCKS);
     checkpoint(1);
   endtask
 
   task automatic test_fast();
     resend_t list[$];
-    rtx_allowed = 1;
+    rtx_allowed   = 1;
     rtx_stall_pct = 20;
     install_timed(4, 32'hffff_ff00, NUM_BLOCKS, 16'hffff, 16'hffff, 15);
     while (cmd_queue.size() > 0) @(posedge clk);
@@ -1389,7 +1414,8 @@ module tb_gsk_retx;
     wnd_blocked[6] = 1'b1;
     start = cycle;
     wait_cycles(13 * 1024);
-    if (probe_cycles[6].size() != 4) fail($sformatf("%0d probes in 13 ticks", probe_cycles[6].size()));
+    if (probe_cycles[6].size() != 4)
+      fail($sformatf("%0d probes in 13 ticks", probe_cycles[6].size()));
     check_interval("probe 1", probe_cycles[6][0] - start, 1);
     check_interval("probe 2", probe_cycles[6][1] - probe_cycles[6][0], 2);
     check_interval("probe 3", probe_cycles[6][2] - probe_cycles[6][1], 4);
@@ -1424,7 +1450,6 @@ module tb_gsk_retx;
   endtask
 
   task automatic test_drain();
-    bit done;
     rtx_allowed = 1;
     hoff_stall_pct = 30;
     install(8, 32'hffff_fff0, NUM_BLOCKS);
@@ -1440,14 +1465,7 @@ module tb_gsk_retx;
     wait_cycles(3000);
     if (released.size() != 0 || sess_blocks[8] == '0) fail("session 8 released with data owed");
     ack_session_to(8, snd_nxt[8]);
-    done = 0;
-    fork
-      begin
-        while (removed_expected.size() > 0) @(posedge clk);
-        done = 1;
-      end
-    join_none
-    wait_for("the removal of session 8", 2000, done);
+    `WAIT_UNTIL(removed_expected.size() == 0, 2000, "the removal of session 8")
 
     // a reset session hands its unacknowledged segments to the host
     send_segments(10, '{300, 700, 1460});
@@ -1456,53 +1474,27 @@ module tb_gsk_retx;
     wait_cycles(20);
     hoff_expected[10] = seg_list[10];
     remove(10);
-    done = 0;
-    fork
-      begin
-        while (removed_expected.size() > 0 || hoff_expected[10].size() > 0) @(posedge clk);
-        done = 1;
-      end
-    join_none
-    wait_for("the handoff of session 10", 20_000, done);
+    `WAIT_UNTIL(removed_expected.size() == 0 && hoff_expected[10].size() == 0, 20_000,
+                "the handoff of session 10")
     if (sess_blocks[10] != '0) fail("session 10 keeps blocks after its handoff");
 
     // the retry limit halts a session, and its remove hands off the data
     send_segments(13, '{100, 1200});
-    done = 0;
-    fork
-      begin
-        while (halt_cycles[13].size() == 0) @(posedge clk);
-        done = 1;
-      end
-    join_none
-    wait_for("the halt of session 13", 8 * 1024, done);
+    `WAIT_UNTIL(halt_cycles[13].size() != 0, 8 * 1024, "the halt of session 13")
     wait_cycles(100);
     if (count_resent(13) != 2) fail($sformatf("session 13 resent %0d segments", count_resent(13)));
     wait_cycles(3000);
     if (count_resent(13) != 2) fail("session 13 resent after its halt");
     hoff_expected[13] = seg_list[13];
     remove(13);
-    done = 0;
-    fork
-      begin
-        while (removed_expected.size() > 0 || hoff_expected[13].size() > 0) @(posedge clk);
-        done = 1;
-      end
-    join_none
-    wait_for("the handoff of session 13", 20_000, done);
+    `WAIT_UNTIL(removed_expected.size() == 0 && hoff_expected[13].size() == 0, 20_000,
+                "the handoff of session 13")
 
     // a halted session with nothing outstanding is released at once
     rst_queue.push_back(15);
     wait_cycles(20);
     remove(15);
-    done = 0;
-    fork
-      begin
-        while (removed_expected.size() > 0) @(posedge clk);
-        done = 1;
-      end
-    join_none
-    wait_for("the removal of session 15", 2000, done);
+    `WAIT_UNTIL(removed_expected.size() == 0, 2000, "the removal of session 15")
     if (hoff_segments != 4) fail($sformatf("%0d segments handed off, expected 4", hoff_segments));
     if (halt_events != 1) fail($sformatf("%0d halt events, expected 1", halt_events));
     checks++;
@@ -1515,9 +1507,8 @@ module tb_gsk_retx;
 
   // an acknowledgment that lands while segments are selected for resending
   task automatic test_pin();
-    resend_t list[$];
+    resend_t  list[$];
     segment_t held[$];
-    bit done;
     rtx_allowed = 1;
     rtx_hold = 1;
     install_timed(14, 32'hffff_f800, NUM_BLOCKS, 1, 1, 15);
@@ -1526,14 +1517,7 @@ module tb_gsk_retx;
     wait_cycles(2);
     send_segments(14, '{1460, 1460, 1460});
     held = seg_list[14];
-    done = 0;
-    fork
-      begin
-        while (!rtx_req_valid[0]) @(posedge clk);
-        done = 1;
-      end
-    join_none
-    wait_for("a resend offer of session 14", 3 * 1024, done);
+    `WAIT_UNTIL(rtx_req_valid[0], 3 * 1024, "a resend offer of session 14")
     wait_cycles(200);
     ack_session_to(14, snd_nxt[14]);
 
@@ -1559,7 +1543,7 @@ module tb_gsk_retx;
 
   // resends among random traffic, acknowledgments and frees in any order
   task automatic test_mixed();
-    rtx_allowed = 1;
+    rtx_allowed   = 1;
     rtx_stall_pct = 10;
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       install_timed(s, $urandom, NUM_BLOCKS, 1, 4, 15);
