@@ -324,11 +324,27 @@ of every segment wholly below ``snd_una``, in any order. The blocks are reserved
 the grant, so the room the scheduler sees already accounts for segments in
 flight.
 
-The timer wheel holds one RTO or persist timer per session in ticks of 1,024
-cycles. An RTO expiry queues every unacknowledged segment of the session for
-the retransmit class, and a third duplicate ACK queues the first one. A
-retransmission reads payload and payload sum from the buffer, and TCP
-transmit gives it a fresh header.
+The timer wheel holds one RTO or persist timer per session in a 64-entry
+state RAM that is stepped one session a cycle, so each timer is visited every
+64 cycles and counts 16 visits to a tick of 1,024 cycles. A visit reads the
+timer, the session's settings and the registered outstanding and
+blocked-window bits, and writes the timer back in the next cycle. Events
+between visits (an install, an advance of ``snd_una``) are kept as one flag
+bit per session. An RTO expiry queues every unacknowledged segment of the
+session for the retransmit class, and a third duplicate ACK queues the first
+one. Resend requests are one pending bit per session and kind, so repeated
+requests coalesce.
+
+Each port has one reader. Its selection stage takes a request, waits until no
+free walk of the session is pending, selects the head segment, reads its
+descriptor and walks its block links on a second copy of the link RAM. It
+offers the segment (``rtx_req_t``) to the MAC and passes the block indices to
+the row stage. The row stage reads the payload rows of the oldest selected
+segment into a four-row FIFO, from which the payload leaves one beat a cycle.
+Payload writes have priority on the data RAM port, and reads use the cycles
+without one. Up to two offers wait for their grant, so the next resend is on
+offer before the current one ends. A retransmission takes payload and
+payload sum from the buffer, and TCP transmit gives it a fresh header.
 
 A segment selected for resending is pinned from its selection until its last
 payload read and its link read are done. An ACK that covers a pinned segment
@@ -337,7 +353,10 @@ the pin drops, and a resend walk whose segment was acknowledged meanwhile
 starts again from the head of the session's list. Without the pin, freed
 blocks could be taken by a new segment and resent under the old sequence
 number. A removed or closed session keeps its segments until the peer has
-acknowledged them or the retry limit hands them to the host.
+acknowledged them. A removed session that is halted (RST, SYN or the retry
+limit) has its segments read out in list order by the same reader and handed
+to the host, and only after the last beat has been taken does the walk free
+them whatever their sequence numbers.
 
 Host interface
 --------------
@@ -394,11 +413,11 @@ with one cycle of latency, and the single-port one has no write mask.
      - 2 of 4,096 x 256
      - ``gsk_ram_sp``
      - 32 x fakeram7_256x256
-   * - Block links and free-block rings
+   * - Block links (two copies), segment tables and free-block rings
      - retransmit manager
-     - 2,048 x 11 per port, each
-     - ``gsk_ram_sp``
-     - fakeram7_2048x39
+     - 2,048 x 11 and 2,048 x 38 per port
+     - ``gsk_ram_1r1w``
+     - 128 x fakeregfile_128x64
    * - Field stores, descriptors, session tables, timer wheel
      - several
      - 64 to 256 rows

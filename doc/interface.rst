@@ -727,15 +727,25 @@ A retransmitted segment repeats the original's sequence number and payload,
 and its header carries the acknowledgment and window of the moment it is
 sent.
 
+Retransmissions keep a port at line rate. A frame of the retransmit class has
+no idle cycle inside it, and several segments resent in a row follow one
+another as closely as new segments do.
+
 When nothing is outstanding and the segment at the head of the session's
 queue does not fit the window, whether the window is zero or merely too
 small, the persist timer runs with the same timeout rules (without the retry
 limit). At each expiry it sends a probe with sequence number
-``snd_una - 1``, no payload and flag ACK.
+``snd_una - 1``, no payload and flag ACK. The timeout returns to
+``RTO_INIT`` when ``snd_una`` advances or a segment commits.
 
 Bytes between ``SND_UNA`` and ``SND_NXT`` at install belong to the host. Their
 acknowledgment advances ``snd_una`` as usual, but the block never
-retransmits them and runs no timer for them.
+retransmits them, runs no timer for them and does not wait for them when the
+session is removed.
+
+A session halted by RST, SYN or the retry limit resends nothing and runs no
+timer. Its unacknowledged segments stay in the retransmit buffer until the
+session is removed, and then go to the host as ``REC_UNACKED`` records.
 
 Receiving
 ~~~~~~~~~
@@ -874,6 +884,10 @@ byte in bits 7:0.
      - 7
      - to host
      - session
+   * - ``REC_UNACKED``
+     - 8
+     - to host
+     - session
 
 Host receive records
 ~~~~~~~~~~~~~~~~~~~~
@@ -983,6 +997,15 @@ An abort report (``REC_ABORT``) is sent for every aborted order frame.
    * - 6
      - ``ORDER_LO``
      - same, bits 31:0
+
+An unacknowledged data record (``REC_UNACKED``) returns one committed segment
+of a removed session that can no longer be delivered, because the session was
+halted by RST, SYN or the retry limit. Its body is the sequence number of the
+first byte, then the bytes, and ``LENGTH`` is 4 plus the number of bytes. A
+session's segments arrive one record each, in sequence order, and only the
+bytes of segments the peer has not fully acknowledged are returned. These
+records are never dropped. The retransmit buffer waits for the host stream
+instead, and the removal completes with ``SEV_REMOVED`` after the last one.
 
 A session event (``REC_SESSION_EVENT``) has ``LENGTH`` 12.
 
@@ -1940,9 +1963,9 @@ removed. An operation code of 2 or 3 is refused with SLVERR.
 A remove stops the session's issues, waits for its frame on the wire to
 commit or abort and retires its queue as ``OUT_REMOVED``. Committed data is
 never discarded: ACK processing and retransmission go on until ``snd_una``
-equals ``snd_nxt``, and if the retry limit is reached first, the
-unacknowledged bytes are passed to the host before their retransmit blocks
-are released. Then the session's timers are released and it is uninstalled,
+equals ``snd_nxt``, and if the session is halted first (RST, SYN or the retry
+limit), the unacknowledged bytes are passed to the host as ``REC_UNACKED``
+records before their retransmit blocks are released. Then the session's timers are released and it is uninstalled,
 and the final ``snd_una`` and ``snd_nxt`` stay readable. The removal completes
 with a ``SEV_REMOVED`` event and ``IRQ_STATUS.CMD_DONE``.
 ``STATUS.CMD_BUSY`` is high meanwhile. A FIN follows the same rule for its

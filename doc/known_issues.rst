@@ -38,15 +38,18 @@ Features not built
 
    * - Feature
      - State
-   * - Retransmission
-     - RTO timer wheel, fast retransmit on the third duplicate ACK and
-       persist probes are not built. The retransmit buffer is written and
-       freed on acknowledgment but never read, so synthesis removes its data
-       macros until the read path exists.
-   * - Session handoff
-     - Remove and FIN stop issuing and free the session's buffered segments.
-       Committed data that the peer has not acknowledged is not kept for the
-       host, and the retry-limit handoff does not exist.
+   * - Retransmission at the top level
+     - The retransmit manager resends on RTO and on the third duplicate ACK
+       and runs the persist timer, but at the top level ``wnd_blocked`` is
+       tied to zero until the scheduler drives it, so no persist probe is
+       sent, and ``probe_valid``, ``halt_valid`` and ``release_valid`` have
+       no reader yet. No top-level test forces a retransmission.
+   * - Session handoff at the top level
+     - ``hoff_ready`` is tied to zero until the host interface takes
+       ``REC_UNACKED`` records, so a removed session that was halted with
+       data outstanding never completes its removal at the top level, and
+       its port's reader stops resending meanwhile. The unit testbench
+       covers the handoff.
    * - Reordered window updates
      - Two ACKs with the same acknowledgment and different windows that
        arrive in reverse order make the RFC 9293 window rule take the older,
@@ -135,6 +138,13 @@ Weaknesses
      - A template counts as in use from the grant of an order to its last
        payload read. An order that is offered but not yet granted does not
        hold it.
+   * - Resend after a halt
+     - A resend that is already offered to the MAC or queued in the reader
+       when its session halts still leaves, up to two frames per port.
+   * - One resend request at a time
+     - Each port's reader serves one request at a time, so a long RTO
+       round of one session delays the fast retransmit of another session
+       on that port by up to the length of the round.
    * - Arrival cycle
      - The dedup front stamps ``arrival_cyc`` from its own cycle counter,
        started by the same reset as the host interface's counter.

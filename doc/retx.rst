@@ -2,21 +2,23 @@ Retransmit manager
 ==================
 
 ``gsk_retx`` keeps a copy of every new segment sent on the two order ports
-until the peer acknowledges it. Each port has its own buffer of 2,048 blocks
-of 64 bytes, held in a single-port RAM of 4,096 rows of 32 bytes (two rows
-per block). Free blocks are kept as block indices in a ring, a RAM FIFO
-that is filled with every index after reset. Blocks are taken from the ring
-as payload arrives and are returned in any order.
+until the peer acknowledges it, resends segments on a retransmission timeout
+or a third duplicate ACK, runs the persist timer, and drains removed
+sessions. Each port has its own buffer of 2,048 blocks of 64 bytes, held in a
+single-port RAM of 4,096 rows of 32 bytes (two rows per block). Free blocks
+are kept as block indices in a ring, a RAM FIFO that is filled with every
+index after reset. Blocks are taken from the ring as payload arrives and are
+returned in any order.
 
 Segment storage
 ---------------
 
 A grant of the new-segment class reserves ceil((len + 16) / 64) blocks for
-the session. The payload beats that the MAC takes are then written in rows,
-one row write every eight beats, with no backpressure. The first block of a
-segment starts with a 16-byte descriptor, and the payload follows it from
-byte 16. The descriptor row is held until the payload sum of the segment
-has arrived from the order builder.
+the session. The payload beats that the MAC takes are registered once and
+then written in rows, one row write every eight beats, with no backpressure.
+The first block of a segment starts with a 16-byte descriptor, and the
+payload follows it from byte 16. The descriptor row is held until the
+payload sum of the segment has arrived from the order builder.
 
 .. list-table:: Descriptor, bits of the first row of a segment
    :header-rows: 1
@@ -61,39 +63,180 @@ walker that takes pending sessions round robin. It reads the head segment of
 the list, and when the segment ends at or below ``snd_una`` (modulo 2^32) it
 returns one block per cycle to the ring and moves to the next segment. A
 segment of one block is freed every three cycles. Returns of aborted
-segments are served ahead of walks. A session remove frees every segment of
-the session whatever its sequence numbers.
+segments are served ahead of walks.
 
-A segment pinned for resending is not freed. The walker leaves the session
-pending and tries again later. Nothing pins a segment until the retransmit
-class is built.
+A segment that the reader has pinned is not freed. The walker leaves the
+session pending and tries again later. A remove frees nothing by itself. Only
+after the handoff of a halted session does the walker free the session's
+segments whatever their sequence numbers.
+
+Resending
+---------
+
+Each port has one reader, which serves three kinds of request per session:
+resend every unacknowledged segment (RTO expiry), resend the first one (third
+duplicate ACK), and hand every one to the host (drain of a halted session).
+Requests are pending bits, so a second request of a kind that is still
+pending is merged with the first. A session that is halted or not installed
+has its resend requests cleared.
+
+The reader works in two stages.
+
+#. Selection takes a request, waits until the session has no free walk
+   pending or running, and selects the head segment of the list. It reads
+   the descriptor, and when the segment is already acknowledged it starts
+   again from the list head. Otherwise it places an offer and a segment
+   record, and walks the block links of the segment on a second copy of the
+   link RAM, passing each block index to the row stage. The link of the last
+   block leads to the next segment, until the segment that ends at the tail
+   seen when the request was taken.
+#. The row stage reads the rows of the oldest segment record into a four-row
+   FIFO, from row 0 (whose upper half holds payload bytes 0 to 15) to the
+   last row that holds payload. The beats leave the FIFO one a cycle, with
+   ``keep`` on the last beat of each segment.
+
+Payload writes have priority on the data RAM port, and the reader takes the
+cycles without one. Reading a row is eight times faster than sending it, and
+up to two offers wait for their grant, so the next resend is offered while
+the current one is on the wire and its first beat is ready when the MAC needs
+it.
+
+A segment is pinned from its selection until its last row has been read and
+the link of its last block has been read. The pins are the selected segment
+and the four segment records. An ACK that covers a pinned segment still
+advances ``snd_una``, and its blocks are freed once the pin drops. A walk
+whose next segment was acknowledged meanwhile starts again from the list
+head once the walker has freed what is covered.
+
+The reader serves one request at a time. A handoff and a resend are not
+mixed in the FIFO: resend requests wait while handoff rows are in flight, so
+a stalled host stream never holds back a granted resend.
+
+Timers
+------
+
+The timer wheel (``gsk_retx_timer``) keeps one timer per session in a
+64-entry RAM. A sweep visits one session a cycle, so every timer is visited
+every 64 cycles and counts 16 visits to a tick of 1,024 cycles. A visit reads
+the timer, the session's ``RTO_INIT``, ``RTO_MAX`` and ``RETRY_LIMIT``, and
+registered copies of ``snd_una``, the end of the session's last committed
+segment and the scheduler's ``i_wnd_blocked`` bit. The timer is written back
+in the next cycle. The wheel clears itself in the 64 cycles after reset.
+
+A session has data outstanding while its last committed segment ends above
+``snd_una``. Bytes that were outstanding at install never count, because the
+tail starts at the installed ``snd_una``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Condition at a visit
+     - Action
+   * - data outstanding, no RTO running or ``snd_una`` advanced
+     - RTO armed for ``RTO_INIT`` ticks, and the timeout is ``RTO_INIT``
+   * - RTO expired, retries below ``RETRY_LIMIT``
+     - resend of every unacknowledged segment requested, retries plus
+       one, timeout doubled up to ``RTO_MAX`` and armed again
+   * - RTO expired, retries at ``RETRY_LIMIT``
+     - session halted, ``o_halt_valid`` and ``SEV_RTO_HALT``
+   * - nothing outstanding and ``i_wnd_blocked`` set
+     - persist timer armed with the current timeout, and at each expiry
+       ``o_probe_valid``, timeout doubled up to ``RTO_MAX``
+   * - anything else, or halted, or not installed
+     - timer stopped
+
+An advance of ``snd_una`` sets the timeout back to ``RTO_INIT`` and the
+retries to zero. A timer armed for ``n`` ticks expires exactly ``n`` x 1,024
+cycles after the visit that armed it, which is between 1 and 65 cycles after
+the commit or acknowledgment that caused it. The first resend offer follows
+the expiry within about 10 cycles.
+
+Duplicate ACKs are counted per session from ``i_dupack_valid``. The third
+requests a resend of the first unacknowledged segment, and the count then
+stays at three until ``snd_una`` advances, which clears it.
+
+Halts, drain and handoff
+------------------------
+
+A session is halted by its retry limit or by an RST or SYN. The manager
+learns of an RST or SYN from TCP receive's session events (``i_rx_evt``),
+taken in the cycle the host interface accepts them. A halted session has no
+timer and no resend.
+
+A remove stops nothing in this unit. Acknowledgments free the segments and
+the timers run on. When the session is both removed and halted, the reader
+hands each of its unacknowledged segments to the host on ``o_hoff`` in list
+order. Once the last beat has been taken, the walker frees every segment of
+the session. A removal completes when the session holds no block and no
+resend of it is queued or on the wire. The unit then pulses
+``o_release_valid`` and reports ``SEV_REMOVED`` with the final ``snd_una``
+and ``snd_nxt``. The two ports share ``o_hoff`` a segment at a time.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``i_wnd_blocked``
+     - in
+     - per session, the head of the scheduler's queue does not fit the
+       window
+   * - ``i_rx_evt_valid``, ``i_rx_evt``
+     - in
+     - TCP receive's session event as the host interface takes it
+   * - ``o_rtx_req_valid``, ``o_rtx_req``
+     - out
+     - retransmit class offer per port, held until granted
+   * - ``o_rtx_pay_valid``, ``i_rtx_pay_ready``, ``o_rtx_pay``
+     - out
+     - resent payload per port, in grant order
+   * - ``o_probe_valid``, ``o_probe``
+     - out
+     - persist expiry of a session
+   * - ``o_halt_valid``, ``o_halt``
+     - out
+     - retry limit reached
+   * - ``o_release_valid``, ``o_release``
+     - out
+     - removal complete
+   * - ``o_hoff_valid``, ``i_hoff_ready``, ``o_hoff``
+     - out
+     - unacknowledged payload of a removed, halted session
 
 Counts and timing
 -----------------
 
 .. list-table::
    :header-rows: 1
+   :widths: 30 70
 
    * - Output
      - Behaviour
    * - ``o_free_blocks``
-     - blocks neither owned nor reserved, changed in the cycle after a grant
+     - blocks neither owned nor reserved, lowered in the cycle after a
+       grant and raised two cycles after a block returns
    * - ``o_sess_blocks``
-     - blocks owned or reserved by the session, changed in the cycle after
-       a grant
+     - blocks owned or reserved by the session, with the same timing
    * - ``o_init_done``
-     - rises 2,048 cycles after reset is released
+     - rises 2,049 cycles after reset is released
    * - ``o_stat``
-     - one pulse per segment committed, freed or rolled back, and per grant
-       that brings a session to its block cap, one cycle after the event
-   * - ``o_rtx_req_valid``, ``o_rtx_pay_valid``, ``o_sess_evt_valid``
-     - held low, the retransmit class and the RTO timer are not built
+     - one pulse per segment committed, freed or rolled back, one cycle
+       after the event, and per grant that brings a session to its block
+       cap, two cycles after the grant
+   * - ``o_sess_evt``
+     - ``SEV_RTO_HALT`` ahead of ``SEV_REMOVED``, two cycles after the
+       decision
 
 With an idle walker, the first block of a covered segment is counted free
-four cycles after the acknowledgment, and each further block one cycle
-later. For every port, ``o_free_blocks`` plus the ``o_sess_blocks`` of the
-sessions installed on that port equals 2,048 in every cycle after
-``o_init_done``.
+five cycles after the acknowledgment, and each further block one cycle later.
+For every port, ``o_free_blocks`` plus the ``o_sess_blocks`` of the sessions
+installed on that port equals 2,048 in every cycle after ``o_init_done``.
 
 Requirements on the neighbours
 ------------------------------
@@ -106,16 +249,58 @@ Requirements on the neighbours
   cancelled one may end early, and its unused reservation then goes back to
   the ring. The first beat comes after the grant cycle.
 - A session is installed on the port that carries its segments.
+- The MAC takes the beats of a granted resend one a cycle, and ends every
+  resend with a ``CLS_RETX`` frame end.
 
 Verification
 ------------
 
 The testbench ``dv/unit/retx/tb_gsk_retx.sv`` drives both ports with random
-segments, aborts, cancellations, frames of other classes, payload stalls and
-acknowledgments, with sequence numbers that wrap. Its reference model keeps
-the expected segment lists and block counts. At each checkpoint it compares
-every count and reads every live segment back from the buffer RAMs along the
-session lists. The test ``unit`` also fills the buffer, removes sessions,
-races acknowledgments against commits, and resets in mid-traffic. The test
-``withheld`` holds back the acknowledgments of one session while the others
-run.
+segments, aborts, cancellations, frames of other classes, payload stalls,
+acknowledgments and window updates, with sequence numbers that wrap. It acts
+as the MAC for the retransmit class, granting offers while a resend is on
+the wire and taking payload one beat a cycle after a header time. Its model
+keeps the segment lists, every segment ever committed and the block counts.
+Every resend offer is checked for a committed segment with its length and
+sum, and every resent or handed-off byte against the model. At each
+checkpoint the counts are compared and every live segment is read back along
+the session lists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - What it checks
+   * - ``unit``
+     - random traffic, a full buffer, removal that waits for the
+       acknowledgments, commits racing walks, reset in mid-traffic
+   * - ``withheld``
+     - one session never acknowledged while the others run
+   * - ``rto``
+     - expiry between ``n`` and ``n + 1`` ticks of the commit, rounds in
+       sequence order across 2^32 with no payload gap and no grant after
+       the previous frame ended, backoff 2, 4, 8 capped at 8, halt at the
+       retry limit, restart and reset of the backoff on an advance, no
+       resend of acknowledged data, handoff of the halted session
+   * - ``fast``
+     - no resend on two duplicates, one on the third, none on the fourth,
+       count cleared by an advance, across 2^32
+   * - ``persist``
+     - probes at 1, 2, 4 and 4 ticks with a retry limit of 1 and no halt,
+       none with the window open or data outstanding, restart after the
+       acknowledgment
+   * - ``drain``
+     - remove waits for the acknowledgments, handoff after RST and after the
+       retry limit with host stalls, release of a halted session with
+       nothing outstanding
+   * - ``pin``
+     - segments acknowledged after their selection are resent intact while
+       new segments take every free block, and are freed once read
+   * - ``mixed``
+     - resends among random traffic at a 1-tick timeout, random frees in any
+       order
+
+Each test also runs under Verilator (``_vl``). The ring invariant (no block
+lost, none handed out twice) and the count invariant are concurrent
+assertions in the RTL and are checked in every test.

@@ -116,10 +116,21 @@ The unit runs by ``make synth-UNIT`` after the pipelining of the builder,
 feed receive, TCP receive, TCP transmit and scheduler gave these worst
 slacks for the units alone: feed receive +751, order builder +700, TCP
 receive +725, TCP transmit +572 and trigger scheduler +136. The other units
-are as first synthesized: dedup front +139, exact table +1,225, retransmit
-manager +189, MAC transmit +256, host interface +168.
+are as first synthesized: dedup front +139, exact table +1,225, MAC transmit
++256, host interface +168.
 
-In ``gsk_retx`` the data RAM of each order port (``u_data_ram``, 4,096 x
-256 bits) is written but never read, so synthesis removes its 32
-``fakeram7_256x256`` macros. The other memories of every unit map to
-macros.
+The retransmit manager with its read path, timer wheel and drain was
+synthesized alone by ``make synth-retx``.
+
+==========  ===================  =======  ========  ======  ============
+Top         Cells                Area     Macros    TNS     Worst slack
+==========  ===================  =======  ========  ======  ============
+gsk_retx    126,477              141,467  160       0       +346
+==========  ===================  =======  ========  ======  ============
+
+The data RAMs of both ports are now read, so all 32 ``fakeram7_256x256``
+macros stay, with 128 ``fakeregfile_128x64`` macros for the block links, the
+second link copies, the segment tables and the free-block rings. The worst
+path runs from the duplicate-ACK input into the fast-retransmit request bits,
+and the worst internal path from the retiring segment into the session tails
+(+424). The full design has not been synthesized again with this unit.

@@ -228,6 +228,11 @@ signals.
        segment's last beat. The host interface frames each segment as one
        ``REC_UNACKED`` record and never drops it. A segment's blocks return
        to the ring after its last beat is taken.
+   * - ``o_sess_evt_valid`` and ``i_sess_evt_ready`` of TCP receive
+     - TCP receive to retransmit manager
+     - the retransmit manager takes an ``SEV_RST`` or ``SEV_SYN`` event in
+       the cycle the host interface accepts it (``i_rx_evt``) and treats the
+       session as halted from then on.
    * - ``o_sess_evt_valid``, ``i_sess_evt_ready``, ``o_sess_evt``
      - TCP transmit to host interface
      - ``SEV_WND_BACK`` events, session event source ``SEV_SRC_TCP_TX``.
