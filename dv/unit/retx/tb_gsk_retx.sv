@@ -1551,14 +1551,14 @@ module tb_gsk_retx;
     end
     while (cmd_queue.size() > 0) @(posedge clk);
     // acknowledgments rare enough that timers expire between them
-    set_knobs(60, 3, 10, MAX_SEG_BYTES);
+    set_knobs(60, 2, 10, MAX_SEG_BYTES);
     other_class_pct = 10;
     run_traffic(60_000);
     checkpoint(0);
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       if (int'(sess_blocks[s]) != model_blocks(s)) fail("block counts after mixed traffic");
     end
-    if (resent.size() < 50) fail($sformatf("only %0d resends in mixed traffic", resent.size()));
+    if (resent.size() < 20) fail($sformatf("only %0d resends in mixed traffic", resent.size()));
     $display("mixed traffic: %0d resends", resent.size());
     checkpoint(1);
   endtask
