@@ -56,8 +56,9 @@ does not exist yet is marked "not yet covered".
      - hang
      - Persist runs whenever nothing is outstanding and the head does not fit
        the usable window.
-     - tx_session, tx_session_zero_window_persist.
-       tc_model_short_window_persist, not yet covered.
+     - tx_session, tx_session_zero_window_persist. retx_persist (probes
+       while the window is blocked). tc_model_short_window_persist, not yet
+       covered.
    * - DR-5
      - Exchange messages with data and an unchanged acknowledgment counted as
        duplicate ACKs and caused fast retransmits. The ACK event had no
@@ -128,7 +129,9 @@ does not exist yet is marked "not yet covered".
      - data corruption
      - A segment is pinned from selection until its last read. An ACK that
        covers it advances ``snd_una`` but its blocks are freed after the read.
-     - tx_session, tx_session_no_pin. tc_model_retx_pin, not yet covered.
+     - tx_session, tx_session_no_pin. retx_pin (segments acknowledged
+       after their selection are resent intact). tc_model_retx_pin, not yet
+       covered.
    * - DR-13
      - The host removes a session, or the peer sends FIN, while committed data
        is unacknowledged. The segments are freed, and the data is neither
@@ -137,8 +140,9 @@ does not exist yet is marked "not yet covered".
      - New issues stop, but ACK processing and retransmission go on until
        ``snd_una = snd_nxt``. At the retry limit the unacknowledged segments
        go to the host.
-     - tx_session_close, tx_session_no_drain. tc_model_close_drain, not yet
-       covered.
+     - tx_session_close, tx_session_no_drain. retx_drain (remove waits for
+       the acknowledgments, handoff after RST and the retry limit).
+       tc_model_close_drain, not yet covered.
    * - DR-14
      - An aborted order's header carried a new acknowledgment. ``ack_sent``
        took ``rcv_nxt`` and no ACK was due, but none had left.
@@ -153,8 +157,9 @@ does not exist yet is marked "not yet covered".
        update is lost, checked again against the fixed architecture.
      - hang
      - None beyond the DR-4 rule, which the session model confirms.
-     - tx_session, tx_session_zero_window_persist.
-       tc_model_short_window_persist, not yet covered.
+     - tx_session, tx_session_zero_window_persist. retx_persist (probes
+       while the window is blocked). tc_model_short_window_persist, not yet
+       covered.
    * - DR-16
      - The first copy's session byte is corrupted, and the entry is queued on
        the wrong session. The good copy takes over and the order leaves on
