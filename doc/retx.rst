@@ -292,8 +292,8 @@ the session lists.
        acknowledgment
    * - ``drain``
      - remove waits for the acknowledgments, handoff after RST and after the
-       retry limit with host stalls, release of a halted session with
-       nothing outstanding
+       retry limit with host stalls, handoffs of both ports at once, release
+       of a halted session with nothing outstanding
    * - ``pin``
      - segments acknowledged after their selection are resent intact while
        new segments take every free block, and are freed once read

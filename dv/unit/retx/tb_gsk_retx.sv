@@ -1456,6 +1456,8 @@ module tb_gsk_retx;
     install(10, 32'hffff_fe00, NUM_BLOCKS);
     install_timed(13, 32'h4000_0000, NUM_BLOCKS, 1, 2, 1);
     install(15, 32'h0000_1000, NUM_BLOCKS);
+    install(20, 32'hffff_fd00, NUM_BLOCKS);
+    install(21, 32'hffff_fd00, NUM_BLOCKS);
     while (cmd_queue.size() > 0) @(posedge clk);
     wait_cycles(2);
 
@@ -1490,18 +1492,34 @@ module tb_gsk_retx;
     `WAIT_UNTIL(removed_expected.size() == 0 && hoff_expected[13].size() == 0, 20_000,
                 "the handoff of session 13")
 
+    // handoffs of both ports share the host stream a segment at a time
+    send_segments(20, '{900, 64, 333});
+    send_segments(21, '{1460, 7});
+    rst_queue.push_back(20);
+    rst_queue.push_back(21);
+    wait_cycles(20);
+    hoff_expected[20] = seg_list[20];
+    hoff_expected[21] = seg_list[21];
+    remove(20);
+    remove(21);
+    `WAIT_UNTIL(
+        removed_expected.size() == 0 && hoff_expected[20].size() == 0 && hoff_expected[21].size() == 0,
+        20_000, "the handoffs of sessions 20 and 21")
+
     // a halted session with nothing outstanding is released at once
     rst_queue.push_back(15);
     wait_cycles(20);
     remove(15);
     `WAIT_UNTIL(removed_expected.size() == 0, 2000, "the removal of session 15")
-    if (hoff_segments != 4) fail($sformatf("%0d segments handed off, expected 4", hoff_segments));
+    if (hoff_segments != 9) fail($sformatf("%0d segments handed off, expected 9", hoff_segments));
     if (halt_events != 1) fail($sformatf("%0d halt events, expected 1", halt_events));
     checks++;
     install(8, 32'h0, NUM_BLOCKS);
     install(10, 32'h0, NUM_BLOCKS);
     install(13, 32'h0, NUM_BLOCKS);
     install(15, 32'h0, NUM_BLOCKS);
+    install(20, 32'h0, NUM_BLOCKS);
+    install(21, 32'h0, NUM_BLOCKS);
     checkpoint(1);
   endtask
 
