@@ -121,25 +121,19 @@ retransmit manager +189, host interface +168.
 The order builder, TCP receive and MAC transmit were synthesized again from
 the current RTL, each with a target of at least +320 ps alone.
 
-==============  =====================  ======  ======  ===========
-Unit            Make target            Cells   Macros  Worst slack
-==============  =====================  ======  ======  ===========
-order builder   ``make synth-build``   37,093  11      +696
-TCP receive     ``make synth-tcp_rx``  77,898  16      +805
-MAC transmit    ``make synth-mac_tx``  2,703   0       +728
-==============  =====================  ======  ======  ===========
+==============  =====================  ======  ======  ====
+The retransmit manager with its read path, timer wheel and drain was
+synthesized alone by ``make synth-retx``.
 
-The worst path of MAC transmit runs from a class length input, which
-arrives at 960 ps in the unit run, through the deficit compare and the
-round-robin choice into a class deficit. The worst path of TCP receive runs
-from the ``LOCAL_MAC`` input to a counter pulse output, and that of the
-order builder from the patch field input into the payload sum.
+==========  ===================  =======  ========  ======  ============
+Top         Cells                Area     Macros    TNS     Worst slack
+==========  ===================  =======  ========  ======  ============
+gsk_retx    126,477              141,467  160       0       +346
+==========  ===================  =======  ========  ======  ============
 
-With resends, persist probes, halt and release, the kept right edge and the
-window events added, ``make synth-tcp_tx`` gives TCP transmit +571 (101,123
-cells, 15,657 um2).
-
-In ``gsk_retx`` the data RAM of each order port (``u_data_ram``, 4,096 x
-256 bits) is written but never read, so synthesis removes its 32
-``fakeram7_256x256`` macros. The other memories of every unit map to
-macros.
+The data RAMs of both ports are now read, so all 32 ``fakeram7_256x256``
+macros stay, with 128 ``fakeregfile_128x64`` macros for the block links, the
+second link copies, the segment tables and the free-block rings. The worst
+path runs from the duplicate-ACK input into the fast-retransmit request bits,
+and the worst internal path from the retiring segment into the session tails
+(+424). The full design has not been synthesized again with this unit.

@@ -165,6 +165,15 @@ module gsk_toe
   logic           [              1:0]                  sess_evt_ready;
   sess_evt_t      [              1:0]                  sess_evt;
 
+  // timers, halts and the drain of closing sessions
+  logic           [ NUM_SESSIONS-1:0]                  wnd_blocked;
+  // verilator lint_off UNUSEDSIGNAL
+  // no reader until the host interface takes the handoff
+  logic                                                hoff_valid;
+  hoff_beat_t                                          hoff;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                                hoff_ready;
+
   // per port transmit
   logic           [    NUM_PORTS-1:0]                  tx_req_valid;
   tx_req_t        [    NUM_PORTS-1:0]                  tx_req;
@@ -438,15 +447,11 @@ module gsk_toe
       .o_stat           (tcp_tx_stat)
   );
 
-  // not driven until the retransmit manager and the host interface take them
-  assign probe_valid = 1'b0;
-  assign probe = '0;
-  assign halt_valid = 1'b0;
-  assign halt = '0;
-  assign release_valid = 1'b0;
-  assign release_session = '0;
+  // no reader yet for window-back events, no driver yet for the blocked window or the host side of the handoff
   assign tcp_tx_evt_ready = 1'b1;
   assign unused_tcp_tx_evt = ^{tcp_tx_evt_valid, tcp_tx_evt};
+  assign wnd_blocked = '0;
+  assign hoff_ready  = 1'b0;
 
   // retransmit manager
   gsk_retx u_retx (
@@ -468,6 +473,9 @@ module gsk_toe
       .i_wnd_upd       (wnd_upd),
       .i_dupack_valid  (dupack_valid),
       .i_dupack        (dupack),
+      .i_wnd_blocked   (wnd_blocked),
+      .i_rx_evt_valid  (sess_evt_valid[0] && sess_evt_ready[0]),
+      .i_rx_evt        (sess_evt[0]),
       .o_rtx_req_valid (rtx_req_valid),
       .o_rtx_req       (rtx_req),
       .o_rtx_pay_valid (rtx_pay_valid),
@@ -478,6 +486,15 @@ module gsk_toe
       .o_sess_evt_valid(sess_evt_valid[1]),
       .i_sess_evt_ready(sess_evt_ready[1]),
       .o_sess_evt      (sess_evt[1]),
+      .o_probe_valid   (probe_valid),
+      .o_probe         (probe),
+      .o_halt_valid    (halt_valid),
+      .o_halt          (halt),
+      .o_release_valid (release_valid),
+      .o_release       (release_session),
+      .o_hoff_valid    (hoff_valid),
+      .i_hoff_ready    (hoff_ready),
+      .o_hoff          (hoff),
       .o_init_done     (retx_init_done),
       .o_stat          (retx_stat)
   );
