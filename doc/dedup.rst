@@ -35,7 +35,8 @@ interfaces.
 Header path
 -----------
 
-Header, fields and verdict events are registered on input. At most one
+Header and verdict events are registered on input. Fields events are not,
+so ``fields_in`` and the field store follow one cycle after the event. At most one
 header event enters the compare stage per cycle. Feed A goes first when both
 feeds raise a header in the same cycle, and the B event then waits one cycle
 in a skid register. Because header events of one feed are at least 16 cycles
@@ -107,8 +108,11 @@ Copies and takeover
 
 A fields or verdict event updates the copy of its feed in the entry that the
 feed's last header attached to or allocated. When the event is processed in
-the same cycle as its own header's compare (feed B after a skid cycle), it
-takes the compare's target directly. A copy that was dropped, and every event
+the same cycle as its own header's compare, it takes the compare's target
+directly. This is the normal case for a trigger without patches, whose
+fields event follows its header by one cycle. A feed B fields event that
+arrives while its header waits in the skid register is held for one cycle
+and meets that header in the compare. A copy that was dropped, and every event
 after the entry is freed, is ignored. A fields event also writes the four
 patch values into the feed's field store at the entry's row.
 
@@ -251,8 +255,11 @@ Cycle 0 is the cycle in which the event is at the unit's inputs.
    * - header overloaded
      - ``o_trig_rpt_valid``, host ready
      - 3
-   * - fields or verdict event
-     - ``fields_in`` or verdict in ``o_ent_status``, field store readable
+   * - fields event
+     - ``fields_in`` in ``o_ent_status``, field store readable
+     - 1
+   * - verdict event
+     - verdict in ``o_ent_status``
      - 2
    * - verdict that leaves no copy
      - ``dead``
@@ -300,7 +307,10 @@ contains a behavioural exact table, a behavioural scheduler and a
 transaction-level reference model. It checks that every ID with a good copy
 gets exactly one commit or one report (overloads and full-bucket reports
 aside), that no ID commits twice inside its window, every report field, every
-abort report and the field store contents read back at random. Its phases are
+abort report and the field store contents read back at random. Every
+enqueue must come exactly three cycles after its header and every
+``fields_in`` exactly one cycle after its fields event (one more for a feed
+B copy behind feed A). Its phases are
 listed below.
 
 .. list-table::

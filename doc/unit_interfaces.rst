@@ -21,16 +21,15 @@ Each feed has three event pulses and no backpressure.
      - When
      - Content
    * - ``o_hdr_valid``
-     - once trigger bytes 0 to 11 are in and the Ethernet, VLAN, IPv4
-       (header checksum included), UDP header and group checks passed
+     - one cycle after byte 11 is at the pins, once the Ethernet, VLAN,
+       IPv4 (header checksum included), UDP header and group checks passed
      - ``trig_hdr_t``: ID, session, template, patch count, ``malformed``
        (reserved bit set, count above 4, or UDP payload shorter than
        12 + 8 x count or longer than that by more than 32 bytes), arrival
        time of the frame's start character, promised verdict cycle
    * - ``o_fld_valid``
-     - once every patch value is in, at most 2 cycles after the last patch
-       byte is at the pins (the same rule applies to byte 11 when the count
-       is 0)
+     - two cycles after the last patch byte is at the pins, or after byte
+       11 when the count is 0 or the trigger is malformed
      - all four patch values, zero above the count
    * - ``o_vrd_valid``
      - exactly once after every header event, no later than the promised
@@ -49,8 +48,10 @@ Dedup front to scheduler
 ------------------------
 
 ``o_enq_valid`` with ``enq_t`` appends an entry to the tail of its session's
-queue. It comes once the Bloom result is known, at most one a cycle, and is
-always accepted. ``o_ent_status`` exports the live state of all 64 entries.
+queue. It comes once the Bloom result is known, three cycles after the
+header event, at most one a cycle, and is always accepted. A fields event
+sets ``fields_in`` one cycle later. A header of feed B in the same cycle as
+one of feed A, and the events of that B copy, take one cycle more. ``o_ent_status`` exports the live state of all 64 entries.
 Per copy it gives presence, fields in, verdict known, good and reason, so that
 the scheduler can follow the verdict of the copy whose order it has issued
 even after the dedup front has switched the active copy. The session,

@@ -71,8 +71,11 @@ module gsk_dedup
   logic          [           NUM_FEEDS-1:0]      hdr_in_valid_r;
   trig_hdr_t     [           NUM_FEEDS-1:0]      hdr_in_r;
   bloom_hashes_t [           NUM_FEEDS-1:0]      hash_in_r;
-  logic          [           NUM_FEEDS-1:0]      fld_in_valid_r;
-  patches_t      [           NUM_FEEDS-1:0]      fld_in_r;
+  logic          [           NUM_FEEDS-1:0]      fld_hold;
+  logic                                          fld_late_valid_r;
+  patches_t                                      fld_late_r;
+  logic          [           NUM_FEEDS-1:0]      fld_event;
+  patches_t      [           NUM_FEEDS-1:0]      fld_data;
   logic          [           NUM_FEEDS-1:0]      vrd_in_valid_r;
   verdict_t      [           NUM_FEEDS-1:0]      vrd_in_r;
   logic                                          skid_valid_r;
@@ -174,15 +177,15 @@ module gsk_dedup
   // input registers, headers are refused until the arrays are swept
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hdr_in_valid_r <= '0;
-      fld_in_valid_r <= '0;
-      vrd_in_valid_r <= '0;
-      skid_valid_r   <= 1'b0;
+      hdr_in_valid_r   <= '0;
+      vrd_in_valid_r   <= '0;
+      skid_valid_r     <= 1'b0;
+      fld_late_valid_r <= 1'b0;
     end else begin
-      hdr_in_valid_r <= i_hdr_valid & {NUM_FEEDS{init_done}};
-      fld_in_valid_r <= i_fld_valid;
-      vrd_in_valid_r <= i_vrd_valid;
-      skid_valid_r   <= hdr_in_valid_r[0] && hdr_in_valid_r[1];
+      hdr_in_valid_r   <= i_hdr_valid & {NUM_FEEDS{init_done}};
+      vrd_in_valid_r   <= i_vrd_valid;
+      skid_valid_r     <= hdr_in_valid_r[0] && hdr_in_valid_r[1];
+      fld_late_valid_r <= fld_hold[1];
     end
   end
 
@@ -190,11 +193,25 @@ module gsk_dedup
     for (int feed = 0; feed < NUM_FEEDS; feed++) begin
       hdr_in_r[feed]  <= i_hdr[feed];
       hash_in_r[feed] <= bloom_hashes(i_hdr[feed].id);
-      fld_in_r[feed]  <= i_fld[feed];
       vrd_in_r[feed]  <= i_vrd[feed];
     end
     skid_hdr_r  <= hdr_in_r[1];
     skid_hash_r <= hash_in_r[1];
+    fld_late_r  <= i_fld[1];
+  end
+
+  // Fields events skip the input register so that fields_in shows one cycle
+  // after the event. A feed B event whose header waits for the skid is held
+  // one cycle and meets that header in the compare.
+  assign fld_hold = {i_fld_valid[1] && hdr_in_valid_r[0] && hdr_in_valid_r[1], 1'b0};
+
+  always_comb begin
+    fld_event = i_fld_valid & ~fld_hold;
+    fld_data  = i_fld;
+    if (fld_late_valid_r) begin
+      fld_event[1] = 1'b1;
+      fld_data[1]  = fld_late_r;
+    end
   end
 
   // feed A first, B waits one cycle in the skid register
@@ -226,7 +243,7 @@ module gsk_dedup
       .i_cmp_parity        (gen_tag[0]),
       .o_cmp_kind          (cmp_kind),
       .o_cmp_entry         (cmp_entry),
-      .i_fld_valid         (fld_in_valid_r),
+      .i_fld_valid         (fld_event),
       .i_vrd_valid         (vrd_in_valid_r),
       .i_vrd               (vrd_in_r),
       .o_fld_wr_valid      (fld_wr_valid),
@@ -294,7 +311,7 @@ module gsk_dedup
       .i_copy_wr_rpt  (copy_rpt),
       .i_fld_wr_valid (fld_wr_valid),
       .i_fld_wr_entry (fld_wr_entry),
-      .i_fld_wr_data  (fld_in_r),
+      .i_fld_wr_data  (fld_data),
       .i_fld_rd_valid (i_fld_rd_valid),
       .i_fld_rd_entry (i_fld_rd_entry),
       .i_fld_rd_copy  (i_fld_rd_copy),
@@ -553,7 +570,11 @@ module gsk_dedup
   // a fields or verdict event never overtakes its own header
   event_after_header :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (fld_in_valid_r[1] || vrd_in_valid_r[1]) |-> !(hdr_in_valid_r[0] && hdr_in_valid_r[1]));
+    (fld_event[1] || vrd_in_valid_r[1]) |-> !(hdr_in_valid_r[0] && hdr_in_valid_r[1]));
+
+  late_fields_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fld_late_valid_r |-> skid_valid_r && !i_fld_valid[1]);
 
   event_not_with_header_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

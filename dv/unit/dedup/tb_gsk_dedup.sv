@@ -628,6 +628,72 @@ module tb_gsk_dedup;
     end
   end
 
+  // unit latency: enqueue three cycles after the header, fields_in one
+  // cycle after the fields event, feed B one cycle later behind feed A
+  typedef struct {
+    trig_id_t id;
+    longint   due;
+  } enq_due_t;
+
+  localparam int ENQ_LATENCY = 3;
+
+  enq_due_t                      enq_due_q      [$];
+  logic        [  NUM_FEEDS-1:0] fld_seen_r     [3];
+  logic                          both_hdr_r     [3];
+  ent_status_t [NUM_ENTRIES-1:0] status_last_r;
+  int                            checks_latency;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enq_due_q.delete();
+      for (int age = 0; age < 3; age++) begin
+        fld_seen_r[age] <= '0;
+        both_hdr_r[age] <= 1'b0;
+      end
+      status_last_r <= '0;
+    end else begin
+      if (hdr_valid[0]) begin
+        enq_due_q.push_back('{id: hdr[0].id, due: cycle + ENQ_LATENCY});
+      end
+      if (hdr_valid[1]) begin
+        enq_due_q.push_back('{id: hdr[1].id, due: cycle + ENQ_LATENCY + longint'(hdr_valid[0])});
+      end
+      while (enq_due_q.size() != 0 && enq_due_q[0].due < cycle) begin
+        void'(enq_due_q.pop_front());
+      end
+      if (enq_valid) begin
+        if (enq_due_q.size() == 0 || enq_due_q[0].due != cycle ||
+            enq_due_q[0].id != u_dut.u_table.id_r[enq.entry]) begin
+          $fatal(1, "enqueue of entry %0d at cycle %0d is not %0d cycles after its header",
+                 enq.entry, cycle, ENQ_LATENCY);
+        end
+        checks_latency++;
+      end
+
+      for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+        for (int copy = 0; copy < NUM_FEEDS; copy++) begin
+          if (status[entry].busy && status[entry].copy[copy].fields_in &&
+              !(status_last_r[entry].busy && status_last_r[entry].copy[copy].fields_in)) begin
+            bit prompt;
+            prompt = fld_seen_r[0][copy] && !(copy == 1 && both_hdr_r[1]);
+            prompt = prompt || (copy == 1 && fld_seen_r[1][1] && both_hdr_r[2]);
+            if (!prompt) begin
+              $fatal(1, "fields_in of entry %0d copy %0d at cycle %0d is late", entry, copy, cycle);
+            end
+            checks_latency++;
+          end
+        end
+      end
+      fld_seen_r[0] <= fld_valid;
+      fld_seen_r[1] <= fld_seen_r[0];
+      fld_seen_r[2] <= fld_seen_r[1];
+      both_hdr_r[0] <= hdr_valid[0] && hdr_valid[1];
+      both_hdr_r[1] <= both_hdr_r[0];
+      both_hdr_r[2] <= both_hdr_r[1];
+      status_last_r <= status;
+    end
+  end
+
   // field store reads, as the order builder would do them
   bit       fld_check_r;
   entry_t   fld_entry_r;
@@ -954,7 +1020,7 @@ module tb_gsk_dedup;
 
     if (test_name == "fp") begin
       phase_false_positives();
-      if (checks_outcome == 0 || checks_enq == 0 || checks_trig == 0) begin
+      if (checks_outcome == 0 || checks_enq == 0 || checks_trig == 0 || checks_latency == 0) begin
         $fatal(1, "not every check ran");
       end
     end else begin
@@ -967,7 +1033,8 @@ module tb_gsk_dedup;
       phase_reset_in_traffic();
       phase_random(1500);
       if (checks_outcome == 0 || checks_enq == 0 || checks_trig == 0 || checks_abort == 0 ||
-          checks_fld == 0 || checks_scrub == 0 || stat_count[DST_TAKEOVER] == 0 ||
+          checks_fld == 0 || checks_scrub == 0 || checks_latency == 0 ||
+          stat_count[DST_TAKEOVER] == 0 ||
           stat_count[DST_SAME_FEED] == 0 || stat_count[DST_DUP_COMPARE] == 0 ||
           stat_count[DST_DUP_EXACT] == 0 || stat_count[DST_BLOOM_HIT] == 0 ||
           stat_count[DST_EXACT_FULL] == 0 || stat_count[DST_POSSIBLE_DUP] == 0) begin
@@ -980,6 +1047,7 @@ module tb_gsk_dedup;
     ) begin
       $display("stat %s %0d", index.name(), stat_count[index]);
     end
+    $display("latency checks %0d", checks_latency);
     $display("PASS");
     $finish;
   end

@@ -4,7 +4,8 @@ module tb_gsk_feed_rx;
   localparam int FEED = 1;
   localparam longint WATCHDOG_CYCLES = 200_000;
   localparam int PIN_TO_VERDICT = 5;
-  localparam int FIELDS_BUDGET = 2;
+  localparam int HEADER_LATENCY = 1;
+  localparam int FIELDS_LATENCY = 2;
 
   typedef byte unsigned bytes_t[$];
 
@@ -38,9 +39,10 @@ module tb_gsk_feed_rx;
 
   typedef struct {
     trig_hdr_t hdr;
+    longint    hdr_cycle;
     bit        fld_expected;
     patches_t  fld;
-    longint    fld_deadline;
+    longint    fld_cycle;
     verdict_t  vrd;
     longint    vrd_cycle;
   } trig_expect_t;
@@ -338,15 +340,16 @@ module tb_gsk_feed_rx;
         (count <= 4 && (pay < 12 + 8 * count || pay > 12 + 8 * count + 32));
     item.hdr.ts_arrival = ts_t'(start) * 3 + 64'd1000;
     item.hdr.verdict_cyc = cyc_t'(start + 2 + end_word + PIN_TO_VERDICT);
+    item.hdr_cycle = start + 2 + (trig + 11) / 4 + HEADER_LATENCY;
     item.fld = '0;
     if (item.hdr.malformed || count == 0) begin
       item.fld_expected = 1;
-      item.fld_deadline = start + 2 + (trig + 11) / 4 + FIELDS_BUDGET;
+      item.fld_cycle = start + 2 + (trig + 11) / 4 + FIELDS_LATENCY;
     end else begin
       int last = trig + 11 + 8 * count;
       item.fld_expected = term_word > last / 4 - 1 && n > last && last / 4 - 1 <= end_word &&
           wire_cfg.err_at != last && wire_cfg.err_at != last - 1;
-      item.fld_deadline = start + 2 + last / 4 + FIELDS_BUDGET;
+      item.fld_cycle = start + 2 + last / 4 + FIELDS_LATENCY;
       for (int k = 0; k < count; k++) begin
         for (int i = 0; i < 8; i++) item.fld[k][63-8*i-:8] = sent[trig+12+8*k+i];
       end
@@ -469,14 +472,16 @@ module tb_gsk_feed_rx;
         current_on = 1;
         current_fld = 0;
         if (hdr !== current.hdr) $fatal(1, "FAIL: header %p, expected %p", hdr, current.hdr);
+        if (cyc != current.hdr_cycle)
+          $fatal(1, "FAIL: header at %0d, expected %0d", cyc, current.hdr_cycle);
         checks++;
       end
       if (fld_valid) begin
         if (!current_on || current_fld || !current.fld_expected)
           $fatal(1, "FAIL: unexpected fields event");
         if (fld !== current.fld) $fatal(1, "FAIL: fields %h, expected %h", fld, current.fld);
-        if (cyc > current.fld_deadline)
-          $fatal(1, "FAIL: fields at %0d, budget ends at %0d", cyc, current.fld_deadline);
+        if (cyc != current.fld_cycle)
+          $fatal(1, "FAIL: fields at %0d, expected %0d", cyc, current.fld_cycle);
         current_fld = 1;
         checks++;
       end
