@@ -614,6 +614,16 @@ module gsk_dedup
       o_xins
   ));
 
+  // the Bloom rows of a header are read in its compare cycle, never before
+  bloom_read_with_compare :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmp_valid |-> cmp_hash == bloom_hashes(
+      cmp_hdr.id
+  ));
+
+  exact_read_after_compare :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_xlkp_valid |-> status[xlkp_head.entry].busy && status[xlkp_head.entry].exact_pend);
+
   stby_not_in_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stby_set != cur_set && stby_set != prev_set);

@@ -521,14 +521,38 @@ module gsk_dedup_table
   vec_t xins_seen_r;
   vec_t alive_copy_vec;
   vec_t applied_r;
+  vec_t live_vec;
+  vec_t twin_vec;
+  vec_t commit_seen_r;
+  vec_t commit_vec;
+  localparam int RELEASE_SLOTS = 64;
+  localparam int RELEASE_WINDOW = 256;
+  longint sim_cycle_r;
+  logic [RELEASE_SLOTS-1:0] rel_valid_r;
+  trig_id_t [RELEASE_SLOTS-1:0] rel_id_r;
+  longint rel_cycle_r[RELEASE_SLOTS];
+  logic [$clog2(RELEASE_SLOTS)-1:0] rel_ptr_r;
+  logic release_missed_r;
 
   always_comb begin
     for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
       dead_vec[entry] = status_r[entry].dead;
       busy_vec[entry] = status_r[entry].busy;
       alive_copy_vec[entry] = copy_alive(status_r[entry].copy[status_r[entry].active_copy]);
+      live_vec[entry] = status_r[entry].busy && !status_r[entry].dead;
+    end
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      twin_vec[entry] = 1'b0;
+      for (int other = entry + 1; other < NUM_ENTRIES; other++) begin
+        if (live_vec[entry] && live_vec[other] && id_r[entry] == id_r[other]) begin
+          twin_vec[entry] = 1'b1;
+        end
+      end
     end
   end
+
+  assign commit_vec = i_done_fire && (i_done_kind == DONE_SENT || i_done_kind == DONE_RETIRE) ?
+      done_vec : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -544,7 +568,44 @@ module gsk_dedup_table
     end
   end
 
+  // IDs that left the compare after a commit, by cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sim_cycle_r <= 0;
+      rel_valid_r <= '0;
+      rel_ptr_r <= '0;
+      release_missed_r <= 1'b0;
+      commit_seen_r <= '0;
+    end else begin
+      logic [$clog2(RELEASE_SLOTS)-1:0] slot;
+      slot = rel_ptr_r;
+      sim_cycle_r <= sim_cycle_r + 1;
+      for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+        if (free_vec[entry] && committed_r[entry]) begin
+          rel_valid_r[slot] <= 1'b1;
+          rel_id_r[slot] <= id_r[entry];
+          rel_cycle_r[slot] <= sim_cycle_r;
+          slot = slot + 1'b1;
+        end
+      end
+      rel_ptr_r <= slot;
+      release_missed_r <= 1'b0;
+      for (int index = 0; index < RELEASE_SLOTS; index++) begin
+        if (i_new_valid && !i_new_hit && rel_valid_r[index] &&
+            rel_id_r[index] == id_r[i_new_entry] &&
+            sim_cycle_r - rel_cycle_r[index] <= RELEASE_WINDOW) begin
+          release_missed_r <= 1'b1;
+        end
+      end
+      commit_seen_r <= (commit_seen_r | commit_vec) & ~alloc_vec;
+    end
+  end
+
+
   // an id is in at most one live entry
+  no_live_twins :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) twin_vec == '0);
+
   one_live_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmp_valid |-> $onehot0(match));
 
@@ -586,6 +647,15 @@ module gsk_dedup_table
         copy_good(
       status_r[i_done_entry].copy[i_done_copy]
   ));
+
+  one_commit_per_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (commit_vec & commit_seen_r) == '0);
+
+  // A committed ID that has left the compare must be found by the Bloom
+  // lookup of a copy that allocates a new entry soon after. Two swaps are at
+  // least 256 cycles apart, so the ID is still in a live set then.
+  released_id_visible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !release_missed_r);
 
   done_unlink_on_dead_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -864,6 +864,37 @@ module tb_gsk_dedup;
     check_outcomes("resend");
   endtask
 
+  // a copy that arrives right after its committed entry is freed must be
+  // caught by the Bloom filter and the exact table
+  function automatic bit id_live(input trig_id_t id);
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      if (status[entry].busy && u_dut.u_table.id_r[entry] == id) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic phase_release_race();
+    trig_id_t twice;
+    twice = random_id();
+    sched_run = 0;
+    send_trigger(twice, 1, 0, 0, 0, 1, 0);
+    send_trigger(twice, 1, 0, 0, 0, 1, 0);
+    wait_feeds_idle();
+    sched_run = 1;
+    drain();
+    for (int round = 0; round < 20; round++) begin
+      trig_id_t id;
+      id = random_id();
+      send_trigger(id, 1, 0, 0, 0, 1, 0);
+      while (!commits.exists(id) || commits[id] == 0) @(posedge clk);
+      while (id_live(id)) @(posedge clk);
+      send_trigger(id, 0, 1, 0, 0, 1, 1);
+      wait_feeds_idle();
+    end
+    drain();
+    check_outcomes("release race");
+  endtask
+
   // a committed id whose exact insert found full buckets is known to the
   // bloom filter only, so a later copy gets the exact table's full or
   // overflow answer
@@ -1027,6 +1058,7 @@ module tb_gsk_dedup;
       phase_skews();
       phase_bad_copies();
       phase_resend();
+      phase_release_race();
       phase_exact_answers();
       phase_overload();
       phase_swaps();
