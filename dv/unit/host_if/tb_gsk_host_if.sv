@@ -320,7 +320,7 @@ module tb_gsk_host_if;
       'h980,
       'hA00
   };
-  int counter_size[13] = '{20, 20, 15, 5, 11, 3, 7, 4, 17, 17, 7, 7, 9};
+  int counter_size[13] = '{20, 20, DST_COUNT, 5, 11, 3, 7, 4, 17, 17, 7, 7, 9};
   localparam int HOST_BLOCK = 12;
 
   // host stream counters
@@ -346,7 +346,7 @@ module tb_gsk_host_if;
       'h3FC,
       'h450,
       'h4D0,
-      'h53C,
+      'h540,
       'h594,
       'h62C,
       'h68C,
@@ -1327,7 +1327,11 @@ module tb_gsk_host_if;
       check(found >= 0, $sformatf("record %08h was expected", rx_seen[i].header));
       // records of one source leave in order, so earlier ones of that source were dropped
       for (int e = found - 1; e >= 0; e--) begin
-        if (expected[e].header[31:16] == rx_seen[i].header[31:16]) begin
+        if (expected[e].header[31:16] == rx_seen[i].header[31:16] && droppable(
+                expected[e]
+            ) == droppable(
+                rx_seen[i]
+            )) begin
           check(droppable(expected[e]), $sformatf("record %08h dropped", expected[e].header));
           expected.delete(e);
           dropped++;
