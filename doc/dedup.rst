@@ -200,9 +200,12 @@ Trigger reports leave through an 8-deep FIFO and abort reports through a
 feed's report store in the cycle the done (or the exact-table report) is
 taken and are written to the FIFO in the next cycle. Overload reports are
 built from the header itself and wait in a 4-deep queue in front of the
-trigger FIFO, which they enter in cycles without another report. The host
-interface must keep draining trigger reports, because an overload cannot be
-held back at a feed. An assertion flags a full overload queue.
+trigger FIFO, which they enter in cycles without another report. While an
+overload waits, a done is taken only if the FIFO keeps room for it, so
+overloads are not starved. An overload that finds the queue full (a full
+queue refuses a push even in a cycle that pops) is dropped and pulses
+``DST_OVL_DROP``. The other reports never need a drop, because the done and
+the exact-table report wait for room.
 
 .. list-table::
    :header-rows: 1
@@ -285,8 +288,14 @@ Assertions
 
 Each module ends with concurrent assertions. Among them:
 
-* an ID matches at most one live entry, and a dead entry never matches or
+* no two live entries hold the same ID, and a dead entry never matches or
   attaches,
+* an entry is committed at most once between its allocation and its release,
+* a committed ID that has left the compare is found by the Bloom lookup of a
+  copy that allocates a new entry within 256 cycles (two swaps are at least
+  that far apart),
+* the Bloom rows of a header are read in its compare cycle, and an exact
+  lookup is issued only for an entry already allocated,
 * every header event has exactly one outcome,
 * an entry is freed only after the scheduler's done and, for a commit, after
   both inserts have landed,
@@ -324,10 +333,17 @@ listed below.
      - speculative sends, aborts, takeovers, both copies bad
    * - resend
      - copies of committed IDs, found in the compare or through the exact table
+   * - release race
+     - a copy sent as soon as the entry of its committed ID is freed, and two
+       copies on one feed
    * - exact answers
      - committed IDs missing from the exact table, answered full or overflow
    * - overload
      - scheduler stopped until the table is full
+   * - host stall
+     - table full, host taking reports in a quarter of the cycles (no drop
+       allowed), then stopped (drops required and matched against the
+       overloads with no report)
    * - swaps
      - 400-cycle generations, slow exact lookups and backpressure, so that
        swaps land during exact lookups and inserts race the clear and scrub

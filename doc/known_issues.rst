@@ -99,10 +99,6 @@ Weaknesses
 
    * - Area
      - Weakness
-   * - Overload reports
-     - Overload reports cannot be held back at the feeds. A host that stops
-       draining reports for good overflows the dedup front's four-deep
-       overload queue, which an assertion flags.
    * - Flop arrays over 4,096 bits
      - The dedup entry status (5,440 bits), the TCP receive session table
        (about 4,200 bits) and the host counters (4,640 bits) are flops,

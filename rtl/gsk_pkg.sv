@@ -524,6 +524,7 @@ package gsk_pkg;
     DST_SWAP,
     DST_EXACT_FULL,
     DST_POSSIBLE_DUP,
+    DST_OVL_DROP,
     DST_COUNT
   } dedup_stat_e;
 

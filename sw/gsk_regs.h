@@ -163,7 +163,8 @@
 #define GSK_DST_SWAP          12
 #define GSK_DST_EXACT_FULL    13
 #define GSK_DST_POSSIBLE_DUP  14
-#define GSK_DST_COUNT         15
+#define GSK_DST_OVL_DROP      15
+#define GSK_DST_COUNT         16
 
 /* exact table counters */
 #define GSK_XST_LOOKUP        0

@@ -161,6 +161,7 @@ module gsk_dedup
   logic                                          rpt_rd_valid;
   copy_rpt_t                                     rpt_rd_data;
 
+  logic                                          ovl_drop;
   logic          [           DST_COUNT-1:0]      stat_nxt;
   logic          [           DST_COUNT-1:0]      stat_r;
   logic                                          enq_valid_r;
@@ -495,6 +496,7 @@ module gsk_dedup
       .i_rst_n          (i_rst_n),
       .i_ovl_valid      (cmp_kind == CMP_OVERLOAD),
       .i_ovl            (ovl_rpt),
+      .o_ovl_drop       (ovl_drop),
       .i_xrpt_valid     (xrpt_valid),
       .i_xrpt_entry     (xrpt_entry),
       .i_xrpt_copy      (xrpt_copy),
@@ -541,6 +543,7 @@ module gsk_dedup
     stat_nxt[DST_SWAP] = swap;
     stat_nxt[DST_EXACT_FULL] = xrpt_accept && xrpt_outcome == OUT_EXACT_FULL;
     stat_nxt[DST_POSSIBLE_DUP] = xrpt_accept && xrpt_outcome == OUT_POSSIBLE_DUP;
+    stat_nxt[DST_OVL_DROP] = ovl_drop;
   end
 
   always_ff @(posedge i_clk) begin

@@ -6,8 +6,9 @@ module gsk_dedup_report
     input logic i_rst_n,
 
     // overload, straight from the compare
-    input logic      i_ovl_valid,
-    input trig_rpt_t i_ovl,
+    input  logic      i_ovl_valid,
+    input  trig_rpt_t i_ovl,
+    output logic      o_ovl_drop,
 
     // exact table full or overflowed, once a copy is good
     input  logic     i_xrpt_valid,
@@ -130,6 +131,10 @@ module gsk_dedup_report
 
   assign ovl_pop = ovl_valid && !p1_trig_r && trig_in_ready;
 
+  // An overload cannot be held back at the feed, so one that finds the queue
+  // full is dropped here and counted.
+  assign o_ovl_drop = i_ovl_valid && !ovl_in_ready;
+
   gsk_fifo #(
       .WIDTH($bits(trig_rpt_t)),
       .DEPTH(OVL_DEPTH)
@@ -195,11 +200,12 @@ module gsk_dedup_report
   abort_report_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_abort_r |-> abort_in_ready);
 
-  // The host interface drains reports into its own FIFO, so a full overload
-  // queue means a stalled host stream.
-  overload_has_room :
+  overload_dropped_only_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ovl_valid |-> ovl_in_ready && int'(ovl_count) < OVL_DEPTH);
+    o_ovl_drop |-> int'(ovl_count) == OVL_DEPTH);
+
+  overload_queue_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(ovl_count) <= OVL_DEPTH);
 
   one_source_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_xrpt_accept && o_done_fire));

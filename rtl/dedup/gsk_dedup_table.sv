@@ -593,7 +593,7 @@ module gsk_dedup_table
       for (int index = 0; index < RELEASE_SLOTS; index++) begin
         if (i_new_valid && !i_new_hit && rel_valid_r[index] &&
             rel_id_r[index] == id_r[i_new_entry] &&
-            sim_cycle_r - rel_cycle_r[index] <= RELEASE_WINDOW) begin
+            sim_cycle_r - rel_cycle_r[index] <= longint'(RELEASE_WINDOW)) begin
           release_missed_r <= 1'b1;
         end
       end

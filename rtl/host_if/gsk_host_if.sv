@@ -388,7 +388,8 @@ module gsk_host_if
       frame_aborted = frame_aborted || (i_tx_done_valid[p] && i_tx_done[p].aborted);
     end
     irq_events = '0;
-    irq_events[IRQ_HRX_DROP] = rx_drop_prio || rx_drop_report || (|raw_drop) || pay_refused;
+    irq_events[IRQ_HRX_DROP] = rx_drop_prio || rx_drop_report || (|raw_drop) || pay_refused ||
+        i_dedup_stat[DST_OVL_DROP];
     irq_events[IRQ_HTX_BAD] = tx_bad_type || tx_bad_length || tx_bad_keep || tx_bad_session;
     irq_events[IRQ_OVERLOAD] = i_dedup_stat[DST_OVERLOAD];
     irq_events[IRQ_EXACT_OVERFLOW] = i_exact_stat[XST_INSERT_FULL];

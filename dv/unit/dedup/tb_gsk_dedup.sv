@@ -157,6 +157,10 @@ module tb_gsk_dedup;
   bit         force_full          [trig_id_t];
   bit         force_overflow      [trig_id_t];
   bit         relaxed             [trig_id_t];
+  bit         may_drop            [trig_id_t];
+  longint     overload_reports;
+  longint     overload_base;
+  longint     ovl_drop_base;
   bit         committed_ids       [trig_id_t];
   copy_seen_t seen                [NUM_FEEDS] [trig_id_t];
   trig_rpt_t  expect_trig         [        $];
@@ -575,6 +579,7 @@ module tb_gsk_dedup;
             $fatal(1, "overload report for id %h does not match its header", trig_rpt.id);
           end
           overloads[trig_rpt.id]++;
+          overload_reports++;
         end
         OUT_EXACT_FULL, OUT_POSSIBLE_DUP: begin
           if ((trig_rpt.outcome == OUT_EXACT_FULL && !force_full.exists(
@@ -754,6 +759,10 @@ module tb_gsk_dedup;
     good_any.delete();
     commits.delete();
     overloads.delete();
+    may_drop.delete();
+    overload_reports = 0;
+    overload_base = stat_count[DST_OVERLOAD];
+    ovl_drop_base = stat_count[DST_OVL_DROP];
     xreports.delete();
     relaxed.delete();
     committed_ids.delete();
@@ -783,6 +792,8 @@ module tb_gsk_dedup;
 
   // every first valid copy ends in one order or one report
   task automatic check_outcomes(input string phase);
+    int dropped;
+    dropped = 0;
     foreach (commits[id]) begin
       int limit;
       limit = relaxed.exists(id) ? 2 : 1;
@@ -798,6 +809,14 @@ module tb_gsk_dedup;
         if (commits[id] != 1 || !xreports.exists(id) || xreports[id] > NUM_FEEDS) begin
           $fatal(1, "%s: id %h with full buckets has %0d commits", phase, id, commits[id]);
         end
+      end else if (may_drop.exists(
+              id
+          ) && !overloads.exists(
+              id
+          ) && commits[id] == 0 && !xreports.exists(
+              id
+          )) begin
+        dropped++;
       end else if (!overloads.exists(id) && !relaxed.exists(id)) begin
         if (commits[id] + (xreports.exists(id) ? xreports[id] : 0) != 1) begin
           $fatal(1, "%s: id %h has %0d commits and %0d reports", phase, id, commits[id],
@@ -809,6 +828,13 @@ module tb_gsk_dedup;
     if (expect_trig.size() != 0 || expect_abort.size() != 0) begin
       $fatal(1, "%s: %0d trigger and %0d abort reports missing", phase, expect_trig.size(),
              expect_abort.size());
+    end
+    if (dropped > stat_count[DST_OVL_DROP] - ovl_drop_base ||
+        stat_count[DST_OVERLOAD] - overload_base !=
+        overload_reports + stat_count[DST_OVL_DROP] - ovl_drop_base) begin
+      $fatal(1, "%s: %0d overloads, %0d reported, %0d dropped, %0d ids without an outcome", phase,
+             stat_count[DST_OVERLOAD] - overload_base, overload_reports,
+             stat_count[DST_OVL_DROP] - ovl_drop_base, dropped);
     end
     $display("%s: %0d ids checked", phase, commits.size());
   endtask
@@ -936,6 +962,42 @@ module tb_gsk_dedup;
     check_outcomes("overload");
   endtask
 
+  // A host that drains slowly loses no report. A host that stops loses
+  // overload reports only, each one counted.
+  task automatic phase_host_stall();
+    longint drops_before;
+    sched_run = 0;
+    rpt_ready_pct = 25;
+    for (int round = 0; round < NUM_ENTRIES + 40; round++) begin
+      send_trigger(random_id(), 1, pct(60), 0, $urandom_range(8, 0), 1, pct(80));
+      repeat (9) @(posedge clk);
+    end
+    wait_feeds_idle();
+    repeat (200) @(posedge clk);
+    if (stat_count[DST_OVL_DROP] != ovl_drop_base) begin
+      $fatal(1, "host stall: %0d overload reports dropped with the host draining",
+             stat_count[DST_OVL_DROP] - ovl_drop_base);
+    end
+    drops_before  = stat_count[DST_OVL_DROP];
+    rpt_ready_pct = 0;
+    for (int round = 0; round < 30; round++) begin
+      trig_id_t id;
+      id = random_id();
+      may_drop[id] = 1'b1;
+      send_trigger(id, 1, pct(60), 0, $urandom_range(8, 0), 1, pct(80));
+      repeat (9) @(posedge clk);
+    end
+    wait_feeds_idle();
+    repeat (50) @(posedge clk);
+    if (stat_count[DST_OVL_DROP] == drops_before) begin
+      $fatal(1, "host stall: no overload report dropped with the host stopped");
+    end
+    rpt_ready_pct = 100;
+    sched_run = 1;
+    drain();
+    check_outcomes("host stall");
+  endtask
+
   task automatic phase_swaps();
     trig_id_t ids[$];
     gen_period <= 32'd400;
@@ -1061,6 +1123,7 @@ module tb_gsk_dedup;
       phase_release_race();
       phase_exact_answers();
       phase_overload();
+      phase_host_stall();
       phase_swaps();
       phase_reset_in_traffic();
       phase_random(1500);
