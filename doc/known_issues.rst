@@ -104,9 +104,9 @@ Weaknesses
        (about 4,200 bits) and the host counters (4,640 bits) are flops,
        because every bit is read or stepped in parallel.
    * - Out-of-range reads
-     - Elaboration warns that indexed reads in feed receive, MAC transmit,
-       the scheduler and the host interface can pass the end of arrays that
-       are not a power of two deep. The indices stay in range in every test.
+     - Elaboration warns that indexed reads in MAC transmit, the scheduler
+       and the host interface can pass the end of arrays that are not a
+       power of two deep. The indices stay in range in every test.
    * - Macro models
      - The wrappers' simulation models hold read data between reads. The
        platform's models give X while disabled, so the wrappers rely on a

@@ -50,6 +50,9 @@ module gsk_dedup_bloom
   row_t          [BLOOM_PARTS-1:0]                             ins_merged;
   row_t          [BLOOM_PARTS-1:0]                             ins_hold_r;
   logic                                                        ins_blocked;
+  row_t          [BLOOM_PARTS-1:0]                             ins_rows;
+  row_t          [BLOOM_PARTS-1:0]                             cur_rows;
+  row_t          [BLOOM_PARTS-1:0]                             prev_rows;
   logic                                                        ins_rd;
   logic                                                        ins_wr;
   logic                                                        ins_window;
@@ -93,14 +96,34 @@ module gsk_dedup_bloom
     end
   end
 
-  assign ins_blocked = lkp_use[ins_r.set];
+  // Sets are picked by compare rather than by index, because set_t can also
+  // name a fourth set that does not exist.
+  always_comb begin
+    ins_blocked = 1'b0;
+    ins_rows = '0;
+    cur_rows = '0;
+    prev_rows = '0;
+    for (int set = 0; set < BLOOM_SETS; set++) begin
+      if (set_t'(set) == ins_r.set) begin
+        ins_blocked = lkp_use[set];
+        ins_rows = ram_rdata[set];
+      end
+      if (set_t'(set) == res_cur_r) begin
+        cur_rows = ram_rdata[set];
+      end
+      if (set_t'(set) == res_prev_r) begin
+        prev_rows = ram_rdata[set];
+      end
+    end
+  end
+
   assign ins_rd = ins_state_r == INS_READ && !ins_blocked;
   assign ins_wr = (ins_state_r == INS_MERGE || ins_state_r == INS_WRITE) && !ins_blocked;
   assign ins_window = ins_state_r == INS_MERGE || ins_state_r == INS_WRITE;
 
   always_comb begin
     for (int part = 0; part < BLOOM_PARTS; part++) begin
-      ins_merged[part] = ram_rdata[ins_r.set][part];
+      ins_merged[part] = ins_rows[part];
       ins_merged[part][hash_bit(ins_hash_r[part])] = 1'b1;
     end
   end
@@ -222,8 +245,8 @@ module gsk_dedup_bloom
   // result
   always_comb begin
     for (int part = 0; part < BLOOM_PARTS; part++) begin
-      cur_bits[part]  = ram_rdata[res_cur_r][part][res_bit_r[part]] || res_byp_cur_r[part];
-      prev_bits[part] = ram_rdata[res_prev_r][part][res_bit_r[part]] || res_byp_prev_r[part];
+      cur_bits[part]  = cur_rows[part][res_bit_r[part]] || res_byp_cur_r[part];
+      prev_bits[part] = prev_rows[part][res_bit_r[part]] || res_byp_prev_r[part];
     end
   end
 
@@ -246,8 +269,7 @@ module gsk_dedup_bloom
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lkp_valid |-> sweep_done_r);
 
   insert_never_with_lookup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (ins_rd || ins_wr) |-> !lkp_use[ins_r.set]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ins_rd || ins_wr) |-> !ins_blocked);
 
   clear_never_on_live_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

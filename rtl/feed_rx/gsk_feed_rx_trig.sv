@@ -46,96 +46,96 @@ module gsk_feed_rx_trig
   localparam word_t LAST_WORD = '1;
 
   // frame tracking
-  word_t                               word;
-  word_t                               word_nxt_r;
-  logic                                frame_on;
-  logic                                frame_on_r;
-  logic                                decided;
-  logic                                decided_r;
-  logic                                trig_frame;
-  logic                                trig_frame_r;
-  logic                                at_hdr_word;
-  logic                                ahead_ok;
-  logic                                ahead_end;
-  logic                                hdr_fire;
-  logic                                early_end;
+  word_t                                  word;
+  word_t                                  word_nxt_r;
+  logic                                   frame_on;
+  logic                                   frame_on_r;
+  logic                                   decided;
+  logic                                   decided_r;
+  logic                                   trig_frame;
+  logic                                   trig_frame_r;
+  logic                                   at_hdr_word;
+  logic                                   ahead_ok;
+  logic                                   ahead_end;
+  logic                                   hdr_fire;
+  logic                                   early_end;
 
   // trigger bytes
-  logic        [           47:0]       id_head_r;
-  logic        [            7:0]       session_byte;
-  logic        [            7:0]       tpl_byte;
-  logic        [            7:0]       count_byte;
-  logic        [            7:0]       reserved_byte;
-  logic                                count_ok;
-  logic        [    NUM_SLOTS:0]       pay_short_r;
-  logic        [    NUM_SLOTS:0]       pay_long_r;
-  logic                                malformed;
+  logic        [              47:0]       id_head_r;
+  logic        [               7:0]       session_byte;
+  logic        [               7:0]       tpl_byte;
+  logic        [               7:0]       count_byte;
+  logic        [               7:0]       reserved_byte;
+  logic                                   count_ok;
+  logic        [2**PATCH_CNT_W-1:0]       pay_short_r;
+  logic        [2**PATCH_CNT_W-1:0]       pay_long_r;
+  logic                                   malformed;
 
   // frame lengths and the promised cycle
-  frame_len_t                          eth_len;
-  logic        [           15:0]       ip_len_padded;
-  frame_len_t                          max_len_r;
-  frame_len_t                          min_len_r;
-  frame_len_t                          udp_end_r;
-  word_t                               udp_last_word_r;
-  logic        [            2:0]       udp_last_lanes_r;
-  word_t                               end_word;
-  cyc_t                                promise_offset_r;
-  cyc_t                                promise_r;
-  word_t                               countdown_start_r;
-  word_t                               countdown_r;
-  logic                                trig_pend_r;
-  logic                                end_event;
-  logic                                ended;
+  frame_len_t                             eth_len;
+  logic        [              15:0]       ip_len_padded;
+  frame_len_t                             max_len_r;
+  frame_len_t                             min_len_r;
+  frame_len_t                             udp_end_r;
+  word_t                                  udp_last_word_r;
+  logic        [               2:0]       udp_last_lanes_r;
+  word_t                                  end_word;
+  cyc_t                                   promise_offset_r;
+  cyc_t                                   promise_r;
+  word_t                                  countdown_start_r;
+  word_t                                  countdown_r;
+  logic                                   trig_pend_r;
+  logic                                   end_event;
+  logic                                   ended;
 
   // fields
-  logic                                fld_pend_r;
-  pos_t                                fld_pos_r;
-  logic        [PATCH_CNT_W-1:0]       count_r;
-  logic        [ NUM_HALVES-1:0][15:0] halves_r;
-  logic        [ NUM_HALVES-1:0][15:0] halves;
-  logic                                fld_fire;
-  logic                                fld_now;
-  patches_t                            fld_value;
+  logic                                   fld_pend_r;
+  pos_t                                   fld_pos_r;
+  logic        [   PATCH_CNT_W-1:0]       count_r;
+  logic        [    NUM_HALVES-1:0][15:0] halves_r;
+  logic        [    NUM_HALVES-1:0][15:0] halves;
+  logic                                   fld_fire;
+  logic                                   fld_now;
+  patches_t                               fld_value;
 
   // udp checksum
-  logic        [            3:0]       head_lanes;
-  logic        [            3:0]       tail_lanes;
-  logic        [            3:0]       sum_lanes;
-  logic        [           15:0]       sum_a;
-  logic        [           16:0]       sum_b;
-  logic                                sum_valid_r;
-  logic                                sum_sof_r;
-  logic        [           15:0]       sum_a_r;
-  logic        [           16:0]       sum_b_r;
-  logic        [           31:0]       udp_sum_r;
-  logic        [           16:0]       udp_fold;
-  logic                                udp_sum_ok;
+  logic        [               3:0]       head_lanes;
+  logic        [               3:0]       tail_lanes;
+  logic        [               3:0]       sum_lanes;
+  logic        [              15:0]       sum_a;
+  logic        [              16:0]       sum_b;
+  logic                                   sum_valid_r;
+  logic                                   sum_sof_r;
+  logic        [              15:0]       sum_a_r;
+  logic        [              16:0]       sum_b_r;
+  logic        [              31:0]       udp_sum_r;
+  logic        [              16:0]       udp_fold;
+  logic                                   udp_sum_ok;
 
   // verdict stages
-  logic                                end1_valid_r;
-  logic                                end1_err_char_r;
-  logic                                end1_preamble_r;
-  logic                                end1_long_r;
-  logic                                end1_trunc_r;
-  logic                                end1_fcs_r;
-  logic                                end1_len_r;
-  logic                                end1_csum_chk_r;
-  logic                                end2_valid_r;
-  logic                                end2_err_char_r;
-  logic                                end2_preamble_r;
-  logic                                end2_long_r;
-  logic                                end2_trunc_r;
-  logic                                end2_fcs_r;
-  logic                                end2_len_r;
-  logic                                end2_csum_chk_r;
-  vrd_reason_e                         reason;
+  logic                                   end1_valid_r;
+  logic                                   end1_err_char_r;
+  logic                                   end1_preamble_r;
+  logic                                   end1_long_r;
+  logic                                   end1_trunc_r;
+  logic                                   end1_fcs_r;
+  logic                                   end1_len_r;
+  logic                                   end1_csum_chk_r;
+  logic                                   end2_valid_r;
+  logic                                   end2_err_char_r;
+  logic                                   end2_preamble_r;
+  logic                                   end2_long_r;
+  logic                                   end2_trunc_r;
+  logic                                   end2_fcs_r;
+  logic                                   end2_len_r;
+  logic                                   end2_csum_chk_r;
+  vrd_reason_e                            reason;
 
-  logic                                fwd_r;
-  logic        [  FST_COUNT-1:0]       stat_nxt;
-  logic        [  FST_COUNT-1:0]       stat_vrd;
-  logic        [  FST_COUNT-1:0]       stat_carry_nxt;
-  logic        [  FST_COUNT-1:0]       stat_carry_r;
+  logic                                   fwd_r;
+  logic        [     FST_COUNT-1:0]       stat_nxt;
+  logic        [     FST_COUNT-1:0]       stat_vrd;
+  logic        [     FST_COUNT-1:0]       stat_carry_nxt;
+  logic        [     FST_COUNT-1:0]       stat_carry_r;
 
   assign word = i_sof ? '0 : word_nxt_r;
   assign frame_on = i_sof ? start_init : frame_on_r;
@@ -203,9 +203,10 @@ module gsk_feed_rx_trig
     end
   end
 
-  // payload bounds per patch count
+  // payload bounds for every value of the count field, so the lookup by
+  // count never leaves the array
   always_ff @(posedge i_clk) begin
-    for (int count = 0; count <= NUM_SLOTS; count++) begin
+    for (int count = 0; count < 2 ** PATCH_CNT_W; count++) begin
       pay_short_r[count] <= i_udp_len < 16'(UDP_HDR_BYTES + TRIG_FIXED_BYTES + 8 * count);
       pay_long_r[count] <= i_udp_len >
           16'(UDP_HDR_BYTES + TRIG_FIXED_BYTES + 8 * count + MAX_TRAIL_BYTES);
