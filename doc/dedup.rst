@@ -25,8 +25,8 @@ interfaces.
    * - ``gsk_dedup_gen``
      - roles of the three sets, generation tag, swap, clear and scrub start
    * - ``gsk_dedup_store``
-     - field store, takeover header store and report store, one of each
-       per feed
+     - field store, takeover header store, report store and arrival store,
+       one of each per feed
    * - ``gsk_dedup_report``
      - done handshake, trigger and abort report FIFOs
    * - ``gsk_dedup_pkg``
@@ -124,7 +124,7 @@ count, ``malformed``, promised verdict cycle, arrival cycle) and switches
 ``active_copy`` one cycle later (``DST_TAKEOVER``). One takeover is started
 per cycle.
 
-``arrival_cyc`` is taken from a cycle counter of the unit that starts at
+The arrival cycle is taken from a cycle counter of the unit that starts at
 reset. It counts the same cycles as the host interface counter, so deadlines
 computed from the two agree up to the fixed offset between the two resets'
 first cycles.
@@ -143,6 +143,24 @@ when its exact lookup answers if that lookup is still outstanding.
 ``o_done_ready`` is low while an exact-table report is being taken, while a
 report FIFO could not take one more record, or while either insert queue (4
 deep) is full.
+
+Entry state
+-----------
+
+The status word of every entry (61 bits, 3,904 bits for the 64 entries) is
+kept in flip-flops. The scheduler reads the words of all entries in every
+cycle, and the table can update many entries in one cycle (the copy events
+of both feeds, a Bloom result, exact-table responses, a takeover, a done and
+two inserts landing). The 64 IDs (4,096 bits) are flip-flops as well, because
+every header is compared with all of them at once.
+
+Everything read one entry at a time is kept in ``gsk_ram_1r1w`` arrays, one
+per feed: the patch values, the header word read on takeover, the report
+word and the arrival cycle. The arrival cycle is read only when the
+scheduler appends an entry to a queue, at most once a cycle, so it left the
+status word and is read with one cycle of latency on ``i_arrival_entry`` and
+``o_arrival``. The copy is chosen by the active copy of the cycle in which
+the entry was named.
 
 Bloom filter
 ------------
@@ -276,6 +294,9 @@ Cycle 0 is the cycle in which the event is at the unit's inputs.
    * - ``i_fld_rd_valid``
      - ``o_fld_rd_data``
      - 1
+   * - ``i_arrival_entry``
+     - ``o_arrival``
+     - 1
    * - done accepted
      - ``o_trig_rpt_valid`` or ``o_abort_rpt_valid``, empty FIFO
      - 2
@@ -316,7 +337,8 @@ contains a behavioural exact table, a behavioural scheduler and a
 transaction-level reference model. It checks that every ID with a good copy
 gets exactly one commit or one report (overloads and full-bucket reports
 aside), that no ID commits twice inside its window, every report field, every
-abort report and the field store contents read back at random. Every
+abort report, the field store contents and the arrival cycles read back at
+random. Every
 enqueue must come exactly three cycles after its header and every
 ``fields_in`` exactly one cycle after its fields event (one more for a feed
 B copy behind feed A). Its phases are

@@ -100,9 +100,9 @@ Weaknesses
    * - Area
      - Weakness
    * - Flop arrays over 4,096 bits
-     - The dedup entry status (5,440 bits), the TCP receive session table
-       (about 4,200 bits) and the host counters (4,640 bits) are flops,
-       because every bit is read or stepped in parallel.
+     - The TCP receive session table (about 4,200 bits) and the host
+       counters (4,640 bits) are flops, because every bit is read or stepped
+       in parallel.
    * - Out-of-range reads
      - Elaboration warns that indexed reads in MAC transmit, the scheduler
        and the host interface can pass the end of arrays that are not a

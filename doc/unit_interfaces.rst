@@ -57,6 +57,11 @@ the scheduler can follow the verdict of the copy whose order it has issued
 even after the dedup front has switched the active copy. The session,
 template, count and ``malformed`` bit are those of the active copy.
 
+The arrival cycle of the active copy is not part of the status word. The
+scheduler names an entry on ``o_arrival_entry`` and receives that entry's
+arrival cycle on ``i_arrival`` in the next cycle, taken from the copy that
+was active in the cycle the entry was named.
+
 The dedup front switches the active copy by itself whenever the active copy's
 verdict turns bad and the other copy is present and not bad. When no copy is
 left, or the exact table finds the ID, or the dedup front has reported the

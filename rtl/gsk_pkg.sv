@@ -287,7 +287,6 @@ package gsk_pkg;
     tpl_t                         tpl;
     logic [PATCH_CNT_W-1:0]       patch_cnt;
     cyc_t                         verdict_cyc;
-    cyc_t                         arrival_cyc;
   } ent_status_t;
 
   typedef struct packed {

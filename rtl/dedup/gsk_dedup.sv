@@ -29,6 +29,10 @@ module gsk_dedup
     input  logic     i_fld_rd_copy,
     output patches_t o_fld_rd_data,
 
+    // arrival cycle of the active copy, one cycle after the entry is named
+    input  entry_t i_arrival_entry,
+    output cyc_t   o_arrival,
+
     // exact table
     output logic           o_xlkp_valid,
     input  logic           i_xlkp_ready,
@@ -93,6 +97,8 @@ module gsk_dedup
   trig_rpt_t                                     ovl_rpt;
   copy_hdr_t                                     copy_hdr;
   copy_rpt_t                                     copy_rpt;
+  cyc_t          [           NUM_FEEDS-1:0]      arrival_rd_data;
+  logic                                          arrival_copy_r;
 
   // bloom result stage
   logic                                          res_valid_r;
@@ -297,35 +303,45 @@ module gsk_dedup
     copy_hdr.patch_cnt = cmp_hdr.patch_cnt;
     copy_hdr.malformed = cmp_hdr.malformed;
     copy_hdr.verdict_cyc = cmp_hdr.verdict_cyc;
-    copy_hdr.arrival_cyc = cycle_r;
     copy_rpt.ts_arrival = cmp_hdr.ts_arrival;
     copy_rpt.session = cmp_hdr.session;
   end
 
   gsk_dedup_store u_store (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_copy_wr_valid(cmp_stored),
-      .i_copy_wr_feed (cmp_feed),
-      .i_copy_wr_entry(cmp_entry),
-      .i_copy_wr_hdr  (copy_hdr),
-      .i_copy_wr_rpt  (copy_rpt),
-      .i_fld_wr_valid (fld_wr_valid),
-      .i_fld_wr_entry (fld_wr_entry),
-      .i_fld_wr_data  (fld_data),
-      .i_fld_rd_valid (i_fld_rd_valid),
-      .i_fld_rd_entry (i_fld_rd_entry),
-      .i_fld_rd_copy  (i_fld_rd_copy),
-      .o_fld_rd_data  (o_fld_rd_data),
-      .i_hdr_rd_valid (tko_rd_valid),
-      .i_hdr_rd_entry (tko_rd_entry),
-      .i_hdr_rd_copy  (tko_rd_copy),
-      .o_hdr_rd_data  (tko_rd_data),
-      .i_rpt_rd_valid (rpt_rd_valid),
-      .i_rpt_rd_entry (rd_entry),
-      .i_rpt_rd_copy  (rd_copy),
-      .o_rpt_rd_data  (rpt_rd_data)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_copy_wr_valid  (cmp_stored),
+      .i_copy_wr_feed   (cmp_feed),
+      .i_copy_wr_entry  (cmp_entry),
+      .i_copy_wr_hdr    (copy_hdr),
+      .i_copy_wr_rpt    (copy_rpt),
+      .i_copy_wr_arrival(cycle_r),
+      .i_fld_wr_valid   (fld_wr_valid),
+      .i_fld_wr_entry   (fld_wr_entry),
+      .i_fld_wr_data    (fld_data),
+      .i_fld_rd_valid   (i_fld_rd_valid),
+      .i_fld_rd_entry   (i_fld_rd_entry),
+      .i_fld_rd_copy    (i_fld_rd_copy),
+      .o_fld_rd_data    (o_fld_rd_data),
+      .i_hdr_rd_valid   (tko_rd_valid),
+      .i_hdr_rd_entry   (tko_rd_entry),
+      .i_hdr_rd_copy    (tko_rd_copy),
+      .o_hdr_rd_data    (tko_rd_data),
+      .i_rpt_rd_valid   (rpt_rd_valid),
+      .i_rpt_rd_entry   (rd_entry),
+      .i_rpt_rd_copy    (rd_copy),
+      .o_rpt_rd_data    (rpt_rd_data),
+      .i_arr_rd_entry   (i_arrival_entry),
+      .o_arr_rd_data    (arrival_rd_data)
   );
+
+  // The copy is chosen by the active copy of the read cycle, as if the
+  // arrival were part of the status word of that cycle.
+  always_ff @(posedge i_clk) begin
+    arrival_copy_r <= status[i_arrival_entry].active_copy;
+  end
+
+  assign o_arrival = arrival_rd_data[arrival_copy_r];
 
   // bloom filter and generations
   gsk_dedup_bloom u_bloom (

@@ -33,7 +33,6 @@ package gsk_dedup_pkg;
     logic [PATCH_CNT_W-1:0] patch_cnt;
     logic                   malformed;
     cyc_t                   verdict_cyc;
-    cyc_t                   arrival_cyc;
   } copy_hdr_t;
 
   // what a report needs of one copy

@@ -11,6 +11,7 @@ module gsk_dedup_store
     input entry_t    i_copy_wr_entry,
     input copy_hdr_t i_copy_wr_hdr,
     input copy_rpt_t i_copy_wr_rpt,
+    input cyc_t      i_copy_wr_arrival,
 
     // patch values
     input logic     [NUM_FEEDS-1:0] i_fld_wr_valid,
@@ -33,7 +34,11 @@ module gsk_dedup_store
     input  logic      i_rpt_rd_valid,
     input  entry_t    i_rpt_rd_entry,
     input  logic      i_rpt_rd_copy,
-    output copy_rpt_t o_rpt_rd_data
+    output copy_rpt_t o_rpt_rd_data,
+
+    // scheduler read of the arrival cycle, both copies at once
+    input  entry_t                 i_arr_rd_entry,
+    output cyc_t   [NUM_FEEDS-1:0] o_arr_rd_data
 );
 
   patches_t  [NUM_FEEDS-1:0] fld_rdata;
@@ -81,6 +86,19 @@ module gsk_dedup_store
         .i_rd_en  (i_rpt_rd_valid && i_rpt_rd_copy == feed),
         .i_rd_addr(i_rpt_rd_entry),
         .o_rd_data(rpt_rdata[feed])
+    );
+
+    gsk_ram_1r1w #(
+        .DEPTH(NUM_ENTRIES),
+        .WIDTH($bits(cyc_t))
+    ) u_arrival (
+        .i_clk    (i_clk),
+        .i_wr_en  (i_copy_wr_valid && i_copy_wr_feed == feed),
+        .i_wr_addr(i_copy_wr_entry),
+        .i_wr_data(i_copy_wr_arrival),
+        .i_rd_en  (1'b1),
+        .i_rd_addr(i_arr_rd_entry),
+        .o_rd_data(o_arr_rd_data[feed])
     );
   end
 

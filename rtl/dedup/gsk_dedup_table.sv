@@ -342,7 +342,6 @@ module gsk_dedup_table
         status_nxt[entry].tpl = i_cmp_copy.tpl;
         status_nxt[entry].patch_cnt = i_cmp_copy.patch_cnt;
         status_nxt[entry].verdict_cyc = i_cmp_copy.verdict_cyc;
-        status_nxt[entry].arrival_cyc = i_cmp_copy.arrival_cyc;
         committed_nxt[entry] = 1'b0;
         xrpt_nxt[entry] = XRPT_NONE;
         xlkp_out_nxt[entry] = 1'b0;
@@ -408,7 +407,6 @@ module gsk_dedup_table
         status_nxt[entry].tpl = i_tko_rd_data.tpl;
         status_nxt[entry].patch_cnt = i_tko_rd_data.patch_cnt;
         status_nxt[entry].verdict_cyc = i_tko_rd_data.verdict_cyc;
-        status_nxt[entry].arrival_cyc = i_tko_rd_data.arrival_cyc;
       end
 
       // scheduler

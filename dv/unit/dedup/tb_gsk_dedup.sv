@@ -54,6 +54,8 @@ module tb_gsk_dedup;
   entry_t                           fld_rd_entry;
   logic                             fld_rd_copy;
   patches_t                         fld_rd_data;
+  entry_t                           arrival_entry;
+  cyc_t                             arrival;
   logic                             xlkp_valid;
   logic                             xlkp_ready;
   exact_req_t                       xlkp;
@@ -100,6 +102,8 @@ module tb_gsk_dedup;
       .i_fld_rd_entry   (fld_rd_entry),
       .i_fld_rd_copy    (fld_rd_copy),
       .o_fld_rd_data    (fld_rd_data),
+      .i_arrival_entry  (arrival_entry),
+      .o_arrival        (arrival),
       .o_xlkp_valid     (xlkp_valid),
       .i_xlkp_ready     (xlkp_ready),
       .o_xlkp           (xlkp),
@@ -699,6 +703,60 @@ module tb_gsk_dedup;
     end
   end
 
+  // arrival reads, as the scheduler does them on an append: the cycle of the
+  // active copy's compare, up to an offset fixed at reset
+  longint   compare_cycle        [NUM_FEEDS][trig_id_t];
+  int       header_count         [NUM_FEEDS][trig_id_t];
+  bit       arrival_check_r;
+  trig_id_t arrival_id_r;
+  logic     arrival_copy_r;
+  bit       arrival_offset_known;
+  cyc_t     arrival_offset;
+  int       checks_arrival;
+
+  always @(posedge clk) begin
+    arrival_check_r <= 1'b0;
+    if (!rst_n) begin
+      compare_cycle[0].delete();
+      compare_cycle[1].delete();
+      header_count[0].delete();
+      header_count[1].delete();
+      arrival_offset_known = 1'b0;
+    end else begin
+      for (int feed = 0; feed < NUM_FEEDS; feed++) begin
+        if (hdr_valid[feed]) begin
+          compare_cycle[feed][hdr[feed].id] = cycle + 1 + ((feed == 1 && hdr_valid[0]) ? 1 : 0);
+          header_count[feed][hdr[feed].id] = header_count[feed].exists(hdr[feed].id) ?
+              header_count[feed][hdr[feed].id] + 1 : 1;
+        end
+      end
+      if (arrival_check_r && header_count[arrival_copy_r].exists(
+              arrival_id_r
+          ) && header_count[arrival_copy_r][arrival_id_r] == 1) begin
+        cyc_t expected;
+        expected = cyc_t'(compare_cycle[arrival_copy_r][arrival_id_r]);
+        if (!arrival_offset_known) begin
+          arrival_offset = arrival - expected;
+          arrival_offset_known = 1'b1;
+        end else if (arrival - expected != arrival_offset) begin
+          $fatal(1, "arrival of id %h copy %0d is %0d, expected %0d", arrival_id_r, arrival_copy_r,
+                 arrival, expected + arrival_offset);
+        end
+        checks_arrival++;
+      end
+      begin
+        int entry;
+        entry = $urandom_range(NUM_ENTRIES - 1, 0);
+        arrival_entry <= entry_t'(entry);
+        if (status[arrival_entry].busy) begin
+          arrival_check_r <= 1'b1;
+          arrival_id_r    <= u_dut.u_table.id_r[arrival_entry];
+          arrival_copy_r  <= status[arrival_entry].active_copy;
+        end
+      end
+    end
+  end
+
   // field store reads, as the order builder would do them
   bit       fld_check_r;
   entry_t   fld_entry_r;
@@ -1101,6 +1159,7 @@ module tb_gsk_dedup;
     done = '0;
     fld_rd_valid = 1'b0;
     fld_rd_entry = '0;
+    arrival_entry = '0;
     fld_rd_copy = 1'b0;
     fp_count_on = 1'b0;
     feed_free[0] = 0;
@@ -1128,7 +1187,7 @@ module tb_gsk_dedup;
       phase_reset_in_traffic();
       phase_random(1500);
       if (checks_outcome == 0 || checks_enq == 0 || checks_trig == 0 || checks_abort == 0 ||
-          checks_fld == 0 || checks_scrub == 0 || checks_latency == 0 ||
+          checks_fld == 0 || checks_scrub == 0 || checks_latency == 0 || checks_arrival == 0 ||
           stat_count[DST_TAKEOVER] == 0 ||
           stat_count[DST_SAME_FEED] == 0 || stat_count[DST_DUP_COMPARE] == 0 ||
           stat_count[DST_DUP_EXACT] == 0 || stat_count[DST_BLOOM_HIT] == 0 ||
@@ -1142,7 +1201,7 @@ module tb_gsk_dedup;
     ) begin
       $display("stat %s %0d", index.name(), stat_count[index]);
     end
-    $display("latency checks %0d", checks_latency);
+    $display("latency checks %0d, arrival checks %0d", checks_latency, checks_arrival);
     $display("PASS");
     $finish;
   end
