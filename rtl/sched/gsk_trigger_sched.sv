@@ -17,6 +17,8 @@ module gsk_trigger_sched
     input  logic                          i_enq_valid,
     input  enq_t                          i_enq,
     input  ent_status_t [NUM_ENTRIES-1:0] i_ent_status,
+    output entry_t                        o_arrival_entry,
+    input  cyc_t                          i_arrival,
     output logic                          o_done_valid,
     input  logic                          i_done_ready,
     output done_t                         o_done,
@@ -96,7 +98,6 @@ module gsk_trigger_sched
   entry_t                                                 stamp_entry_r;
   sess_t                                                  stamp_session_r;
   logic                                                   stamp_port_r;
-  cyc_t                                                   stamp_arrival_r;
   cyc_t                                                   stamp_deadline_r;
   logic                                                   enq_r;
   logic          [       NUM_PORTS-1:0]                   commit_r;
@@ -323,6 +324,9 @@ module gsk_trigger_sched
       && total_load < ent_cnt_t'(NUM_ENTRIES) - ent_cnt_t'(i_entry_reserve);
   assign append_backlog = append_capped && !append_fits;
 
+  // the arrival cycle comes from the dedup front a cycle after the append
+  assign o_arrival_entry = append_node[ENTRY_W-1:0];
+
   // The deadline is added a cycle after the append, and the entry is not
   // stale in between.
   always_ff @(posedge i_clk) begin
@@ -338,7 +342,6 @@ module gsk_trigger_sched
     stamp_entry_r   <= append_node[ENTRY_W-1:0];
     stamp_session_r <= append_session;
     stamp_port_r    <= port_r[append_session];
-    stamp_arrival_r <= i_ent_status[append_node[ENTRY_W-1:0]].arrival_cyc;
     stamp_deadline_r <= deadline_r[append_session];
   end
 
@@ -362,7 +365,7 @@ module gsk_trigger_sched
 
   always_ff @(posedge i_clk) begin
     if (stamp_r) begin
-      expiry_r[stamp_entry_r] <= stamp_arrival_r + stamp_deadline_r;
+      expiry_r[stamp_entry_r] <= i_arrival + stamp_deadline_r;
     end
     if (append_valid && append_entry) begin
       node_port_r[append_node[ENTRY_W-1:0]] <= port_r[append_session];

@@ -76,6 +76,8 @@ module gsk_toe
   logic                                                enq_valid;
   enq_t                                                enq;
   ent_status_t    [  NUM_ENTRIES-1:0]                  ent_status;
+  entry_t                                              arrival_entry;
+  cyc_t                                                arrival;
   logic                                                done_valid;
   logic                                                done_ready;
   done_t                                               done;
@@ -257,6 +259,8 @@ module gsk_toe
       .i_fld_rd_entry   (fld_rd_entry),
       .i_fld_rd_copy    (fld_rd_copy),
       .o_fld_rd_data    (fld_rd_data),
+      .i_arrival_entry  (arrival_entry),
+      .o_arrival        (arrival),
       .o_xlkp_valid     (xlkp_valid),
       .i_xlkp_ready     (xlkp_ready),
       .o_xlkp           (xlkp),
@@ -319,6 +323,8 @@ module gsk_toe
       .i_enq_valid       (enq_valid),
       .i_enq             (enq),
       .i_ent_status      (ent_status),
+      .o_arrival_entry   (arrival_entry),
+      .i_arrival         (arrival),
       .o_done_valid      (done_valid),
       .i_done_ready      (done_ready),
       .o_done            (done),

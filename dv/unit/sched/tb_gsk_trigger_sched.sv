@@ -68,6 +68,9 @@ module tb_gsk_trigger_sched;
   logic enq_valid;
   enq_t enq;
   ent_status_t [NUM_ENTRIES-1:0] ent_status;
+  cyc_t [NUM_ENTRIES-1:0] ent_arrival_r;
+  entry_t arrival_entry;
+  cyc_t arrival;
   logic done_valid;
   logic done_ready;
   done_t done;
@@ -106,6 +109,8 @@ module tb_gsk_trigger_sched;
       .i_enq_valid       (enq_valid),
       .i_enq             (enq),
       .i_ent_status      (ent_status),
+      .o_arrival_entry   (arrival_entry),
+      .i_arrival         (arrival),
       .o_done_valid      (done_valid),
       .i_done_ready      (done_ready),
       .o_done            (done),
@@ -382,7 +387,6 @@ module tb_gsk_trigger_sched;
     st.patch_cnt = PATCH_CNT_W'(p.patch_cnt);
     st.malformed = p.malformed;
     st.verdict_cyc = cyc_t'(ent_active[e] ? p.verdict1 : p.promise);
-    st.arrival_cyc = cyc_t'(ent_arrival[e]);
     return st;
   endfunction
 
@@ -690,8 +694,14 @@ module tb_gsk_trigger_sched;
 
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         ent_status[e] <= status_view(e);
+        ent_arrival_r[e] <= ent_busy[e] ? cyc_t'(ent_arrival[e]) : '0;
       end
     end
+  end
+
+  // the dedup front answers an arrival read in the next cycle
+  always @(posedge clk) begin
+    arrival <= ent_arrival_r[arrival_entry];
   end
 
   // host segments and their release
