@@ -15,7 +15,7 @@ interfaces.
    * - Module
      - Contents
    * - ``gsk_dedup``
-     - input registers, feed arbitration, Bloom result stage, exact-table
+     - compare register and feed arbitration, Bloom result stage, exact-table
        queues, operation counts, statistics
    * - ``gsk_dedup_table``
      - entry state, ID compare and allocation, copy events, takeover,
@@ -35,12 +35,14 @@ interfaces.
 Header path
 -----------
 
-Header and verdict events are registered on input. Fields events are not,
-so ``fields_in`` and the field store follow one cycle after the event. At most one
-header event enters the compare stage per cycle. Feed A goes first when both
-feeds raise a header in the same cycle, and the B event then waits one cycle
-in a skid register. Because header events of one feed are at least 16 cycles
-apart, one skid register is enough.
+At most one header event enters the compare stage per cycle. The header to
+compare is chosen on input and written to the compare register, so the
+compare starts from a register. Feed A goes first when both feeds raise a
+header in the same cycle, and the B event then waits one cycle in a skid
+register. Because header events of one feed are at least 16 cycles apart,
+one skid register is enough. Verdict events are registered on input. Fields
+events are not, so ``fields_in`` and the field store follow one cycle after
+the event.
 
 In the compare stage the ID is compared with every entry that is busy and not
 dead. The outcome is decided in the same cycle:
@@ -78,7 +80,7 @@ in the next cycle (the other copy one cycle later, or B out of the skid
 register) already meets the new entry. No forwarding is needed.
 
 The Bloom arrays are read in the compare cycle itself, with row and bit
-indices hashed while the event sits in the input register. Every header event
+indices hashed on the way into the compare register. Every header event
 reads them, and the result is used only for a new entry. In the next cycle a
 Bloom miss clears ``exact_pend`` and a Bloom hit (``DST_BLOOM_HIT``) queues an
 exact lookup for the entry. Both enqueue the entry with ``o_enq`` one cycle
@@ -119,10 +121,11 @@ patch values into the feed's field store at the entry's row.
 An entry becomes dead in the cycle in which no copy is left that is present
 and not bad, unless it has committed. A dead entry leaves the compare at
 once. When the active copy turns bad and the other copy is present and not
-bad, the dedup front reads the other copy's header word (session, template,
-count, ``malformed``, promised verdict cycle, arrival cycle) and switches
-``active_copy`` one cycle later (``DST_TAKEOVER``). One takeover is started
-per cycle.
+bad, the dedup front picks the entry, reads the other copy's header word
+(session, template, count, ``malformed``, promised verdict cycle) in the
+next cycle and switches ``active_copy`` one cycle after the read
+(``DST_TAKEOVER``). The pick is registered to keep the arbiter off the read
+port of the store. One takeover is started per cycle.
 
 The arrival cycle is taken from a cycle counter of the unit that starts at
 reset. It counts the same cycles as the host interface counter, so deadlines
@@ -161,6 +164,12 @@ scheduler appends an entry to a queue, at most once a cycle, so it left the
 status word and is read with one cycle of latency on ``i_arrival_entry`` and
 ``o_arrival``. The copy is chosen by the active copy of the cycle in which
 the entry was named.
+
+The copy words (takeover header, report word, arrival cycle) are written one
+cycle after the compare, which keeps the compare off the write ports of the
+stores. A read of a copy word in the cycle of its write is served from the
+write data, so every reader sees the word from the cycle after the compare
+on.
 
 Bloom filter
 ------------
@@ -287,7 +296,7 @@ Cycle 0 is the cycle in which the event is at the unit's inputs.
      - 2
    * - verdict that starts a takeover
      - new ``active_copy`` and its fields
-     - 4
+     - 5
    * - exact lookup response
      - ``o_ent_status``
      - 1

@@ -60,7 +60,9 @@ template, count and ``malformed`` bit are those of the active copy.
 The arrival cycle of the active copy is not part of the status word. The
 scheduler names an entry on ``o_arrival_entry`` and receives that entry's
 arrival cycle on ``i_arrival`` in the next cycle, taken from the copy that
-was active in the cycle the entry was named.
+was active in the cycle the entry was named. A copy's arrival cycle can be
+read from the cycle after its header's compare, the first cycle in which the
+entry is busy in ``o_ent_status``.
 
 The dedup front switches the active copy by itself whenever the active copy's
 verdict turns bad and the other copy is present and not bad. When no copy is

@@ -72,9 +72,11 @@ module gsk_dedup
   cyc_t                                          cycle_r;
 
   // input stage
-  logic          [           NUM_FEEDS-1:0]      hdr_in_valid_r;
-  trig_hdr_t     [           NUM_FEEDS-1:0]      hdr_in_r;
-  bloom_hashes_t [           NUM_FEEDS-1:0]      hash_in_r;
+  logic          [           NUM_FEEDS-1:0]      hdr_take;
+  logic                                          cmp_valid_r;
+  logic                                          cmp_feed_r;
+  trig_hdr_t                                     cmp_hdr_r;
+  bloom_hashes_t                                 cmp_hash_r;
   logic          [           NUM_FEEDS-1:0]      fld_hold;
   logic                                          fld_late_valid_r;
   patches_t                                      fld_late_r;
@@ -97,6 +99,12 @@ module gsk_dedup
   trig_rpt_t                                     ovl_rpt;
   copy_hdr_t                                     copy_hdr;
   copy_rpt_t                                     copy_rpt;
+  logic                                          copy_wr_valid_r;
+  logic                                          copy_wr_feed_r;
+  entry_t                                        copy_wr_entry_r;
+  copy_hdr_t                                     copy_wr_hdr_r;
+  copy_rpt_t                                     copy_wr_rpt_r;
+  cyc_t                                          copy_wr_arrival_r;
   cyc_t          [           NUM_FEEDS-1:0]      arrival_rd_data;
   logic                                          arrival_copy_r;
 
@@ -181,36 +189,56 @@ module gsk_dedup
     end
   end
 
-  // input registers, headers are refused until the arrays are swept
+  // Input stage. The header for the next compare is chosen here from the
+  // inputs and the skid, so the compare starts from a register. Feed A goes
+  // first and a B header of the same cycle waits one cycle in the skid.
+  // Headers are refused until the arrays are swept.
+  assign hdr_take = i_hdr_valid & {NUM_FEEDS{init_done}};
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hdr_in_valid_r   <= '0;
-      vrd_in_valid_r   <= '0;
+      cmp_valid_r      <= 1'b0;
+      cmp_feed_r       <= 1'b0;
       skid_valid_r     <= 1'b0;
+      vrd_in_valid_r   <= '0;
       fld_late_valid_r <= 1'b0;
     end else begin
-      hdr_in_valid_r   <= i_hdr_valid & {NUM_FEEDS{init_done}};
+      cmp_valid_r      <= skid_valid_r || |hdr_take;
+      cmp_feed_r       <= skid_valid_r || !hdr_take[0];
+      skid_valid_r     <= !skid_valid_r && hdr_take[0] && hdr_take[1];
       vrd_in_valid_r   <= i_vrd_valid;
-      skid_valid_r     <= hdr_in_valid_r[0] && hdr_in_valid_r[1];
       fld_late_valid_r <= fld_hold[1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int feed = 0; feed < NUM_FEEDS; feed++) begin
-      hdr_in_r[feed]  <= i_hdr[feed];
-      hash_in_r[feed] <= bloom_hashes(i_hdr[feed].id);
-      vrd_in_r[feed]  <= i_vrd[feed];
+    if (skid_valid_r) begin
+      cmp_hdr_r  <= skid_hdr_r;
+      cmp_hash_r <= skid_hash_r;
+    end else if (hdr_take[0]) begin
+      cmp_hdr_r  <= i_hdr[0];
+      cmp_hash_r <= bloom_hashes(i_hdr[0].id);
+    end else begin
+      cmp_hdr_r  <= i_hdr[1];
+      cmp_hash_r <= bloom_hashes(i_hdr[1].id);
     end
-    skid_hdr_r  <= hdr_in_r[1];
-    skid_hash_r <= hash_in_r[1];
-    fld_late_r  <= i_fld[1];
+    skid_hdr_r  <= i_hdr[1];
+    skid_hash_r <= bloom_hashes(i_hdr[1].id);
+    for (int feed = 0; feed < NUM_FEEDS; feed++) begin
+      vrd_in_r[feed] <= i_vrd[feed];
+    end
+    fld_late_r <= i_fld[1];
   end
 
+  assign cmp_valid = cmp_valid_r;
+  assign cmp_feed  = cmp_feed_r;
+  assign cmp_hdr   = cmp_hdr_r;
+  assign cmp_hash  = cmp_hash_r;
+
   // Fields events skip the input register so that fields_in shows one cycle
-  // after the event. A feed B event whose header waits for the skid is held
+  // after the event. A feed B event whose header waits in the skid is held
   // one cycle and meets that header in the compare.
-  assign fld_hold = {i_fld_valid[1] && hdr_in_valid_r[0] && hdr_in_valid_r[1], 1'b0};
+  assign fld_hold  = {i_fld_valid[1] && skid_valid_r, 1'b0};
 
   always_comb begin
     fld_event = i_fld_valid & ~fld_hold;
@@ -218,25 +246,6 @@ module gsk_dedup
     if (fld_late_valid_r) begin
       fld_event[1] = 1'b1;
       fld_data[1]  = fld_late_r;
-    end
-  end
-
-  // feed A first, B waits one cycle in the skid register
-  always_comb begin
-    cmp_valid = 1'b1;
-    cmp_feed  = 1'b0;
-    cmp_hdr   = hdr_in_r[0];
-    cmp_hash  = hash_in_r[0];
-    if (!hdr_in_valid_r[0]) begin
-      cmp_feed = 1'b1;
-      if (skid_valid_r) begin
-        cmp_hdr  = skid_hdr_r;
-        cmp_hash = skid_hash_r;
-      end else begin
-        cmp_valid = hdr_in_valid_r[1];
-        cmp_hdr   = hdr_in_r[1];
-        cmp_hash  = hash_in_r[1];
-      end
     end
   end
 
@@ -307,15 +316,33 @@ module gsk_dedup
     copy_rpt.session = cmp_hdr.session;
   end
 
+  // Copy words are written a cycle after the compare to keep the compare off
+  // the store's write ports. The store bypasses a read in the write cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      copy_wr_valid_r <= 1'b0;
+    end else begin
+      copy_wr_valid_r <= cmp_stored;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    copy_wr_feed_r    <= cmp_feed;
+    copy_wr_entry_r   <= cmp_entry;
+    copy_wr_hdr_r     <= copy_hdr;
+    copy_wr_rpt_r     <= copy_rpt;
+    copy_wr_arrival_r <= cycle_r;
+  end
+
   gsk_dedup_store u_store (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_copy_wr_valid  (cmp_stored),
-      .i_copy_wr_feed   (cmp_feed),
-      .i_copy_wr_entry  (cmp_entry),
-      .i_copy_wr_hdr    (copy_hdr),
-      .i_copy_wr_rpt    (copy_rpt),
-      .i_copy_wr_arrival(cycle_r),
+      .i_copy_wr_valid  (copy_wr_valid_r),
+      .i_copy_wr_feed   (copy_wr_feed_r),
+      .i_copy_wr_entry  (copy_wr_entry_r),
+      .i_copy_wr_hdr    (copy_wr_hdr_r),
+      .i_copy_wr_rpt    (copy_wr_rpt_r),
+      .i_copy_wr_arrival(copy_wr_arrival_r),
       .i_fld_wr_valid   (fld_wr_valid),
       .i_fld_wr_entry   (fld_wr_entry),
       .i_fld_wr_data    (fld_data),
@@ -575,25 +602,22 @@ module gsk_dedup
 `ifndef SYNTHESIS
   // one header per feed every 16 cycles, so the skid never holds two
   header_spacing_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hdr_in_valid_r[0] |=> !hdr_in_valid_r[0] [* 15]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_take[0] |=> !hdr_take[0] [* 15]);
 
   header_spacing_b :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hdr_in_valid_r[1] |=> !hdr_in_valid_r[1] [* 15]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_take[1] |=> !hdr_take[1] [* 15]);
 
   skid_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    skid_valid_r |-> !hdr_in_valid_r[0] && !hdr_in_valid_r[1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> hdr_take == '0);
 
   // a fields or verdict event never overtakes its own header
   event_after_header :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (fld_event[1] || vrd_in_valid_r[1]) |-> !(hdr_in_valid_r[0] && hdr_in_valid_r[1]));
+    (fld_event[1] || vrd_in_valid_r[1]) |-> !skid_valid_r);
 
   late_fields_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fld_late_valid_r |-> skid_valid_r && !i_fld_valid[1]);
+    fld_late_valid_r |-> cmp_valid && cmp_feed && !i_fld_valid[1]);
 
   event_not_with_header_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

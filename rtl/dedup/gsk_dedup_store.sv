@@ -47,6 +47,13 @@ module gsk_dedup_store
   logic                      fld_copy_r;
   logic                      hdr_copy_r;
   logic                      rpt_copy_r;
+  cyc_t      [NUM_FEEDS-1:0] arr_rdata;
+  logic                      hdr_bypass_r;
+  logic                      rpt_bypass_r;
+  logic      [NUM_FEEDS-1:0] arr_bypass_r;
+  copy_hdr_t                 copy_hdr_r;
+  copy_rpt_t                 copy_rpt_r;
+  cyc_t                      copy_arrival_r;
 
   for (genvar feed = 0; feed < NUM_FEEDS; feed++) begin : g_feed
     gsk_ram_1r1w #(
@@ -98,7 +105,7 @@ module gsk_dedup_store
         .i_wr_data(i_copy_wr_arrival),
         .i_rd_en  (1'b1),
         .i_rd_addr(i_arr_rd_entry),
-        .o_rd_data(o_arr_rd_data[feed])
+        .o_rd_data(arr_rdata[feed])
     );
   end
 
@@ -121,9 +128,41 @@ module gsk_dedup_store
     end
   end
 
+  // A copy word read in the cycle of its write is taken from the write.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_bypass_r <= 1'b0;
+      rpt_bypass_r <= 1'b0;
+      arr_bypass_r <= '0;
+    end else begin
+      hdr_bypass_r <= i_hdr_rd_valid && i_copy_wr_valid && i_copy_wr_feed == i_hdr_rd_copy &&
+          i_copy_wr_entry == i_hdr_rd_entry;
+      rpt_bypass_r <= i_rpt_rd_valid && i_copy_wr_valid && i_copy_wr_feed == i_rpt_rd_copy &&
+          i_copy_wr_entry == i_rpt_rd_entry;
+      for (int feed = 0; feed < NUM_FEEDS; feed++) begin
+        arr_bypass_r[feed] <= i_copy_wr_valid && i_copy_wr_feed == 1'(feed) &&
+            i_copy_wr_entry == i_arr_rd_entry;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_copy_wr_valid) begin
+      copy_hdr_r     <= i_copy_wr_hdr;
+      copy_rpt_r     <= i_copy_wr_rpt;
+      copy_arrival_r <= i_copy_wr_arrival;
+    end
+  end
+
   assign o_fld_rd_data = fld_rdata[fld_copy_r];
-  assign o_hdr_rd_data = hdr_rdata[hdr_copy_r];
-  assign o_rpt_rd_data = rpt_rdata[rpt_copy_r];
+  assign o_hdr_rd_data = hdr_bypass_r ? copy_hdr_r : hdr_rdata[hdr_copy_r];
+  assign o_rpt_rd_data = rpt_bypass_r ? copy_rpt_r : rpt_rdata[rpt_copy_r];
+
+  always_comb begin
+    for (int feed = 0; feed < NUM_FEEDS; feed++) begin
+      o_arr_rd_data[feed] = arr_bypass_r[feed] ? copy_arrival_r : arr_rdata[feed];
+    end
+  end
 
 `ifndef SYNTHESIS
   write_enables_known :

@@ -160,6 +160,10 @@ module gsk_dedup_table
   logic                          tko_any;
   vec_t                          tko_grant;
   entry_t                        tko_idx;
+  logic                          tko_rd_valid_r;
+  entry_t                        tko_rd_entry_r;
+  logic                          tko_rd_copy_r;
+  vec_t                          tko_rd_grant_r;
   logic                          tko_valid_r;
   vec_t                          tko_grant_r;
   logic                          tko_copy_r;
@@ -258,21 +262,28 @@ module gsk_dedup_table
       .o_grant_idx(tko_idx)
   );
 
-  assign o_tko_rd_valid = tko_any;
-  assign o_tko_rd_entry = tko_idx;
-  assign o_tko_rd_copy  = !status_r[tko_idx].active_copy;
+  // The pick is registered before the header word is read, which keeps the
+  // arbiter off the store's read port. The takeover lands a cycle later.
+  assign o_tko_rd_valid = tko_rd_valid_r;
+  assign o_tko_rd_entry = tko_rd_entry_r;
+  assign o_tko_rd_copy  = tko_rd_copy_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      tko_rd_valid_r <= 1'b0;
       tko_valid_r <= 1'b0;
     end else begin
-      tko_valid_r <= tko_any;
+      tko_rd_valid_r <= tko_any;
+      tko_valid_r <= tko_rd_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    tko_grant_r <= tko_grant;
-    tko_copy_r  <= o_tko_rd_copy;
+    tko_rd_entry_r <= tko_idx;
+    tko_rd_copy_r  <= !status_r[tko_idx].active_copy;
+    tko_rd_grant_r <= tko_grant;
+    tko_grant_r    <= tko_rd_grant_r;
+    tko_copy_r     <= tko_rd_copy_r;
   end
 
   assign o_takeover = |tko_apply;

@@ -710,6 +710,7 @@ module tb_gsk_dedup;
   bit       arrival_check_r;
   trig_id_t arrival_id_r;
   logic     arrival_copy_r;
+  longint   arrival_cycle_r;
   bit       arrival_offset_known;
   cyc_t     arrival_offset;
   int       checks_arrival;
@@ -732,7 +733,8 @@ module tb_gsk_dedup;
       end
       if (arrival_check_r && header_count[arrival_copy_r].exists(
               arrival_id_r
-          ) && header_count[arrival_copy_r][arrival_id_r] == 1) begin
+          ) && header_count[arrival_copy_r][arrival_id_r] == 1 &&
+              arrival_cycle_r > compare_cycle[arrival_copy_r][arrival_id_r]) begin
         cyc_t expected;
         expected = cyc_t'(compare_cycle[arrival_copy_r][arrival_id_r]);
         if (!arrival_offset_known) begin
@@ -752,6 +754,7 @@ module tb_gsk_dedup;
           arrival_check_r <= 1'b1;
           arrival_id_r    <= u_dut.u_table.id_r[arrival_entry];
           arrival_copy_r  <= status[arrival_entry].active_copy;
+          arrival_cycle_r <= cycle;
         end
       end
     end
