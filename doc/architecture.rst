@@ -121,11 +121,12 @@ the promised cycle, including for a frame that never ends, because the
 scheduler's speculation test relies on that bound.
 
 The dedup front accepts one header event a cycle, feed A before feed B when
-both fire together. The ID is compared with all 64 entries in the cycle it
-arrives. On a miss an entry is allocated in that same cycle in state
-lookup-pending, so the other feed's copy arriving one cycle later already
-hits it. The Bloom sets are read in the next cycle with four H3 hashes, one
-per 32 Kbit partition, in both the current and the previous set. The Bloom
+both fire together. The header is registered on arrival and its ID is
+compared with all 64 entries in the next cycle. On a miss an entry is
+allocated in that same cycle in state lookup-pending, so the other feed's
+copy arriving one cycle later already hits it. The Bloom sets are read in
+the compare cycle with four H3 hashes, one per 32 Kbit partition, in both
+the current and the previous set. The Bloom
 result only decides whether the new entry is queued at once or first goes to
 the exact table. Each lookup and insert samples the generation roles and tag
 on entry and carries them, so a generation close in mid-lookup does not

@@ -113,11 +113,29 @@ in-flight count (+128, 41 cells). The margin is small, so placement may still
 open these paths, and the layout run has not been made.
 
 The unit runs by ``make synth-UNIT`` after the pipelining of the builder,
-feed receive, TCP receive, TCP transmit and scheduler gave these worst
-slacks for the units alone: feed receive +751, order builder +700, TCP
-receive +725, TCP transmit +572 and trigger scheduler +136. The other units
-are as first synthesized: dedup front +139, exact table +1,225, retransmit
-manager +189, MAC transmit +256, host interface +168.
+TCP receive, TCP transmit and scheduler gave these worst slacks for the
+units alone: order builder +700, TCP receive +725, TCP transmit +572 and
+trigger scheduler +136. The retransmit manager (+189), MAC transmit (+256)
+and host interface (+168) are as first synthesized.
+
+Feed receive, the dedup front and the exact table must each keep at least
++320 ps before placement. Their current figures are these.
+
+================  ======================  =======  ============
+Unit              Make target             Cells    Worst slack
+================  ======================  =======  ============
+feed receive      ``make synth-feed_rx``  12,206   +748
+dedup front       ``make synth-dedup``    103,802  +375
+exact table       ``make synth-exact``    5,363    +1,225
+================  ======================  =======  ============
+
+The dedup front reached its figure from +139 by choosing the header to
+compare on input, so that the compare starts from a register, by writing the
+copy words a cycle after the compare, and by registering the takeover pick
+before its header read. Its worst path is now the compare of a header with
+the 64 entry IDs into the status of the allocated entry. The takeover header
+store (64 x 41 bits) and the arrival store (64 x 24 bits) are below 4,096
+bits and are built from flip-flops.
 
 In ``gsk_retx`` the data RAM of each order port (``u_data_ram``, 4,096 x
 256 bits) is written but never read, so synthesis removes its 32
