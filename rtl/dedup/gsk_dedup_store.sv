@@ -37,8 +37,8 @@ module gsk_dedup_store
     output copy_rpt_t o_rpt_rd_data,
 
     // scheduler read of the arrival cycle, both copies at once
-    input  entry_t                 i_arr_rd_entry,
-    output cyc_t   [NUM_FEEDS-1:0] o_arr_rd_data
+    input  entry_t                 i_arrival_rd_entry,
+    output cyc_t   [NUM_FEEDS-1:0] o_arrival_rd_data
 );
 
   patches_t  [NUM_FEEDS-1:0] fld_rdata;
@@ -47,10 +47,10 @@ module gsk_dedup_store
   logic                      fld_copy_r;
   logic                      hdr_copy_r;
   logic                      rpt_copy_r;
-  cyc_t      [NUM_FEEDS-1:0] arr_rdata;
+  cyc_t      [NUM_FEEDS-1:0] arrival_rdata;
   logic                      hdr_bypass_r;
   logic                      rpt_bypass_r;
-  logic      [NUM_FEEDS-1:0] arr_bypass_r;
+  logic      [NUM_FEEDS-1:0] arrival_bypass_r;
   copy_hdr_t                 copy_hdr_r;
   copy_rpt_t                 copy_rpt_r;
   cyc_t                      copy_arrival_r;
@@ -104,8 +104,8 @@ module gsk_dedup_store
         .i_wr_addr(i_copy_wr_entry),
         .i_wr_data(i_copy_wr_arrival),
         .i_rd_en  (1'b1),
-        .i_rd_addr(i_arr_rd_entry),
-        .o_rd_data(arr_rdata[feed])
+        .i_rd_addr(i_arrival_rd_entry),
+        .o_rd_data(arrival_rdata[feed])
     );
   end
 
@@ -133,15 +133,15 @@ module gsk_dedup_store
     if (!i_rst_n) begin
       hdr_bypass_r <= 1'b0;
       rpt_bypass_r <= 1'b0;
-      arr_bypass_r <= '0;
+      arrival_bypass_r <= '0;
     end else begin
       hdr_bypass_r <= i_hdr_rd_valid && i_copy_wr_valid && i_copy_wr_feed == i_hdr_rd_copy &&
           i_copy_wr_entry == i_hdr_rd_entry;
       rpt_bypass_r <= i_rpt_rd_valid && i_copy_wr_valid && i_copy_wr_feed == i_rpt_rd_copy &&
           i_copy_wr_entry == i_rpt_rd_entry;
       for (int feed = 0; feed < NUM_FEEDS; feed++) begin
-        arr_bypass_r[feed] <= i_copy_wr_valid && i_copy_wr_feed == 1'(feed) &&
-            i_copy_wr_entry == i_arr_rd_entry;
+        arrival_bypass_r[feed] <= i_copy_wr_valid && i_copy_wr_feed == 1'(feed) &&
+            i_copy_wr_entry == i_arrival_rd_entry;
       end
     end
   end
@@ -160,7 +160,7 @@ module gsk_dedup_store
 
   always_comb begin
     for (int feed = 0; feed < NUM_FEEDS; feed++) begin
-      o_arr_rd_data[feed] = arr_bypass_r[feed] ? copy_arrival_r : arr_rdata[feed];
+      o_arrival_rd_data[feed] = arrival_bypass_r[feed] ? copy_arrival_r : arrival_rdata[feed];
     end
   end
 
