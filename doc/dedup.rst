@@ -368,13 +368,15 @@ listed below.
      - a copy sent as soon as the entry of its committed ID is freed, and two
        copies on one feed
    * - exact answers
-     - committed IDs missing from the exact table, answered full or overflow
+     - committed IDs missing from the exact table, answered full or overflow,
+       host taking reports in 15 % of the cycles
    * - overload
      - scheduler stopped until the table is full
    * - host stall
-     - table full, host taking reports in a quarter of the cycles (no drop
-       allowed), then stopped (drops required and matched against the
-       overloads with no report)
+     - table full, host taking reports in a quarter of the cycles while
+       overloads and then sent and retired reports arrive (no drop allowed),
+       then host stopped with the scheduler running until the table fills
+       (drops required and matched against the overloads with no report)
    * - swaps
      - 400-cycle generations, slow exact lookups and backpressure, so that
        swaps land during exact lookups and inserts race the clear and scrub

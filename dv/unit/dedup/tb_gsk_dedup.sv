@@ -993,6 +993,7 @@ module tb_gsk_dedup;
       repeat (20) @(posedge clk);
     end
     drain();
+    rpt_ready_pct = 15;
     foreach (ids[i]) begin
       if (i % 2 == 0) begin
         force_full[ids[i]] = 1'b1;
@@ -1004,6 +1005,7 @@ module tb_gsk_dedup;
       wait_feeds_idle();
     end
     drain();
+    rpt_ready_pct = 100;
     check_outcomes("exact answers");
   endtask
 
@@ -1029,7 +1031,9 @@ module tb_gsk_dedup;
     longint drops_before;
     sched_run = 0;
     rpt_ready_pct = 25;
-    for (int round = 0; round < NUM_ENTRIES + 40; round++) begin
+    for (int round = 0; round < NUM_ENTRIES + 60; round++) begin
+      // sent and retired reports join the overloads for the last rounds
+      if (round == NUM_ENTRIES + 30) sched_run = 1;
       send_trigger(random_id(), 1, pct(60), 0, $urandom_range(8, 0), 1, pct(80));
       repeat (9) @(posedge clk);
     end
@@ -1040,13 +1044,16 @@ module tb_gsk_dedup;
              stat_count[DST_OVL_DROP] - ovl_drop_base);
     end
     drops_before  = stat_count[DST_OVL_DROP];
+    // with the host stopped the scheduler's dones stall, the table fills and
+    // overloads follow
     rpt_ready_pct = 0;
-    for (int round = 0; round < 30; round++) begin
+    for (int round = 0, extra = 0; round < 400 && extra < 10; round++) begin
       trig_id_t id;
       id = random_id();
       may_drop[id] = 1'b1;
       send_trigger(id, 1, pct(60), 0, $urandom_range(8, 0), 1, pct(80));
       repeat (9) @(posedge clk);
+      if (stat_count[DST_OVL_DROP] != drops_before) extra++;
     end
     wait_feeds_idle();
     repeat (50) @(posedge clk);
