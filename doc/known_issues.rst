@@ -85,6 +85,13 @@ Timing
        margin the full design needs. Its remaining paths are the enqueue
        choice between session queue and backlog, the head action arbiter,
        and the token update from a grant.
+   * - Feed receive to dedup front
+     - The header event leaves feed receive from logic on its delineation
+       register rather than from a register, and the dedup front hashes the
+       ID before its compare register. The path crosses the unit boundary,
+       so the unit runs time it only against the 960 ps port budgets. The
+       full design has not been synthesized since the dedup front moved its
+       compare register.
    * - Full design
      - Synthesis of the full design meets 312.5 MHz at the slow corner with
        only +28 ps before placement, so layout may open the scheduler's and
