@@ -495,15 +495,14 @@ report or even be sent.
 A feed cannot be held back, so overload reports wait in a queue of four
 behind the other trigger reports. An overload report that finds this queue
 full is dropped and counted in ``DST_OVL_DROP``, and ``IRQ_STATUS.HRX_DROP``
-is set. Its ID is not recorded, as for every overload. Every other report of
-an unsent trigger waits for room and is never lost. A retired trigger holds
-the scheduler's report of it, and an ``OUT_EXACT_FULL`` or
-``OUT_POSSIBLE_DUP`` report keeps its in-flight entry until the host
-receive stream takes it. A host that drains slowly therefore loses nothing
-unless four overloads are already waiting when another one occurs. A host
-that stops reading for good stops the release of in-flight entries. Once
-all 64 are held, every new copy is an overload whose report is dropped and
-counted, and no order is sent for it.
+is set. Its ID is not recorded, as for every overload. Every other trigger
+report waits for room and is never lost. The trigger of a sent or retired
+report, and of an ``OUT_EXACT_FULL`` or ``OUT_POSSIBLE_DUP`` report, keeps
+its in-flight entry until the host receive stream takes the report. A host
+that drains slowly therefore loses nothing unless four overloads are already
+waiting when another one occurs. A host that stops reading for good stops
+the release of in-flight entries. Once all 64 are held, every new copy is an
+overload whose report is dropped and counted, and no order is sent for it.
 
 Entries are shared under caps so that one slow session or port cannot take
 them all. When a copy allocates an entry, the trigger is over its cap if its

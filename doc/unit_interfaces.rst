@@ -50,8 +50,10 @@ Dedup front to scheduler
 ``o_enq_valid`` with ``enq_t`` appends an entry to the tail of its session's
 queue. It comes once the Bloom result is known, three cycles after the
 header event, at most one a cycle, and is always accepted. A fields event
-sets ``fields_in`` one cycle later. A header of feed B in the same cycle as
-one of feed A, and the events of that B copy, take one cycle more. ``o_ent_status`` exports the live state of all 64 entries.
+sets ``fields_in`` one cycle later. A feed B header in the same cycle as a
+feed A header is enqueued one cycle later, and so is ``fields_in`` of a
+fields event that B raises in the next cycle. ``o_ent_status`` exports the
+live state of all 64 entries.
 Per copy it gives presence, fields in, verdict known, good and reason, so that
 the scheduler can follow the verdict of the copy whose order it has issued
 even after the dedup front has switched the active copy. The session,
