@@ -498,7 +498,8 @@ full is dropped and counted in ``DST_OVL_DROP``, and ``IRQ_STATUS.HRX_DROP``
 is set. Its ID is not recorded, as for every overload. Every other trigger
 report waits for room and is never lost. The trigger of a sent or retired
 report, and of an ``OUT_EXACT_FULL`` or ``OUT_POSSIBLE_DUP`` report, keeps
-its in-flight entry until the host receive stream takes the report. A host
+its in-flight entry until the report finds room in the block's report
+queue, which only the host receive stream empties. A host
 that drains slowly therefore loses nothing unless four overloads are already
 waiting when another one occurs. A host that stops reading for good stops
 the release of in-flight entries. Once all 64 are held, every new copy is an
