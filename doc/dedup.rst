@@ -15,7 +15,7 @@ interfaces.
    * - Module
      - Contents
    * - ``gsk_dedup``
-     - input registers, feed arbitration, Bloom result stage, exact-table
+     - compare register and feed arbitration, Bloom result stage, exact-table
        queues, operation counts, statistics
    * - ``gsk_dedup_table``
      - entry state, ID compare and allocation, copy events, takeover,
@@ -25,8 +25,8 @@ interfaces.
    * - ``gsk_dedup_gen``
      - roles of the three sets, generation tag, swap, clear and scrub start
    * - ``gsk_dedup_store``
-     - field store, takeover header store and report store, one of each
-       per feed
+     - field store, takeover header store, report store and arrival store,
+       one of each per feed
    * - ``gsk_dedup_report``
      - done handshake, trigger and abort report FIFOs
    * - ``gsk_dedup_pkg``
@@ -35,11 +35,14 @@ interfaces.
 Header path
 -----------
 
-Header, fields and verdict events are registered on input. At most one
-header event enters the compare stage per cycle. Feed A goes first when both
-feeds raise a header in the same cycle, and the B event then waits one cycle
-in a skid register. Because header events of one feed are at least 16 cycles
-apart, one skid register is enough.
+At most one header event enters the compare stage per cycle. The header to
+compare is chosen on input and written to the compare register, so the
+compare starts from a register. Feed A goes first when both feeds raise a
+header in the same cycle, and the B event then waits one cycle in a skid
+register. Because header events of one feed are at least 16 cycles apart,
+one skid register is enough. Verdict events are registered on input. Fields
+events are not, so ``fields_in`` and the field store follow one cycle after
+the event.
 
 In the compare stage the ID is compared with every entry that is busy and not
 dead. The outcome is decided in the same cycle:
@@ -77,7 +80,7 @@ in the next cycle (the other copy one cycle later, or B out of the skid
 register) already meets the new entry. No forwarding is needed.
 
 The Bloom arrays are read in the compare cycle itself, with row and bit
-indices hashed while the event sits in the input register. Every header event
+indices hashed on the way into the compare register. Every header event
 reads them, and the result is used only for a new entry. In the next cycle a
 Bloom miss clears ``exact_pend`` and a Bloom hit (``DST_BLOOM_HIT``) queues an
 exact lookup for the entry. Both enqueue the entry with ``o_enq`` one cycle
@@ -107,20 +110,24 @@ Copies and takeover
 
 A fields or verdict event updates the copy of its feed in the entry that the
 feed's last header attached to or allocated. When the event is processed in
-the same cycle as its own header's compare (feed B after a skid cycle), it
-takes the compare's target directly. A copy that was dropped, and every event
+the same cycle as its own header's compare, it takes the compare's target
+directly. This is the normal case for a trigger without patches, whose
+fields event follows its header by one cycle. A feed B fields event that
+arrives while its header waits in the skid register is held for one cycle
+and meets that header in the compare. A copy that was dropped, and every event
 after the entry is freed, is ignored. A fields event also writes the four
 patch values into the feed's field store at the entry's row.
 
 An entry becomes dead in the cycle in which no copy is left that is present
 and not bad, unless it has committed. A dead entry leaves the compare at
 once. When the active copy turns bad and the other copy is present and not
-bad, the dedup front reads the other copy's header word (session, template,
-count, ``malformed``, promised verdict cycle, arrival cycle) and switches
-``active_copy`` one cycle later (``DST_TAKEOVER``). One takeover is started
-per cycle.
+bad, the dedup front picks the entry, reads the other copy's header word
+(session, template, count, ``malformed``, promised verdict cycle) in the
+next cycle and switches ``active_copy`` one cycle after the read
+(``DST_TAKEOVER``). The pick is registered to keep the arbiter off the read
+port of the store. One takeover is started per cycle.
 
-``arrival_cyc`` is taken from a cycle counter of the unit that starts at
+The arrival cycle is taken from a cycle counter of the unit that starts at
 reset. It counts the same cycles as the host interface counter, so deadlines
 computed from the two agree up to the fixed offset between the two resets'
 first cycles.
@@ -139,6 +146,30 @@ when its exact lookup answers if that lookup is still outstanding.
 ``o_done_ready`` is low while an exact-table report is being taken, while a
 report FIFO could not take one more record, or while either insert queue (4
 deep) is full.
+
+Entry state
+-----------
+
+The status word of every entry (61 bits, 3,904 bits for the 64 entries) is
+kept in flip-flops. The scheduler reads the words of all entries in every
+cycle, and the table can update many entries in one cycle (the copy events
+of both feeds, a Bloom result, exact-table responses, a takeover, a done and
+two inserts landing). The 64 IDs (4,096 bits) are flip-flops as well, because
+every header is compared with all of them at once.
+
+Everything read one entry at a time is kept in ``gsk_ram_1r1w`` arrays, one
+per feed: the patch values, the header word read on takeover, the report
+word and the arrival cycle. The arrival cycle is read only when the
+scheduler appends an entry to a queue, at most once a cycle, so it left the
+status word and is read with one cycle of latency on ``i_arrival_entry`` and
+``o_arrival``. The copy is chosen by the active copy of the cycle in which
+the entry was named.
+
+The copy words (takeover header, report word, arrival cycle) are written one
+cycle after the compare, which keeps the compare off the write ports of the
+stores. A read of a copy word in the cycle of its write is served from the
+write data, so every reader sees the word from the cycle after the compare
+on.
 
 Bloom filter
 ------------
@@ -196,9 +227,12 @@ Trigger reports leave through an 8-deep FIFO and abort reports through a
 feed's report store in the cycle the done (or the exact-table report) is
 taken and are written to the FIFO in the next cycle. Overload reports are
 built from the header itself and wait in a 4-deep queue in front of the
-trigger FIFO, which they enter in cycles without another report. The host
-interface must keep draining trigger reports, because an overload cannot be
-held back at a feed. An assertion flags a full overload queue.
+trigger FIFO, which they enter in cycles without another report. While an
+overload waits, a done is taken only if the FIFO keeps room for it, so
+overloads are not starved. An overload that finds the queue full (a full
+queue refuses a push even in a cycle that pops) is dropped and pulses
+``DST_OVL_DROP``. The other reports never need a drop, because the done and
+the exact-table report wait for room.
 
 .. list-table::
    :header-rows: 1
@@ -251,20 +285,26 @@ Cycle 0 is the cycle in which the event is at the unit's inputs.
    * - header overloaded
      - ``o_trig_rpt_valid``, host ready
      - 3
-   * - fields or verdict event
-     - ``fields_in`` or verdict in ``o_ent_status``, field store readable
+   * - fields event
+     - ``fields_in`` in ``o_ent_status``, field store readable
+     - 1
+   * - verdict event
+     - verdict in ``o_ent_status``
      - 2
    * - verdict that leaves no copy
      - ``dead``
      - 2
    * - verdict that starts a takeover
      - new ``active_copy`` and its fields
-     - 4
+     - 5
    * - exact lookup response
      - ``o_ent_status``
      - 1
    * - ``i_fld_rd_valid``
      - ``o_fld_rd_data``
+     - 1
+   * - ``i_arrival_entry``
+     - ``o_arrival``
      - 1
    * - done accepted
      - ``o_trig_rpt_valid`` or ``o_abort_rpt_valid``, empty FIFO
@@ -278,8 +318,14 @@ Assertions
 
 Each module ends with concurrent assertions. Among them:
 
-* an ID matches at most one live entry, and a dead entry never matches or
+* no two live entries hold the same ID, and a dead entry never matches or
   attaches,
+* an entry is committed at most once between its allocation and its release,
+* a committed ID that has left the compare is found by the Bloom lookup of a
+  copy that allocates a new entry within 256 cycles (two swaps are at least
+  that far apart),
+* the Bloom rows of a header are read in its compare cycle, and an exact
+  lookup is issued only for an entry already allocated,
 * every header event has exactly one outcome,
 * an entry is freed only after the scheduler's done and, for a commit, after
   both inserts have landed,
@@ -300,7 +346,11 @@ contains a behavioural exact table, a behavioural scheduler and a
 transaction-level reference model. It checks that every ID with a good copy
 gets exactly one commit or one report (overloads and full-bucket reports
 aside), that no ID commits twice inside its window, every report field, every
-abort report and the field store contents read back at random. Its phases are
+abort report, the field store contents and the arrival cycles read back at
+random. Every
+enqueue must come exactly three cycles after its header and every
+``fields_in`` exactly one cycle after its fields event (one more for a feed
+B copy behind feed A). Its phases are
 listed below.
 
 .. list-table::
@@ -314,10 +364,19 @@ listed below.
      - speculative sends, aborts, takeovers, both copies bad
    * - resend
      - copies of committed IDs, found in the compare or through the exact table
+   * - release race
+     - a copy sent as soon as the entry of its committed ID is freed, and two
+       copies on one feed
    * - exact answers
-     - committed IDs missing from the exact table, answered full or overflow
+     - committed IDs missing from the exact table, answered full or overflow,
+       host taking reports in 15 % of the cycles
    * - overload
      - scheduler stopped until the table is full
+   * - host stall
+     - table full, host taking reports in a quarter of the cycles while
+       overloads and then sent and retired reports arrive (no drop allowed),
+       then host stopped with the scheduler running until the table fills
+       (drops required and matched against the overloads with no report)
    * - swaps
      - 400-cycle generations, slow exact lookups and backpressure, so that
        swaps land during exact lookups and inserts race the clear and scrub

@@ -72,6 +72,13 @@ Timing
        margin the full design needs. Its remaining paths are the enqueue
        choice between session queue and backlog, the head action arbiter,
        and the token update from a grant.
+   * - Feed receive to dedup front
+     - The header event leaves feed receive from logic on its delineation
+       register rather than from a register, and the dedup front hashes the
+       ID before its compare register. The path crosses the unit boundary,
+       so the unit runs time it only against the 960 ps port budgets. The
+       full design has not been synthesized since the dedup front moved its
+       compare register.
    * - Full design
      - Synthesis of the full design meets 312.5 MHz at the slow corner with
        only +28 ps before placement, so layout may open the scheduler's and
@@ -86,18 +93,14 @@ Weaknesses
 
    * - Area
      - Weakness
-   * - Overload reports
-     - Overload reports cannot be held back at the feeds. A host that stops
-       draining reports for good overflows the dedup front's four-deep
-       overload queue, which an assertion flags.
    * - Flop arrays over 4,096 bits
-     - The dedup entry status (5,440 bits), the match fields of the TCP
-       receive session table (4,224 bits) and the host counters (4,640 bits)
-       are flops, because every bit is read or stepped in parallel.
+     - The match fields of the TCP receive session table (4,224 bits) and
+       the host counters (4,640 bits) are flops, because every bit is read
+       or stepped in parallel.
    * - Out-of-range reads
-     - Elaboration of ``gsk_toe`` warns that indexed reads in feed receive,
-       the dedup front, the scheduler, the host interface and the three-deep
-       prefetch FIFO (``gsk_fifo``) can pass the end of arrays that are not a
+     - Elaboration of ``gsk_toe`` warns that indexed reads in the scheduler,
+       the host interface and the three-deep prefetch FIFO (``gsk_fifo``)
+       can pass the end of arrays that are not a
        power of two deep. The indices stay in range in every test.
    * - Macro models
      - The wrappers' simulation models hold read data between reads. The

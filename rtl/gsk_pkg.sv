@@ -287,7 +287,6 @@ package gsk_pkg;
     tpl_t                         tpl;
     logic [PATCH_CNT_W-1:0]       patch_cnt;
     cyc_t                         verdict_cyc;
-    cyc_t                         arrival_cyc;
   } ent_status_t;
 
   typedef struct packed {
@@ -524,6 +523,7 @@ package gsk_pkg;
     DST_SWAP,
     DST_EXACT_FULL,
     DST_POSSIBLE_DUP,
+    DST_OVL_DROP,
     DST_COUNT
   } dedup_stat_e;
 

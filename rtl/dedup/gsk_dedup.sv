@@ -29,6 +29,10 @@ module gsk_dedup
     input  logic     i_fld_rd_copy,
     output patches_t o_fld_rd_data,
 
+    // arrival cycle of the active copy, one cycle after the entry is named
+    input  entry_t i_arrival_entry,
+    output cyc_t   o_arrival,
+
     // exact table
     output logic           o_xlkp_valid,
     input  logic           i_xlkp_ready,
@@ -68,11 +72,16 @@ module gsk_dedup
   cyc_t                                          cycle_r;
 
   // input stage
-  logic          [           NUM_FEEDS-1:0]      hdr_in_valid_r;
-  trig_hdr_t     [           NUM_FEEDS-1:0]      hdr_in_r;
-  bloom_hashes_t [           NUM_FEEDS-1:0]      hash_in_r;
-  logic          [           NUM_FEEDS-1:0]      fld_in_valid_r;
-  patches_t      [           NUM_FEEDS-1:0]      fld_in_r;
+  logic          [           NUM_FEEDS-1:0]      hdr_take;
+  logic                                          cmp_valid_r;
+  logic                                          cmp_feed_r;
+  trig_hdr_t                                     cmp_hdr_r;
+  bloom_hashes_t                                 cmp_hash_r;
+  logic          [           NUM_FEEDS-1:0]      fld_hold;
+  logic                                          fld_late_valid_r;
+  patches_t                                      fld_late_r;
+  logic          [           NUM_FEEDS-1:0]      fld_event;
+  patches_t      [           NUM_FEEDS-1:0]      fld_data;
   logic          [           NUM_FEEDS-1:0]      vrd_in_valid_r;
   verdict_t      [           NUM_FEEDS-1:0]      vrd_in_r;
   logic                                          skid_valid_r;
@@ -90,6 +99,14 @@ module gsk_dedup
   trig_rpt_t                                     ovl_rpt;
   copy_hdr_t                                     copy_hdr;
   copy_rpt_t                                     copy_rpt;
+  logic                                          copy_wr_valid_r;
+  logic                                          copy_wr_feed_r;
+  entry_t                                        copy_wr_entry_r;
+  copy_hdr_t                                     copy_wr_hdr_r;
+  copy_rpt_t                                     copy_wr_rpt_r;
+  cyc_t                                          copy_wr_arrival_r;
+  cyc_t          [           NUM_FEEDS-1:0]      arrival_rd_data;
+  logic                                          arrival_copy_r;
 
   // bloom result stage
   logic                                          res_valid_r;
@@ -158,6 +175,7 @@ module gsk_dedup
   logic                                          rpt_rd_valid;
   copy_rpt_t                                     rpt_rd_data;
 
+  logic                                          ovl_drop;
   logic          [           DST_COUNT-1:0]      stat_nxt;
   logic          [           DST_COUNT-1:0]      stat_r;
   logic                                          enq_valid_r;
@@ -171,48 +189,63 @@ module gsk_dedup
     end
   end
 
-  // input registers, headers are refused until the arrays are swept
+  // Input stage. The header for the next compare is chosen here from the
+  // inputs and the skid, so the compare starts from a register. Feed A goes
+  // first and a B header of the same cycle waits one cycle in the skid.
+  // Headers are refused until the arrays are swept.
+  assign hdr_take = i_hdr_valid & {NUM_FEEDS{init_done}};
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hdr_in_valid_r <= '0;
-      fld_in_valid_r <= '0;
-      vrd_in_valid_r <= '0;
-      skid_valid_r   <= 1'b0;
+      cmp_valid_r      <= 1'b0;
+      cmp_feed_r       <= 1'b0;
+      skid_valid_r     <= 1'b0;
+      vrd_in_valid_r   <= '0;
+      fld_late_valid_r <= 1'b0;
     end else begin
-      hdr_in_valid_r <= i_hdr_valid & {NUM_FEEDS{init_done}};
-      fld_in_valid_r <= i_fld_valid;
-      vrd_in_valid_r <= i_vrd_valid;
-      skid_valid_r   <= hdr_in_valid_r[0] && hdr_in_valid_r[1];
+      cmp_valid_r      <= skid_valid_r || |hdr_take;
+      cmp_feed_r       <= skid_valid_r || !hdr_take[0];
+      skid_valid_r     <= !skid_valid_r && hdr_take[0] && hdr_take[1];
+      vrd_in_valid_r   <= i_vrd_valid;
+      fld_late_valid_r <= fld_hold[1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int feed = 0; feed < NUM_FEEDS; feed++) begin
-      hdr_in_r[feed]  <= i_hdr[feed];
-      hash_in_r[feed] <= bloom_hashes(i_hdr[feed].id);
-      fld_in_r[feed]  <= i_fld[feed];
-      vrd_in_r[feed]  <= i_vrd[feed];
+    if (skid_valid_r) begin
+      cmp_hdr_r  <= skid_hdr_r;
+      cmp_hash_r <= skid_hash_r;
+    end else if (hdr_take[0]) begin
+      cmp_hdr_r  <= i_hdr[0];
+      cmp_hash_r <= bloom_hashes(i_hdr[0].id);
+    end else begin
+      cmp_hdr_r  <= i_hdr[1];
+      cmp_hash_r <= bloom_hashes(i_hdr[1].id);
     end
-    skid_hdr_r  <= hdr_in_r[1];
-    skid_hash_r <= hash_in_r[1];
+    skid_hdr_r  <= i_hdr[1];
+    skid_hash_r <= bloom_hashes(i_hdr[1].id);
+    for (int feed = 0; feed < NUM_FEEDS; feed++) begin
+      vrd_in_r[feed] <= i_vrd[feed];
+    end
+    fld_late_r <= i_fld[1];
   end
 
-  // feed A first, B waits one cycle in the skid register
+  assign cmp_valid = cmp_valid_r;
+  assign cmp_feed  = cmp_feed_r;
+  assign cmp_hdr   = cmp_hdr_r;
+  assign cmp_hash  = cmp_hash_r;
+
+  // Fields events skip the input register so that fields_in shows one cycle
+  // after the event. A feed B event whose header waits in the skid is held
+  // one cycle and meets that header in the compare.
+  assign fld_hold  = {i_fld_valid[1] && skid_valid_r, 1'b0};
+
   always_comb begin
-    cmp_valid = 1'b1;
-    cmp_feed  = 1'b0;
-    cmp_hdr   = hdr_in_r[0];
-    cmp_hash  = hash_in_r[0];
-    if (!hdr_in_valid_r[0]) begin
-      cmp_feed = 1'b1;
-      if (skid_valid_r) begin
-        cmp_hdr  = skid_hdr_r;
-        cmp_hash = skid_hash_r;
-      end else begin
-        cmp_valid = hdr_in_valid_r[1];
-        cmp_hdr   = hdr_in_r[1];
-        cmp_hash  = hash_in_r[1];
-      end
+    fld_event = i_fld_valid & ~fld_hold;
+    fld_data  = i_fld;
+    if (fld_late_valid_r) begin
+      fld_event[1] = 1'b1;
+      fld_data[1]  = fld_late_r;
     end
   end
 
@@ -226,7 +259,7 @@ module gsk_dedup
       .i_cmp_parity        (gen_tag[0]),
       .o_cmp_kind          (cmp_kind),
       .o_cmp_entry         (cmp_entry),
-      .i_fld_valid         (fld_in_valid_r),
+      .i_fld_valid         (fld_event),
       .i_vrd_valid         (vrd_in_valid_r),
       .i_vrd               (vrd_in_r),
       .o_fld_wr_valid      (fld_wr_valid),
@@ -279,35 +312,63 @@ module gsk_dedup
     copy_hdr.patch_cnt = cmp_hdr.patch_cnt;
     copy_hdr.malformed = cmp_hdr.malformed;
     copy_hdr.verdict_cyc = cmp_hdr.verdict_cyc;
-    copy_hdr.arrival_cyc = cycle_r;
     copy_rpt.ts_arrival = cmp_hdr.ts_arrival;
     copy_rpt.session = cmp_hdr.session;
   end
 
+  // Copy words are written a cycle after the compare to keep the compare off
+  // the store's write ports. The store bypasses a read in the write cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      copy_wr_valid_r <= 1'b0;
+    end else begin
+      copy_wr_valid_r <= cmp_stored;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    copy_wr_feed_r    <= cmp_feed;
+    copy_wr_entry_r   <= cmp_entry;
+    copy_wr_hdr_r     <= copy_hdr;
+    copy_wr_rpt_r     <= copy_rpt;
+    copy_wr_arrival_r <= cycle_r;
+  end
+
   gsk_dedup_store u_store (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_copy_wr_valid(cmp_stored),
-      .i_copy_wr_feed (cmp_feed),
-      .i_copy_wr_entry(cmp_entry),
-      .i_copy_wr_hdr  (copy_hdr),
-      .i_copy_wr_rpt  (copy_rpt),
-      .i_fld_wr_valid (fld_wr_valid),
-      .i_fld_wr_entry (fld_wr_entry),
-      .i_fld_wr_data  (fld_in_r),
-      .i_fld_rd_valid (i_fld_rd_valid),
-      .i_fld_rd_entry (i_fld_rd_entry),
-      .i_fld_rd_copy  (i_fld_rd_copy),
-      .o_fld_rd_data  (o_fld_rd_data),
-      .i_hdr_rd_valid (tko_rd_valid),
-      .i_hdr_rd_entry (tko_rd_entry),
-      .i_hdr_rd_copy  (tko_rd_copy),
-      .o_hdr_rd_data  (tko_rd_data),
-      .i_rpt_rd_valid (rpt_rd_valid),
-      .i_rpt_rd_entry (rd_entry),
-      .i_rpt_rd_copy  (rd_copy),
-      .o_rpt_rd_data  (rpt_rd_data)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_copy_wr_valid   (copy_wr_valid_r),
+      .i_copy_wr_feed    (copy_wr_feed_r),
+      .i_copy_wr_entry   (copy_wr_entry_r),
+      .i_copy_wr_hdr     (copy_wr_hdr_r),
+      .i_copy_wr_rpt     (copy_wr_rpt_r),
+      .i_copy_wr_arrival (copy_wr_arrival_r),
+      .i_fld_wr_valid    (fld_wr_valid),
+      .i_fld_wr_entry    (fld_wr_entry),
+      .i_fld_wr_data     (fld_data),
+      .i_fld_rd_valid    (i_fld_rd_valid),
+      .i_fld_rd_entry    (i_fld_rd_entry),
+      .i_fld_rd_copy     (i_fld_rd_copy),
+      .o_fld_rd_data     (o_fld_rd_data),
+      .i_hdr_rd_valid    (tko_rd_valid),
+      .i_hdr_rd_entry    (tko_rd_entry),
+      .i_hdr_rd_copy     (tko_rd_copy),
+      .o_hdr_rd_data     (tko_rd_data),
+      .i_rpt_rd_valid    (rpt_rd_valid),
+      .i_rpt_rd_entry    (rd_entry),
+      .i_rpt_rd_copy     (rd_copy),
+      .o_rpt_rd_data     (rpt_rd_data),
+      .i_arrival_rd_entry(i_arrival_entry),
+      .o_arrival_rd_data (arrival_rd_data)
   );
+
+  // The copy is chosen by the active copy of the read cycle, as if the
+  // arrival were part of the status word of that cycle.
+  always_ff @(posedge i_clk) begin
+    arrival_copy_r <= status[i_arrival_entry].active_copy;
+  end
+
+  assign o_arrival = arrival_rd_data[arrival_copy_r];
 
   // bloom filter and generations
   gsk_dedup_bloom u_bloom (
@@ -478,6 +539,7 @@ module gsk_dedup
       .i_rst_n          (i_rst_n),
       .i_ovl_valid      (cmp_kind == CMP_OVERLOAD),
       .i_ovl            (ovl_rpt),
+      .o_ovl_drop       (ovl_drop),
       .i_xrpt_valid     (xrpt_valid),
       .i_xrpt_entry     (xrpt_entry),
       .i_xrpt_copy      (xrpt_copy),
@@ -524,6 +586,7 @@ module gsk_dedup
     stat_nxt[DST_SWAP] = swap;
     stat_nxt[DST_EXACT_FULL] = xrpt_accept && xrpt_outcome == OUT_EXACT_FULL;
     stat_nxt[DST_POSSIBLE_DUP] = xrpt_accept && xrpt_outcome == OUT_POSSIBLE_DUP;
+    stat_nxt[DST_OVL_DROP] = ovl_drop;
   end
 
   always_ff @(posedge i_clk) begin
@@ -539,21 +602,22 @@ module gsk_dedup
 `ifndef SYNTHESIS
   // one header per feed every 16 cycles, so the skid never holds two
   header_spacing_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hdr_in_valid_r[0] |=> !hdr_in_valid_r[0] [* 15]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_take[0] |=> !hdr_take[0] [* 15]);
 
   header_spacing_b :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hdr_in_valid_r[1] |=> !hdr_in_valid_r[1] [* 15]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_take[1] |=> !hdr_take[1] [* 15]);
 
   skid_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    skid_valid_r |-> !hdr_in_valid_r[0] && !hdr_in_valid_r[1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> hdr_take == '0);
 
   // a fields or verdict event never overtakes its own header
   event_after_header :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (fld_in_valid_r[1] || vrd_in_valid_r[1]) |-> !(hdr_in_valid_r[0] && hdr_in_valid_r[1]));
+    (fld_event[1] || vrd_in_valid_r[1]) |-> !skid_valid_r);
+
+  late_fields_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fld_late_valid_r |-> cmp_valid && cmp_feed && !i_fld_valid[1]);
 
   event_not_with_header_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -592,6 +656,16 @@ module gsk_dedup
     o_xins_valid && !i_xins_ready |=> o_xins_valid && $stable(
       o_xins
   ));
+
+  // the Bloom rows of a header are read in its compare cycle, never before
+  bloom_read_with_compare :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmp_valid |-> cmp_hash == bloom_hashes(
+      cmp_hdr.id
+  ));
+
+  exact_read_after_compare :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_xlkp_valid |-> status[xlkp_head.entry].busy && status[xlkp_head.entry].exact_pend);
 
   stby_not_in_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

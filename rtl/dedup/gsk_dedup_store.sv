@@ -11,6 +11,7 @@ module gsk_dedup_store
     input entry_t    i_copy_wr_entry,
     input copy_hdr_t i_copy_wr_hdr,
     input copy_rpt_t i_copy_wr_rpt,
+    input cyc_t      i_copy_wr_arrival,
 
     // patch values
     input logic     [NUM_FEEDS-1:0] i_fld_wr_valid,
@@ -33,7 +34,11 @@ module gsk_dedup_store
     input  logic      i_rpt_rd_valid,
     input  entry_t    i_rpt_rd_entry,
     input  logic      i_rpt_rd_copy,
-    output copy_rpt_t o_rpt_rd_data
+    output copy_rpt_t o_rpt_rd_data,
+
+    // scheduler read of the arrival cycle, both copies at once
+    input  entry_t                 i_arrival_rd_entry,
+    output cyc_t   [NUM_FEEDS-1:0] o_arrival_rd_data
 );
 
   patches_t  [NUM_FEEDS-1:0] fld_rdata;
@@ -42,6 +47,13 @@ module gsk_dedup_store
   logic                      fld_copy_r;
   logic                      hdr_copy_r;
   logic                      rpt_copy_r;
+  cyc_t      [NUM_FEEDS-1:0] arrival_rdata;
+  logic                      hdr_bypass_r;
+  logic                      rpt_bypass_r;
+  logic      [NUM_FEEDS-1:0] arrival_bypass_r;
+  copy_hdr_t                 copy_hdr_r;
+  copy_rpt_t                 copy_rpt_r;
+  cyc_t                      copy_arrival_r;
 
   for (genvar feed = 0; feed < NUM_FEEDS; feed++) begin : g_feed
     gsk_ram_1r1w #(
@@ -82,6 +94,19 @@ module gsk_dedup_store
         .i_rd_addr(i_rpt_rd_entry),
         .o_rd_data(rpt_rdata[feed])
     );
+
+    gsk_ram_1r1w #(
+        .DEPTH(NUM_ENTRIES),
+        .WIDTH($bits(cyc_t))
+    ) u_arrival (
+        .i_clk    (i_clk),
+        .i_wr_en  (i_copy_wr_valid && i_copy_wr_feed == feed),
+        .i_wr_addr(i_copy_wr_entry),
+        .i_wr_data(i_copy_wr_arrival),
+        .i_rd_en  (1'b1),
+        .i_rd_addr(i_arrival_rd_entry),
+        .o_rd_data(arrival_rdata[feed])
+    );
   end
 
   // read data follows the copy of the last read
@@ -103,9 +128,41 @@ module gsk_dedup_store
     end
   end
 
+  // A copy word read in the cycle of its write is taken from the write.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_bypass_r <= 1'b0;
+      rpt_bypass_r <= 1'b0;
+      arrival_bypass_r <= '0;
+    end else begin
+      hdr_bypass_r <= i_hdr_rd_valid && i_copy_wr_valid && i_copy_wr_feed == i_hdr_rd_copy &&
+          i_copy_wr_entry == i_hdr_rd_entry;
+      rpt_bypass_r <= i_rpt_rd_valid && i_copy_wr_valid && i_copy_wr_feed == i_rpt_rd_copy &&
+          i_copy_wr_entry == i_rpt_rd_entry;
+      for (int feed = 0; feed < NUM_FEEDS; feed++) begin
+        arrival_bypass_r[feed] <= i_copy_wr_valid && i_copy_wr_feed == 1'(feed) &&
+            i_copy_wr_entry == i_arrival_rd_entry;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_copy_wr_valid) begin
+      copy_hdr_r     <= i_copy_wr_hdr;
+      copy_rpt_r     <= i_copy_wr_rpt;
+      copy_arrival_r <= i_copy_wr_arrival;
+    end
+  end
+
   assign o_fld_rd_data = fld_rdata[fld_copy_r];
-  assign o_hdr_rd_data = hdr_rdata[hdr_copy_r];
-  assign o_rpt_rd_data = rpt_rdata[rpt_copy_r];
+  assign o_hdr_rd_data = hdr_bypass_r ? copy_hdr_r : hdr_rdata[hdr_copy_r];
+  assign o_rpt_rd_data = rpt_bypass_r ? copy_rpt_r : rpt_rdata[rpt_copy_r];
+
+  always_comb begin
+    for (int feed = 0; feed < NUM_FEEDS; feed++) begin
+      o_arrival_rd_data[feed] = arrival_bypass_r[feed] ? copy_arrival_r : arrival_rdata[feed];
+    end
+  end
 
 `ifndef SYNTHESIS
   write_enables_known :

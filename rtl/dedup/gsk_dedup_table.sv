@@ -160,6 +160,10 @@ module gsk_dedup_table
   logic                          tko_any;
   vec_t                          tko_grant;
   entry_t                        tko_idx;
+  logic                          tko_rd_valid_r;
+  entry_t                        tko_rd_entry_r;
+  logic                          tko_rd_copy_r;
+  vec_t                          tko_rd_grant_r;
   logic                          tko_valid_r;
   vec_t                          tko_grant_r;
   logic                          tko_copy_r;
@@ -258,21 +262,28 @@ module gsk_dedup_table
       .o_grant_idx(tko_idx)
   );
 
-  assign o_tko_rd_valid = tko_any;
-  assign o_tko_rd_entry = tko_idx;
-  assign o_tko_rd_copy  = !status_r[tko_idx].active_copy;
+  // The pick is registered before the header word is read, which keeps the
+  // arbiter off the store's read port. The takeover lands a cycle later.
+  assign o_tko_rd_valid = tko_rd_valid_r;
+  assign o_tko_rd_entry = tko_rd_entry_r;
+  assign o_tko_rd_copy  = tko_rd_copy_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      tko_rd_valid_r <= 1'b0;
       tko_valid_r <= 1'b0;
     end else begin
-      tko_valid_r <= tko_any;
+      tko_rd_valid_r <= tko_any;
+      tko_valid_r <= tko_rd_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    tko_grant_r <= tko_grant;
-    tko_copy_r  <= o_tko_rd_copy;
+    tko_rd_entry_r <= tko_idx;
+    tko_rd_copy_r  <= !status_r[tko_idx].active_copy;
+    tko_rd_grant_r <= tko_grant;
+    tko_grant_r    <= tko_rd_grant_r;
+    tko_copy_r     <= tko_rd_copy_r;
   end
 
   assign o_takeover = |tko_apply;
@@ -342,7 +353,6 @@ module gsk_dedup_table
         status_nxt[entry].tpl = i_cmp_copy.tpl;
         status_nxt[entry].patch_cnt = i_cmp_copy.patch_cnt;
         status_nxt[entry].verdict_cyc = i_cmp_copy.verdict_cyc;
-        status_nxt[entry].arrival_cyc = i_cmp_copy.arrival_cyc;
         committed_nxt[entry] = 1'b0;
         xrpt_nxt[entry] = XRPT_NONE;
         xlkp_out_nxt[entry] = 1'b0;
@@ -408,7 +418,6 @@ module gsk_dedup_table
         status_nxt[entry].tpl = i_tko_rd_data.tpl;
         status_nxt[entry].patch_cnt = i_tko_rd_data.patch_cnt;
         status_nxt[entry].verdict_cyc = i_tko_rd_data.verdict_cyc;
-        status_nxt[entry].arrival_cyc = i_tko_rd_data.arrival_cyc;
       end
 
       // scheduler
@@ -521,14 +530,38 @@ module gsk_dedup_table
   vec_t xins_seen_r;
   vec_t alive_copy_vec;
   vec_t applied_r;
+  vec_t live_vec;
+  vec_t twin_vec;
+  vec_t commit_seen_r;
+  vec_t commit_vec;
+  localparam int RELEASE_SLOTS = 64;
+  localparam int RELEASE_WINDOW = 256;
+  longint sim_cycle_r;
+  logic [RELEASE_SLOTS-1:0] rel_valid_r;
+  trig_id_t [RELEASE_SLOTS-1:0] rel_id_r;
+  longint rel_cycle_r[RELEASE_SLOTS];
+  logic [$clog2(RELEASE_SLOTS)-1:0] rel_ptr_r;
+  logic release_missed_r;
 
   always_comb begin
     for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
       dead_vec[entry] = status_r[entry].dead;
       busy_vec[entry] = status_r[entry].busy;
       alive_copy_vec[entry] = copy_alive(status_r[entry].copy[status_r[entry].active_copy]);
+      live_vec[entry] = status_r[entry].busy && !status_r[entry].dead;
+    end
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      twin_vec[entry] = 1'b0;
+      for (int other = entry + 1; other < NUM_ENTRIES; other++) begin
+        if (live_vec[entry] && live_vec[other] && id_r[entry] == id_r[other]) begin
+          twin_vec[entry] = 1'b1;
+        end
+      end
     end
   end
+
+  assign commit_vec = i_done_fire && (i_done_kind == DONE_SENT || i_done_kind == DONE_RETIRE) ?
+      done_vec : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -544,7 +577,44 @@ module gsk_dedup_table
     end
   end
 
+  // IDs that left the compare after a commit, by cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sim_cycle_r <= 0;
+      rel_valid_r <= '0;
+      rel_ptr_r <= '0;
+      release_missed_r <= 1'b0;
+      commit_seen_r <= '0;
+    end else begin
+      logic [$clog2(RELEASE_SLOTS)-1:0] slot;
+      slot = rel_ptr_r;
+      sim_cycle_r <= sim_cycle_r + 1;
+      for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+        if (free_vec[entry] && committed_r[entry]) begin
+          rel_valid_r[slot] <= 1'b1;
+          rel_id_r[slot] <= id_r[entry];
+          rel_cycle_r[slot] <= sim_cycle_r;
+          slot = slot + 1'b1;
+        end
+      end
+      rel_ptr_r <= slot;
+      release_missed_r <= 1'b0;
+      for (int index = 0; index < RELEASE_SLOTS; index++) begin
+        if (i_new_valid && !i_new_hit && rel_valid_r[index] &&
+            rel_id_r[index] == id_r[i_new_entry] &&
+            sim_cycle_r - rel_cycle_r[index] <= longint'(RELEASE_WINDOW)) begin
+          release_missed_r <= 1'b1;
+        end
+      end
+      commit_seen_r <= (commit_seen_r | commit_vec) & ~alloc_vec;
+    end
+  end
+
+
   // an id is in at most one live entry
+  no_live_twins :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) twin_vec == '0);
+
   one_live_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmp_valid |-> $onehot0(match));
 
@@ -586,6 +656,15 @@ module gsk_dedup_table
         copy_good(
       status_r[i_done_entry].copy[i_done_copy]
   ));
+
+  one_commit_per_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (commit_vec & commit_seen_r) == '0);
+
+  // A committed ID that has left the compare must be found by the Bloom
+  // lookup of a copy that allocates a new entry soon after. Two swaps are at
+  // least 256 cycles apart, so the ID is still in a live set then.
+  released_id_visible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !release_missed_r);
 
   done_unlink_on_dead_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

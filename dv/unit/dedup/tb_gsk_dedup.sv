@@ -54,6 +54,8 @@ module tb_gsk_dedup;
   entry_t                           fld_rd_entry;
   logic                             fld_rd_copy;
   patches_t                         fld_rd_data;
+  entry_t                           arrival_entry;
+  cyc_t                             arrival;
   logic                             xlkp_valid;
   logic                             xlkp_ready;
   exact_req_t                       xlkp;
@@ -100,6 +102,8 @@ module tb_gsk_dedup;
       .i_fld_rd_entry   (fld_rd_entry),
       .i_fld_rd_copy    (fld_rd_copy),
       .o_fld_rd_data    (fld_rd_data),
+      .i_arrival_entry  (arrival_entry),
+      .o_arrival        (arrival),
       .o_xlkp_valid     (xlkp_valid),
       .i_xlkp_ready     (xlkp_ready),
       .o_xlkp           (xlkp),
@@ -157,6 +161,10 @@ module tb_gsk_dedup;
   bit         force_full          [trig_id_t];
   bit         force_overflow      [trig_id_t];
   bit         relaxed             [trig_id_t];
+  bit         may_drop            [trig_id_t];
+  longint     overload_reports;
+  longint     overload_base;
+  longint     ovl_drop_base;
   bit         committed_ids       [trig_id_t];
   copy_seen_t seen                [NUM_FEEDS] [trig_id_t];
   trig_rpt_t  expect_trig         [        $];
@@ -575,6 +583,7 @@ module tb_gsk_dedup;
             $fatal(1, "overload report for id %h does not match its header", trig_rpt.id);
           end
           overloads[trig_rpt.id]++;
+          overload_reports++;
         end
         OUT_EXACT_FULL, OUT_POSSIBLE_DUP: begin
           if ((trig_rpt.outcome == OUT_EXACT_FULL && !force_full.exists(
@@ -625,6 +634,129 @@ module tb_gsk_dedup;
         $fatal(1, "abort report for id %h not expected", abort_rpt.id);
       end
       expect_abort.delete(found);
+    end
+  end
+
+  // unit latency: enqueue three cycles after the header, fields_in one
+  // cycle after the fields event, feed B one cycle later behind feed A
+  typedef struct {
+    trig_id_t id;
+    longint   due;
+  } enq_due_t;
+
+  localparam int ENQ_LATENCY = 3;
+
+  enq_due_t                      enq_due_q      [$];
+  logic        [  NUM_FEEDS-1:0] fld_seen_r     [3];
+  logic                          both_hdr_r     [3];
+  ent_status_t [NUM_ENTRIES-1:0] status_last_r;
+  int                            checks_latency;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enq_due_q.delete();
+      for (int age = 0; age < 3; age++) begin
+        fld_seen_r[age] <= '0;
+        both_hdr_r[age] <= 1'b0;
+      end
+      status_last_r <= '0;
+    end else begin
+      if (hdr_valid[0]) begin
+        enq_due_q.push_back('{id: hdr[0].id, due: cycle + ENQ_LATENCY});
+      end
+      if (hdr_valid[1]) begin
+        enq_due_q.push_back('{id: hdr[1].id, due: cycle + ENQ_LATENCY + longint'(hdr_valid[0])});
+      end
+      while (enq_due_q.size() != 0 && enq_due_q[0].due < cycle) begin
+        void'(enq_due_q.pop_front());
+      end
+      if (enq_valid) begin
+        if (enq_due_q.size() == 0 || enq_due_q[0].due != cycle ||
+            enq_due_q[0].id != u_dut.u_table.id_r[enq.entry]) begin
+          $fatal(1, "enqueue of entry %0d at cycle %0d is not %0d cycles after its header",
+                 enq.entry, cycle, ENQ_LATENCY);
+        end
+        checks_latency++;
+      end
+
+      for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+        for (int copy = 0; copy < NUM_FEEDS; copy++) begin
+          if (status[entry].busy && status[entry].copy[copy].fields_in &&
+              !(status_last_r[entry].busy && status_last_r[entry].copy[copy].fields_in)) begin
+            bit prompt;
+            prompt = fld_seen_r[0][copy] && !(copy == 1 && both_hdr_r[1]);
+            prompt = prompt || (copy == 1 && fld_seen_r[1][1] && both_hdr_r[2]);
+            if (!prompt) begin
+              $fatal(1, "fields_in of entry %0d copy %0d at cycle %0d is late", entry, copy, cycle);
+            end
+            checks_latency++;
+          end
+        end
+      end
+      fld_seen_r[0] <= fld_valid;
+      fld_seen_r[1] <= fld_seen_r[0];
+      fld_seen_r[2] <= fld_seen_r[1];
+      both_hdr_r[0] <= hdr_valid[0] && hdr_valid[1];
+      both_hdr_r[1] <= both_hdr_r[0];
+      both_hdr_r[2] <= both_hdr_r[1];
+      status_last_r <= status;
+    end
+  end
+
+  // arrival reads, as the scheduler does them on an append: the cycle of the
+  // active copy's compare, up to an offset fixed at reset
+  longint   compare_cycle        [NUM_FEEDS][trig_id_t];
+  int       header_count         [NUM_FEEDS][trig_id_t];
+  bit       arrival_check_r;
+  trig_id_t arrival_id_r;
+  logic     arrival_copy_r;
+  longint   arrival_cycle_r;
+  bit       arrival_offset_known;
+  cyc_t     arrival_offset;
+  int       checks_arrival;
+
+  always @(posedge clk) begin
+    arrival_check_r <= 1'b0;
+    if (!rst_n) begin
+      compare_cycle[0].delete();
+      compare_cycle[1].delete();
+      header_count[0].delete();
+      header_count[1].delete();
+      arrival_offset_known = 1'b0;
+    end else begin
+      for (int feed = 0; feed < NUM_FEEDS; feed++) begin
+        if (hdr_valid[feed]) begin
+          compare_cycle[feed][hdr[feed].id] = cycle + 1 + ((feed == 1 && hdr_valid[0]) ? 1 : 0);
+          header_count[feed][hdr[feed].id] = header_count[feed].exists(hdr[feed].id) ?
+              header_count[feed][hdr[feed].id] + 1 : 1;
+        end
+      end
+      if (arrival_check_r && header_count[arrival_copy_r].exists(
+              arrival_id_r
+          ) && header_count[arrival_copy_r][arrival_id_r] == 1 &&
+              arrival_cycle_r > compare_cycle[arrival_copy_r][arrival_id_r]) begin
+        cyc_t expected;
+        expected = cyc_t'(compare_cycle[arrival_copy_r][arrival_id_r]);
+        if (!arrival_offset_known) begin
+          arrival_offset = arrival - expected;
+          arrival_offset_known = 1'b1;
+        end else if (arrival - expected != arrival_offset) begin
+          $fatal(1, "arrival of id %h copy %0d is %0d, expected %0d", arrival_id_r, arrival_copy_r,
+                 arrival, expected + arrival_offset);
+        end
+        checks_arrival++;
+      end
+      begin
+        int entry;
+        entry = $urandom_range(NUM_ENTRIES - 1, 0);
+        arrival_entry <= entry_t'(entry);
+        if (status[arrival_entry].busy) begin
+          arrival_check_r <= 1'b1;
+          arrival_id_r    <= u_dut.u_table.id_r[arrival_entry];
+          arrival_copy_r  <= status[arrival_entry].active_copy;
+          arrival_cycle_r <= cycle;
+        end
+      end
     end
   end
 
@@ -688,6 +820,10 @@ module tb_gsk_dedup;
     good_any.delete();
     commits.delete();
     overloads.delete();
+    may_drop.delete();
+    overload_reports = 0;
+    overload_base = stat_count[DST_OVERLOAD];
+    ovl_drop_base = stat_count[DST_OVL_DROP];
     xreports.delete();
     relaxed.delete();
     committed_ids.delete();
@@ -717,6 +853,8 @@ module tb_gsk_dedup;
 
   // every first valid copy ends in one order or one report
   task automatic check_outcomes(input string phase);
+    int dropped;
+    dropped = 0;
     foreach (commits[id]) begin
       int limit;
       limit = relaxed.exists(id) ? 2 : 1;
@@ -732,6 +870,14 @@ module tb_gsk_dedup;
         if (commits[id] != 1 || !xreports.exists(id) || xreports[id] > NUM_FEEDS) begin
           $fatal(1, "%s: id %h with full buckets has %0d commits", phase, id, commits[id]);
         end
+      end else if (may_drop.exists(
+              id
+          ) && !overloads.exists(
+              id
+          ) && commits[id] == 0 && !xreports.exists(
+              id
+          )) begin
+        dropped++;
       end else if (!overloads.exists(id) && !relaxed.exists(id)) begin
         if (commits[id] + (xreports.exists(id) ? xreports[id] : 0) != 1) begin
           $fatal(1, "%s: id %h has %0d commits and %0d reports", phase, id, commits[id],
@@ -743,6 +889,13 @@ module tb_gsk_dedup;
     if (expect_trig.size() != 0 || expect_abort.size() != 0) begin
       $fatal(1, "%s: %0d trigger and %0d abort reports missing", phase, expect_trig.size(),
              expect_abort.size());
+    end
+    if (dropped > stat_count[DST_OVL_DROP] - ovl_drop_base ||
+        stat_count[DST_OVERLOAD] - overload_base !=
+        overload_reports + stat_count[DST_OVL_DROP] - ovl_drop_base) begin
+      $fatal(1, "%s: %0d overloads, %0d reported, %0d dropped, %0d ids without an outcome", phase,
+             stat_count[DST_OVERLOAD] - overload_base, overload_reports,
+             stat_count[DST_OVL_DROP] - ovl_drop_base, dropped);
     end
     $display("%s: %0d ids checked", phase, commits.size());
   endtask
@@ -798,6 +951,37 @@ module tb_gsk_dedup;
     check_outcomes("resend");
   endtask
 
+  // a copy that arrives right after its committed entry is freed must be
+  // caught by the Bloom filter and the exact table
+  function automatic bit id_live(input trig_id_t id);
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      if (status[entry].busy && u_dut.u_table.id_r[entry] == id) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic phase_release_race();
+    trig_id_t twice;
+    twice = random_id();
+    sched_run = 0;
+    send_trigger(twice, 1, 0, 0, 0, 1, 0);
+    send_trigger(twice, 1, 0, 0, 0, 1, 0);
+    wait_feeds_idle();
+    sched_run = 1;
+    drain();
+    for (int round = 0; round < 20; round++) begin
+      trig_id_t id;
+      id = random_id();
+      send_trigger(id, 1, 0, 0, 0, 1, 0);
+      while (!commits.exists(id) || commits[id] == 0) @(posedge clk);
+      while (id_live(id)) @(posedge clk);
+      send_trigger(id, 0, 1, 0, 0, 1, 1);
+      wait_feeds_idle();
+    end
+    drain();
+    check_outcomes("release race");
+  endtask
+
   // a committed id whose exact insert found full buckets is known to the
   // bloom filter only, so a later copy gets the exact table's full or
   // overflow answer
@@ -809,6 +993,7 @@ module tb_gsk_dedup;
       repeat (20) @(posedge clk);
     end
     drain();
+    rpt_ready_pct = 15;
     foreach (ids[i]) begin
       if (i % 2 == 0) begin
         force_full[ids[i]] = 1'b1;
@@ -820,6 +1005,7 @@ module tb_gsk_dedup;
       wait_feeds_idle();
     end
     drain();
+    rpt_ready_pct = 100;
     check_outcomes("exact answers");
   endtask
 
@@ -837,6 +1023,47 @@ module tb_gsk_dedup;
     sched_run = 1;
     drain();
     check_outcomes("overload");
+  endtask
+
+  // A host that drains slowly loses no report. A host that stops loses
+  // overload reports only, each one counted.
+  task automatic phase_host_stall();
+    longint drops_before;
+    sched_run = 0;
+    rpt_ready_pct = 25;
+    for (int round = 0; round < NUM_ENTRIES + 60; round++) begin
+      // sent and retired reports join the overloads for the last rounds
+      if (round == NUM_ENTRIES + 30) sched_run = 1;
+      send_trigger(random_id(), 1, pct(60), 0, $urandom_range(8, 0), 1, pct(80));
+      repeat (9) @(posedge clk);
+    end
+    wait_feeds_idle();
+    repeat (200) @(posedge clk);
+    if (stat_count[DST_OVL_DROP] != ovl_drop_base) begin
+      $fatal(1, "host stall: %0d overload reports dropped with the host draining",
+             stat_count[DST_OVL_DROP] - ovl_drop_base);
+    end
+    drops_before  = stat_count[DST_OVL_DROP];
+    // with the host stopped the scheduler's dones stall, the table fills and
+    // overloads follow
+    rpt_ready_pct = 0;
+    for (int round = 0, extra = 0; round < 400 && extra < 10; round++) begin
+      trig_id_t id;
+      id = random_id();
+      may_drop[id] = 1'b1;
+      send_trigger(id, 1, pct(60), 0, $urandom_range(8, 0), 1, pct(80));
+      repeat (9) @(posedge clk);
+      if (stat_count[DST_OVL_DROP] != drops_before) extra++;
+    end
+    wait_feeds_idle();
+    repeat (50) @(posedge clk);
+    if (stat_count[DST_OVL_DROP] == drops_before) begin
+      $fatal(1, "host stall: no overload report dropped with the host stopped");
+    end
+    rpt_ready_pct = 100;
+    sched_run = 1;
+    drain();
+    check_outcomes("host stall");
   endtask
 
   task automatic phase_swaps();
@@ -942,6 +1169,7 @@ module tb_gsk_dedup;
     done = '0;
     fld_rd_valid = 1'b0;
     fld_rd_entry = '0;
+    arrival_entry = '0;
     fld_rd_copy = 1'b0;
     fp_count_on = 1'b0;
     feed_free[0] = 0;
@@ -954,20 +1182,23 @@ module tb_gsk_dedup;
 
     if (test_name == "fp") begin
       phase_false_positives();
-      if (checks_outcome == 0 || checks_enq == 0 || checks_trig == 0) begin
+      if (checks_outcome == 0 || checks_enq == 0 || checks_trig == 0 || checks_latency == 0) begin
         $fatal(1, "not every check ran");
       end
     end else begin
       phase_skews();
       phase_bad_copies();
       phase_resend();
+      phase_release_race();
       phase_exact_answers();
       phase_overload();
+      phase_host_stall();
       phase_swaps();
       phase_reset_in_traffic();
       phase_random(1500);
       if (checks_outcome == 0 || checks_enq == 0 || checks_trig == 0 || checks_abort == 0 ||
-          checks_fld == 0 || checks_scrub == 0 || stat_count[DST_TAKEOVER] == 0 ||
+          checks_fld == 0 || checks_scrub == 0 || checks_latency == 0 || checks_arrival == 0 ||
+          stat_count[DST_TAKEOVER] == 0 ||
           stat_count[DST_SAME_FEED] == 0 || stat_count[DST_DUP_COMPARE] == 0 ||
           stat_count[DST_DUP_EXACT] == 0 || stat_count[DST_BLOOM_HIT] == 0 ||
           stat_count[DST_EXACT_FULL] == 0 || stat_count[DST_POSSIBLE_DUP] == 0) begin
@@ -980,6 +1211,7 @@ module tb_gsk_dedup;
     ) begin
       $display("stat %s %0d", index.name(), stat_count[index]);
     end
+    $display("latency checks %0d, arrival checks %0d", checks_latency, checks_arrival);
     $display("PASS");
     $finish;
   end
