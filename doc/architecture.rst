@@ -365,6 +365,13 @@ Every array over 4,096 bits sits behind ``gsk_ram_sp`` or ``gsk_ram_1r1w``
 and maps to an ASAP7 macro in synthesis. Both wrappers have a registered read
 with one cycle of latency, and the single-port one has no write mask.
 
+The platform's macros drive their read data only in the cycle after a read
+and give X after any cycle without one, and the simulation models in
+``syn/macros`` do the same. A unit must therefore take read data in the cycle
+after the read. A wrapper instance with ``HOLD`` set keeps the data in a
+register until the next read, at the cost of one flop per bit, and no
+instance needs it at present. Flop arrays always hold their read data.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 14 26 16 16

@@ -22,6 +22,13 @@ Failing tests
        seven-stage budget: feed receive to the fields event, the dedup status
        update, three cycles from a ready head to the offer, and a MAC that
        starts a frame only once its first payload beat is valid.
+   * - ``xfail: retx_unit_macros``
+     - The retransmit manager's testbench reads the data RAM and the link
+       RAM through the hierarchical path of the flop array
+       (``g_flops.mem``), which does not exist when the wrappers map to
+       macros, so the testbench does not elaborate with ``GSK_MACROS``.
+   * - ``xfail: retx_withheld_macros``
+     - Same cause as ``retx_unit_macros``.
    * - ``xfail: tc_withheld_ack``
      - The retransmit counter ``BST_CAP_HIT`` stays at zero while a session
        waits at its block cap. The scheduler enforces the cap from the
@@ -111,10 +118,6 @@ Weaknesses
      - Elaboration warns that indexed reads in feed receive, MAC transmit,
        the scheduler and the host interface can pass the end of arrays that
        are not a power of two deep. The indices stay in range in every test.
-   * - Macro models
-     - The wrappers' simulation models hold read data between reads. The
-       platform's models give X while disabled, so the wrappers rely on a
-       property the real macros may not have.
    * - Macro timing
      - The platform gives macro timing at the typical corner only, so macro
        paths in the slow-corner synthesis are timed typical.

@@ -1,6 +1,10 @@
 module gsk_ram_1r1w #(
     parameter int DEPTH = 64,
-    parameter int WIDTH = 64
+    parameter int WIDTH = 64,
+    // hold matters only where the array maps to macros
+    // verilator lint_off UNUSEDPARAM
+    parameter bit HOLD  = 1'b0
+    // verilator lint_on UNUSEDPARAM
 ) (
     input  logic                     i_clk,
     input  logic                     i_wr_en,
@@ -105,15 +109,33 @@ module gsk_ram_1r1w #(
       end
       assign wdata_pad = PAD_WIDTH'(i_wr_data);
 
-      // The macro must hold rdata_out while ren_in is low, because the
-      // wrapper promises to hold o_rd_data until the next read.
+      logic [WIDTH-1:0] macro_rdata;
+
       always_ff @(posedge i_clk) begin
         if (i_rd_en) begin
           read_bank_r <= read_bank;
         end
       end
 
-      assign o_rd_data = rdata_row[read_bank_r][WIDTH-1:0];
+      assign macro_rdata = rdata_row[read_bank_r][WIDTH-1:0];
+
+      // The macros drive rdata_out only in the cycle after a read, so the
+      // read data is caught in a register when a unit needs it held.
+      if (HOLD) begin : g_hold
+        logic read_r;
+        logic [WIDTH-1:0] held_r;
+
+        always_ff @(posedge i_clk) begin
+          read_r <= i_rd_en;
+          if (read_r) begin
+            held_r <= macro_rdata;
+          end
+        end
+
+        assign o_rd_data = read_r ? macro_rdata : held_r;
+      end else begin : g_no_hold
+        assign o_rd_data = macro_rdata;
+      end
 
       for (genvar row = 0; row < DEPTH_TILES; row++) begin : g_row
         logic write_select;

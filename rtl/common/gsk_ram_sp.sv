@@ -1,6 +1,10 @@
 module gsk_ram_sp #(
     parameter int DEPTH = 256,
-    parameter int WIDTH = 128
+    parameter int WIDTH = 128,
+    // hold matters only where the array maps to macros
+    // verilator lint_off UNUSEDPARAM
+    parameter bit HOLD  = 1'b0
+    // verilator lint_on UNUSEDPARAM
 ) (
     input  logic                     i_clk,
     input  logic                     i_en,
@@ -99,15 +103,33 @@ module gsk_ram_sp #(
       end
       assign wdata_pad = PAD_WIDTH'(i_wdata);
 
-      // The macro must hold rd_out while it is not read, because the
-      // wrapper promises to hold o_rdata until the next read.
+      logic [WIDTH-1:0] macro_rdata;
+
       always_ff @(posedge i_clk) begin
         if (i_en && !i_we) begin
           read_bank_r <= bank;
         end
       end
 
-      assign o_rdata = rdata_row[read_bank_r][WIDTH-1:0];
+      assign macro_rdata = rdata_row[read_bank_r][WIDTH-1:0];
+
+      // The macros drive rd_out only in the cycle after a read, so the read
+      // data is caught in a register when a unit needs it held.
+      if (HOLD) begin : g_hold
+        logic read_r;
+        logic [WIDTH-1:0] held_r;
+
+        always_ff @(posedge i_clk) begin
+          read_r <= i_en && !i_we;
+          if (read_r) begin
+            held_r <= macro_rdata;
+          end
+        end
+
+        assign o_rdata = read_r ? macro_rdata : held_r;
+      end else begin : g_no_hold
+        assign o_rdata = macro_rdata;
+      end
 
       for (genvar row = 0; row < DEPTH_TILES; row++) begin : g_row
         logic select;

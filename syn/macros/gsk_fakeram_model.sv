@@ -12,13 +12,15 @@ module gsk_fakeram_model #(
 
   logic [WIDTH-1:0] mem[DEPTH];
 
-  // rd_out changes only on a read and holds through writes and idle cycles
+  // rd_out is unknown after every cycle without a read, as on the platform
   always_ff @(posedge clk) begin
     if (ce_in && we_in) begin
       mem[addr_in] <= wd_in;
     end
     if (ce_in && !we_in) begin
       rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 

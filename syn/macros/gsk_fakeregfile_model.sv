@@ -22,9 +22,12 @@ module gsk_fakeregfile_model #(
     end
   end
 
+  // rdata_out is unknown after every cycle without a read, as on the platform
   always_ff @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
+    end else begin
+      rdata_out <= 'x;
     end
   end
 

@@ -3,12 +3,24 @@ module tb_gsk_ram;
   localparam int NUM_SP = 10;
   localparam int SP_DEPTH[NUM_SP] = '{256, 2048, 4096, 2048, 64, 64, 2048, 16, 100, 3000};
   localparam int SP_WIDTH[NUM_SP] = '{128, 273, 256, 11, 100, 256, 128, 8, 20, 50};
+  localparam bit SP_HOLD[NUM_SP] = '{0, 1, 0, 1, 0, 1, 0, 1, 0, 1};
   localparam int NUM_DUAL = 7;
   localparam int DUAL_DEPTH[NUM_DUAL] = '{64, 512, 32, 64, 16, 100, 2048};
   localparam int DUAL_WIDTH[NUM_DUAL] = '{256, 64, 200, 64, 8, 20, 11};
+  localparam bit DUAL_HOLD[NUM_DUAL] = '{0, 1, 0, 1, 0, 1, 1};
   localparam int NUM_CYCLES = 20000;
   localparam int WATCHDOG_CYCLES = NUM_CYCLES + 1000;
   localparam int HOT_ADDRESSES = 8;
+  localparam int FLOP_MAX_BITS = 4096;
+
+  // read data is held between reads by flop arrays and by macros with HOLD
+  function automatic bit holds_read_data(int depth, int width, bit hold);
+`ifdef GSK_MACROS
+    return hold || depth * width <= FLOP_MAX_BITS;
+`else
+    return 1'b1;
+`endif
+  endfunction
 
   logic clk;
   int   cycle;
@@ -46,6 +58,8 @@ module tb_gsk_ram;
   for (genvar case_index = 0; case_index < NUM_SP; case_index++) begin : g_sp
     localparam int DEPTH = SP_DEPTH[case_index];
     localparam int WIDTH = SP_WIDTH[case_index];
+    localparam bit HOLD = SP_HOLD[case_index];
+    localparam bit HELD = holds_read_data(DEPTH, WIDTH, HOLD);
     localparam int ADDR_W = $clog2(DEPTH);
 
     logic enable;
@@ -61,10 +75,12 @@ module tb_gsk_ram;
     int hot[HOT_ADDRESSES];
     int reads_checked;
     int holds_checked;
+    bit read_before;
 
     gsk_ram_sp #(
         .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .WIDTH(WIDTH),
+        .HOLD (HOLD)
     ) u_dut (
         .i_clk(clk),
         .i_en(enable),
@@ -99,6 +115,7 @@ module tb_gsk_ram;
       address = '0;
       write_data = '0;
       expected_known = 1'b0;
+      read_before = 1'b0;
       reads_checked = 0;
       holds_checked = 0;
       foreach (written[index]) written[index] = 1'b0;
@@ -109,16 +126,19 @@ module tb_gsk_ram;
           if (read_data !== expected) begin
             $fatal(1, "sp %0dx%0d: read %h, expected %h", DEPTH, WIDTH, read_data, expected);
           end
-          if (enable && !write) begin
+          if (read_before) begin
             reads_checked++;
           end else begin
             holds_checked++;
           end
         end
+        read_before = enable && !write;
 
         if (enable && !write) begin
           expected = model[address];
           expected_known = written[address];
+        end else if (!HELD) begin
+          expected_known = 1'b0;
         end
         if (enable && write) begin
           model[address]   = write_data;
@@ -133,12 +153,12 @@ module tb_gsk_ram;
     end
 
     always @(end_of_test) begin
-      if (reads_checked < NUM_CYCLES / 20 || holds_checked < NUM_CYCLES / 20) begin
+      if (reads_checked < NUM_CYCLES / 20 || (HELD && holds_checked < NUM_CYCLES / 20)) begin
         $fatal(1, "sp %0dx%0d: only %0d reads and %0d holds checked", DEPTH, WIDTH, reads_checked,
                holds_checked);
       end
-      $display("sp %0dx%0d: %0d reads, %0d holds checked", DEPTH, WIDTH, reads_checked,
-               holds_checked);
+      $display("sp %0dx%0d hold %0d: %0d reads, %0d holds checked", DEPTH, WIDTH, HOLD,
+               reads_checked, holds_checked);
     end
   end
 
@@ -146,6 +166,8 @@ module tb_gsk_ram;
   for (genvar case_index = 0; case_index < NUM_DUAL; case_index++) begin : g_dual
     localparam int DEPTH = DUAL_DEPTH[case_index];
     localparam int WIDTH = DUAL_WIDTH[case_index];
+    localparam bit HOLD = DUAL_HOLD[case_index];
+    localparam bit HELD = holds_read_data(DEPTH, WIDTH, HOLD);
     localparam int ADDR_W = $clog2(DEPTH);
 
     logic write_enable;
@@ -161,11 +183,14 @@ module tb_gsk_ram;
     bit expected_known;
     int hot[HOT_ADDRESSES];
     int reads_checked;
+    int holds_checked;
     int collisions_checked;
+    bit read_before;
 
     gsk_ram_1r1w #(
         .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .WIDTH(WIDTH),
+        .HOLD (HOLD)
     ) u_dut (
         .i_clk(clk),
         .i_wr_en(write_enable),
@@ -203,7 +228,9 @@ module tb_gsk_ram;
       write_data = '0;
       expected_known = 1'b0;
       reads_checked = 0;
+      holds_checked = 0;
       collisions_checked = 0;
+      read_before = 1'b0;
       foreach (written[index]) written[index] = 1'b0;
       foreach (hot[index]) hot[index] = $urandom_range(DEPTH - 1, 0);
       forever begin
@@ -211,6 +238,10 @@ module tb_gsk_ram;
         if (expected_known && read_data !== expected) begin
           $fatal(1, "1r1w %0dx%0d: read %h, expected %h", DEPTH, WIDTH, read_data, expected);
         end
+        if (expected_known && !read_before) begin
+          holds_checked++;
+        end
+        read_before = read_enable;
 
         // a read of the row written in the same cycle sees the old row
         if (read_enable) begin
@@ -222,6 +253,8 @@ module tb_gsk_ram;
               collisions_checked++;
             end
           end
+        end else if (!HELD) begin
+          expected_known = 1'b0;
         end
         if (write_enable) begin
           model[write_address]   = write_data;
@@ -241,12 +274,13 @@ module tb_gsk_ram;
     end
 
     always @(end_of_test) begin
-      if (reads_checked < NUM_CYCLES / 20 || collisions_checked < 10) begin
-        $fatal(1, "1r1w %0dx%0d: only %0d reads and %0d collisions checked", DEPTH, WIDTH,
-               reads_checked, collisions_checked);
+      if (reads_checked < NUM_CYCLES / 20 || collisions_checked < 10 ||
+          (HELD && holds_checked < NUM_CYCLES / 20)) begin
+        $fatal(1, "1r1w %0dx%0d: only %0d reads, %0d holds and %0d collisions checked", DEPTH,
+               WIDTH, reads_checked, holds_checked, collisions_checked);
       end
-      $display("1r1w %0dx%0d: %0d reads, %0d same-row collisions checked", DEPTH, WIDTH,
-               reads_checked, collisions_checked);
+      $display("1r1w %0dx%0d hold %0d: %0d reads, %0d holds, %0d same-row collisions checked",
+               DEPTH, WIDTH, HOLD, reads_checked, holds_checked, collisions_checked);
     end
   end
 
