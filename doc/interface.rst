@@ -1343,8 +1343,9 @@ classes, in ``tx_class_e`` order: new segments (orders and host payload),
 retransmissions, pure ACKs (duplicate ACKs and persist probes included) and
 raw host frames. It uses deficit round robin. A class's deficit grows by its
 quantum in bytes at each visit and pays for each frame the frame's length
-with padding and FCS. A class with nothing to send loses its deficit. A
-class whose quantum is zero is never served.
+with padding and FCS. A class with nothing to send loses its deficit. Every
+quantum must be at least 1, and a write that would leave a quantum at zero
+answers SLVERR and changes nothing.
 
 Statistics counters
 ~~~~~~~~~~~~~~~~~~~
@@ -2002,7 +2003,8 @@ an error returns zero data.
      - write to an RO register or counter, a refused command, a command or
        write to a busy resource (a command while ``CMD_BUSY`` is set or before
        ``INIT_DONE``, a template write while the template is enabled or in
-       use), a command word written with a strobe clear
+       use), a command word written with a strobe clear, a write that would
+       leave a DWRR quantum at zero
    * - OKAY
      - every other access
 

@@ -131,9 +131,6 @@ Weaknesses
        aborts, while the specification gives sixty-fourths of a token per
        visit and no refund. The slowest throttle that can be programmed is
        therefore about 4.9 million orders a second.
-   * - DWRR quantum
-     - A quantum of 0 is not refused, and a backlogged class with quantum 0 is
-       never granted.
    * - Template in use
      - A template counts as in use from the grant of an order to its last
        payload read. An order that is offered but not yet granted does not

@@ -223,6 +223,9 @@ module gsk_host_if_regs
   logic                                rw_any;
   logic       [            31:0]       rw_rdata;
   logic       [            31:0]       rw_mask;
+  logic       [            31:0]       rw_merged;
+  logic                                quantum_hit;
+  logic                                rw_refused;
   logic                                is_global;
   logic                                is_counter;
   logic                                is_group;
@@ -270,6 +273,18 @@ module gsk_host_if_regs
   end
 
   assign rw_any = |rw_hit;
+
+  // a quantum of zero would starve its class, so the write is refused
+  always_comb begin
+    quantum_hit = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      quantum_hit = quantum_hit || rw_hit[RW_PORT+PORT_REGS*p+P_QUANTUM_0] ||
+          rw_hit[RW_PORT+PORT_REGS*p+P_QUANTUM_1];
+    end
+  end
+
+  assign rw_merged = ((rw_rdata & ~byte_mask) | (wdata_r & byte_mask)) & rw_mask;
+  assign rw_refused = quantum_hit && (rw_merged[11:0] == '0 || rw_merged[27:16] == '0);
   assign is_global = addr_r[AXIL_AW-1:6] == '0;
   assign is_counter = addr_r >= 18'h00400 && addr_r < 18'h00a80;
   assign is_group = addr_r[AXIL_AW-1:9] == 9'h008;
@@ -396,7 +411,9 @@ module gsk_host_if_regs
               rsp_rdata_r <= addr_r[2] ? 32'(group_port_r[group]) : group_ip_r[group];
             end
           end else if (rw_any) begin
-            if (!write_r) begin
+            if (write_r && rw_refused) begin
+              rsp_resp_r <= RESP_SLVERR;
+            end else if (!write_r) begin
               rsp_rdata_r <= rw_hit[RW_NS_LO] ? i_ns_time[31:0] : rw_rdata;
             end
           end else if (is_global) begin
@@ -491,10 +508,10 @@ module gsk_host_if_regs
       group_ip_r   <= '0;
       group_port_r <= '0;
     end else if (state_r == ENG_EXEC) begin
-      if (write_r && rw_any) begin
+      if (write_r && rw_any && !rw_refused) begin
         for (int row = 0; row < NUM_RW; row++) begin
           if (rw_hit[row]) begin
-            rw_r[row] <= ((rw_r[row] & ~byte_mask) | (wdata_r & byte_mask)) & rw_mask;
+            rw_r[row] <= rw_merged;
           end
         end
       end
@@ -649,7 +666,8 @@ module gsk_host_if_regs
   // an error response leaves every register as it was
   error_has_no_side_effect :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == ENG_EXEC && write_r && !rw_any && !is_group && !(is_sess_cmd && cmd_ok) &&
+    state_r == ENG_EXEC && write_r && !(rw_any && !rw_refused) && !is_group &&
+    !(is_sess_cmd && cmd_ok) &&
     !(is_global && addr_r[5:2] inside {4'h6, 4'hd}) |=> $stable(
       rw_r
   ) && $stable(

@@ -725,6 +725,16 @@ module tb_gsk_host_if;
   // ---------------------------------------------------------------------------
   // register map
 
+  // a write that leaves a DWRR quantum at zero is refused
+  function automatic bit quantum_refused(input int addr, input logic [31:0] value);
+    bit quantum;
+    quantum = 1'b0;
+    for (int p = 0; p < 2; p++) begin
+      quantum |= addr == 'h19C + 'h40 * p || addr == 'h1A0 + 'h40 * p;
+    end
+    return quantum && (value[11:0] == '0 || value[27:16] == '0);
+  endfunction
+
   task automatic test_register_map();
     logic [31:0] data;
     logic [31:0] value;
@@ -738,12 +748,20 @@ module tb_gsk_host_if;
       if (reg_table[i].access == ACC_RO) begin
         check(resp == SLVERR, $sformatf("RO 0x%03h write answers SLVERR", reg_table[i].addr));
         read_expect(reg_table[i].addr, reg_table[i].reset, "RO unchanged");
+      end else if (quantum_refused(reg_table[i].addr, value & reg_table[i].mask)) begin
+        check(resp == SLVERR, $sformatf("quantum 0x%05h of zero answers SLVERR",
+                                        reg_table[i].addr));
+        read_expect(reg_table[i].addr, reg_table[i].reset, "refused quantum unchanged");
       end else begin
         check(resp == OKAY, $sformatf("RW 0x%05h write", reg_table[i].addr));
         read_expect(reg_table[i].addr, value & reg_table[i].mask, "RW readback");
         // byte strobes
         axi_write(reg_table[i].addr, ~value, 4'b0101, resp);
         data = ((value & 32'hFF00_FF00) | (~value & 32'h00FF_00FF)) & reg_table[i].mask;
+        if (quantum_refused(reg_table[i].addr, data)) begin
+          check(resp == SLVERR, "quantum of zero by strobes answers SLVERR");
+          data = value & reg_table[i].mask;
+        end
         read_expect(reg_table[i].addr, data, "RW with strobes");
         write_ok(reg_table[i].addr, reg_table[i].reset);
       end
@@ -784,6 +802,35 @@ module tb_gsk_host_if;
     axi_write('h3004, 32'h1, 4'hf, resp);
     check(resp == SLVERR, "readback write answers SLVERR");
     read_expect('h2000, 32'h0, "SESS_CMD reset");
+  endtask
+
+  // a DWRR quantum of zero answers SLVERR and changes nothing
+  task automatic test_quantum_zero();
+    logic [1:0] resp;
+    int address;
+    for (int p = 0; p < 2; p++) begin
+      for (int word = 0; word < 2; word++) begin
+        address = 'h19C + 'h40 * p + 4 * word;
+        write_ok(address, 32'h0321_0654);
+        axi_write(address, 32'h0000_0000, 4'hf, resp);
+        check(resp == SLVERR, "quantum word of zero answers SLVERR");
+        axi_write(address, 32'h0000_0654, 4'hf, resp);
+        check(resp == SLVERR, "high quantum of zero answers SLVERR");
+        axi_write(address, 32'h0321_0000, 4'hf, resp);
+        check(resp == SLVERR, "low quantum of zero answers SLVERR");
+        axi_write(address, 32'h0000_0000, 4'b0011, resp);
+        check(resp == SLVERR, "low quantum cleared by strobes answers SLVERR");
+        axi_write(address, 32'hf000_0000, 4'b1100, resp);
+        check(resp == SLVERR, "high quantum cleared past its mask answers SLVERR");
+        read_expect(address, 32'h0321_0654, "refused quantum left unchanged");
+        check(cfg.quantum[p][2*word] == 12'h654 && cfg.quantum[p][2*word+1] == 12'h321,
+              "refused quantum not exported");
+        axi_write(address, 32'h0000_0001, 4'b0011, resp);
+        check(resp == OKAY, "quantum of one accepted");
+        read_expect(address, 32'h0321_0001, "quantum of one written");
+        write_ok(address, 32'h0600_0600);
+      end
+    end
   endtask
 
   // exported settings follow the registers
@@ -1909,6 +1956,8 @@ module tb_gsk_host_if;
     finish_init();
     $display("[%0d] test_cfg_export()", cycle);
     test_cfg_export();
+    $display("[%0d] test_quantum_zero()", cycle);
+    test_quantum_zero();
     $display("[%0d] test_commands()", cycle);
     test_commands();
     $display("[%0d] test_templates()", cycle);
