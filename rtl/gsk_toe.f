@@ -55,7 +55,6 @@ rtl/mac_tx/gsk_mac_tx.sv
 rtl/host_if/gsk_host_if_pkg.sv
 rtl/host_if/gsk_host_if_axil.sv
 rtl/host_if/gsk_host_if_regs.sv
-rtl/host_if/gsk_host_if_counters.sv
 rtl/host_if/gsk_host_if_stats.sv
 rtl/host_if/gsk_host_if_time.sv
 rtl/host_if/gsk_host_if_rx_fixed.sv

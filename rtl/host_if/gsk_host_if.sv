@@ -150,6 +150,8 @@ module gsk_host_if
   logic           [                  3:0]       stat_block;
   logic           [                  4:0]       stat_index;
   logic                                         stat_hit;
+  logic                                         stat_rd_valid;
+  logic                                         stat_valid;
   logic           [                 31:0]       stat_data;
   logic           [        HST_COUNT-1:0]       host_stat;
   logic           [                  7:0]       irq_events;
@@ -242,6 +244,8 @@ module gsk_host_if
       .o_stat_block     (stat_block),
       .o_stat_index     (stat_index),
       .i_stat_hit       (stat_hit),
+      .o_stat_rd_valid  (stat_rd_valid),
+      .i_stat_valid     (stat_valid),
       .i_stat_data      (stat_data)
   );
 
@@ -361,22 +365,24 @@ module gsk_host_if
   end
 
   gsk_host_if_stats u_stats (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_feed_stat  (i_feed_stat),
-      .i_dedup_stat (i_dedup_stat),
-      .i_exact_stat (i_exact_stat),
-      .i_sched_stat (i_sched_stat),
-      .i_build_stat (i_build_stat),
-      .i_tcp_tx_stat(i_tcp_tx_stat),
-      .i_retx_stat  (i_retx_stat),
-      .i_tcp_rx_stat(i_tcp_rx_stat),
-      .i_mac_stat   (i_mac_stat),
-      .i_host_stat  (host_stat),
-      .i_rd_block   (stat_block),
-      .i_rd_index   (stat_index),
-      .o_rd_hit     (stat_hit),
-      .o_rd_data    (stat_data)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_feed_stat    (i_feed_stat),
+      .i_dedup_stat   (i_dedup_stat),
+      .i_exact_stat   (i_exact_stat),
+      .i_sched_stat   (i_sched_stat),
+      .i_build_stat   (i_build_stat),
+      .i_tcp_tx_stat  (i_tcp_tx_stat),
+      .i_retx_stat    (i_retx_stat),
+      .i_tcp_rx_stat  (i_tcp_rx_stat),
+      .i_mac_stat     (i_mac_stat),
+      .i_host_stat    (host_stat),
+      .i_rd_block     (stat_block),
+      .i_rd_index     (stat_index),
+      .o_rd_hit       (stat_hit),
+      .i_rd_valid     (stat_rd_valid),
+      .o_rd_data_valid(stat_valid),
+      .o_rd_data      (stat_data)
   );
 
   // interrupt sources outside the register file

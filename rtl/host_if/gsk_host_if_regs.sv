@@ -52,6 +52,8 @@ module gsk_host_if_regs
     output logic [ 3:0] o_stat_block,
     output logic [ 4:0] o_stat_index,
     input  logic        i_stat_hit,
+    output logic        o_stat_rd_valid,
+    input  logic        i_stat_valid,
     input  logic [31:0] i_stat_data
 );
 
@@ -179,7 +181,8 @@ module gsk_host_if_regs
     ENG_EXEC,
     ENG_TPL,
     ENG_SRD_REQ,
-    ENG_SRD_DATA
+    ENG_SRD_DATA,
+    ENG_STAT
   } eng_state_e;
 
   // request
@@ -299,6 +302,7 @@ module gsk_host_if_regs
 
   assign o_stat_block = 4'((addr_r - 18'h00400) >> 7);
   assign o_stat_index = addr_r[6:2];
+  assign o_stat_rd_valid = state_r == ENG_EXEC && is_counter && !write_r && i_stat_hit;
 
   assign status = {|irq_status_r[7:IRQ_ERROR_LOW], 4'd0, i_gen_tag, busy_r, init_done_r};
 
@@ -404,7 +408,8 @@ module gsk_host_if_regs
             end else if (write_r) begin
               rsp_resp_r <= RESP_SLVERR;
             end else begin
-              rsp_rdata_r <= i_stat_data;
+              state_r     <= ENG_STAT;
+              rsp_valid_r <= 1'b0;
             end
           end else if (is_group) begin
             if (!write_r) begin
@@ -450,6 +455,14 @@ module gsk_host_if_regs
 
         ENG_SRD_REQ: begin
           state_r <= ENG_SRD_DATA;
+        end
+
+        ENG_STAT: begin
+          if (i_stat_valid) begin
+            state_r     <= ENG_IDLE;
+            rsp_valid_r <= 1'b1;
+            rsp_rdata_r <= i_stat_data;
+          end
         end
 
         default: begin
@@ -687,6 +700,9 @@ module gsk_host_if_regs
     o_tpl_cfg_valid && !i_tpl_cfg_done |=> o_tpl_cfg_valid && $stable(
       o_tpl_cfg_req
   ));
+
+  counter_data_only_when_asked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stat_valid |-> state_r == ENG_STAT);
 
   template_done_only_when_asked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tpl_cfg_done |-> o_tpl_cfg_valid);

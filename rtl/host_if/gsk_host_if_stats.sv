@@ -19,154 +19,221 @@ module gsk_host_if_stats
     input  logic [ 3:0] i_rd_block,
     input  logic [ 4:0] i_rd_index,
     output logic        o_rd_hit,
+    input  logic        i_rd_valid,
+    output logic        o_rd_data_valid,
     output logic [31:0] o_rd_data
 );
 
-  localparam int NUM_BLOCKS_STAT = 13;
+  localparam int NUM_COUNTERS = NUM_FEEDS * FST_COUNT + DST_COUNT + XST_COUNT + SST_COUNT +
+      OST_COUNT + CST_COUNT + BST_COUNT + NUM_PORTS * (RST_COUNT + TST_COUNT) + HST_COUNT;
+  localparam int CTR_W = $clog2(NUM_COUNTERS);
+  localparam int CTR_SLOTS = 1 << CTR_W;
+  localparam logic [CTR_W-1:0] LAST_COUNTER = CTR_W'(NUM_COUNTERS - 1);
 
-  typedef enum logic [3:0] {
-    BLK_FEED_A  = 4'd0,
-    BLK_FEED_B  = 4'd1,
-    BLK_DEDUP   = 4'd2,
-    BLK_EXACT   = 4'd3,
-    BLK_SCHED   = 4'd4,
-    BLK_BUILD   = 4'd5,
-    BLK_TCP_TX  = 4'd6,
-    BLK_RETX    = 4'd7,
-    BLK_PORT_RX0 = 4'd8,
-    BLK_PORT_RX1 = 4'd9,
-    BLK_PORT_TX0 = 4'd10,
-    BLK_PORT_TX1 = 4'd11,
-    BLK_HOST    = 4'd12
-  } stat_block_e;
+  // A counter is flushed at least once per sweep of NUM_COUNTERS cycles, and
+  // host reads can at most double that, so nine bits of pending pulses
+  // cannot overflow.
+  localparam int PEND_W = 9;
 
-  logic [NUM_BLOCKS_STAT-1:0][31:0] block_data;
-  logic [NUM_BLOCKS_STAT-1:0][ 5:0] block_size;
+  typedef logic [15:0][5:0] block_table_t;
 
-  for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_feed
-    gsk_host_if_counters #(
-        .N(FST_COUNT)
-    ) u_counters (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_pulse   (i_feed_stat[f]),
-        .i_rd_index(i_rd_index),
-        .o_rd_data (block_data[BLK_FEED_A+f])
-    );
-    assign block_size[BLK_FEED_A+f] = 6'(FST_COUNT);
+  localparam block_table_t BLOCK_SIZE = {
+    6'd0,
+    6'd0,
+    6'd0,
+    6'(HST_COUNT),
+    6'(TST_COUNT),
+    6'(TST_COUNT),
+    6'(RST_COUNT),
+    6'(RST_COUNT),
+    6'(BST_COUNT),
+    6'(CST_COUNT),
+    6'(OST_COUNT),
+    6'(SST_COUNT),
+    6'(XST_COUNT),
+    6'(DST_COUNT),
+    6'(FST_COUNT),
+    6'(FST_COUNT)
+  };
+
+  typedef logic [15:0][CTR_W-1:0] base_table_t;
+
+  function automatic base_table_t block_bases();
+    base_table_t bases;
+    int next;
+    next = 0;
+    for (int block = 0; block < 16; block++) begin
+      bases[block] = CTR_W'(next);
+      next += int'(BLOCK_SIZE[block]);
+    end
+    return bases;
+  endfunction
+
+  localparam base_table_t BLOCK_BASE = block_bases();
+
+  // one flat pulse vector in the order of the counter blocks
+  logic [NUM_COUNTERS-1:0] pulse;
+  logic [NUM_COUNTERS-1:0] pulse_r;
+
+  assign pulse = {
+    i_host_stat,
+    i_mac_stat,
+    i_tcp_rx_stat,
+    i_retx_stat,
+    i_tcp_tx_stat,
+    i_build_stat,
+    i_sched_stat,
+    i_exact_stat,
+    i_dedup_stat,
+    i_feed_stat
+  };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pulse_r <= '0;
+    end else begin
+      pulse_r <= pulse;
+    end
   end
 
-  gsk_host_if_counters #(
-      .N(DST_COUNT)
-  ) u_dedup (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_pulse   (i_dedup_stat),
-      .i_rd_index(i_rd_index),
-      .o_rd_data (block_data[BLK_DEDUP])
-  );
-  assign block_size[BLK_DEDUP] = 6'(DST_COUNT);
+  // pending pulses per counter and the flags of counters written since reset
+  logic [NUM_COUNTERS-1:0][PEND_W-1:0] pending_r;
+  logic [   CTR_SLOTS-1:0][PEND_W-1:0] pending_pad;
+  logic [NUM_COUNTERS-1:0]             written_r;
+  logic [   CTR_SLOTS-1:0]             written_pad;
 
-  gsk_host_if_counters #(
-      .N(XST_COUNT)
-  ) u_exact (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_pulse   (i_exact_stat),
-      .i_rd_index(i_rd_index),
-      .o_rd_data (block_data[BLK_EXACT])
-  );
-  assign block_size[BLK_EXACT] = 6'(XST_COUNT);
+  // stage 0: one flush a cycle, a host read or the next counter of the sweep
+  logic [       CTR_W-1:0]             sweep_r;
+  logic [       CTR_W-1:0]             read_addr;
+  logic [       CTR_W-1:0]             flush_addr;
 
-  gsk_host_if_counters #(
-      .N(SST_COUNT)
-  ) u_sched (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_pulse   (i_sched_stat),
-      .i_rd_index(i_rd_index),
-      .o_rd_data (block_data[BLK_SCHED])
-  );
-  assign block_size[BLK_SCHED] = 6'(SST_COUNT);
+  // stage 1: read-modify-write of the RAM word
+  logic                                s1_valid_r;
+  logic                                s1_read_r;
+  logic [       CTR_W-1:0]             s1_addr_r;
+  logic [      PEND_W-1:0]             s1_add_r;
+  logic                                s1_written_r;
+  logic                                s1_forward_r;
+  logic [            31:0]             ram_rdata;
+  logic [            31:0]             old_count;
+  logic [            31:0]             new_count;
+  logic [            31:0]             last_count_r;
 
-  gsk_host_if_counters #(
-      .N(OST_COUNT)
-  ) u_build (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_pulse   (i_build_stat),
-      .i_rd_index(i_rd_index),
-      .o_rd_data (block_data[BLK_BUILD])
-  );
-  assign block_size[BLK_BUILD] = 6'(OST_COUNT);
+  assign o_rd_hit   = {1'b0, i_rd_index} < BLOCK_SIZE[i_rd_block];
+  assign read_addr  = BLOCK_BASE[i_rd_block] + CTR_W'(i_rd_index);
+  assign flush_addr = i_rd_valid ? read_addr : sweep_r;
 
-  gsk_host_if_counters #(
-      .N(CST_COUNT)
-  ) u_tcp_tx (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_pulse   (i_tcp_tx_stat),
-      .i_rd_index(i_rd_index),
-      .o_rd_data (block_data[BLK_TCP_TX])
-  );
-  assign block_size[BLK_TCP_TX] = 6'(CST_COUNT);
-
-  gsk_host_if_counters #(
-      .N(BST_COUNT)
-  ) u_retx (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_pulse   (i_retx_stat),
-      .i_rd_index(i_rd_index),
-      .o_rd_data (block_data[BLK_RETX])
-  );
-  assign block_size[BLK_RETX] = 6'(BST_COUNT);
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    gsk_host_if_counters #(
-        .N(RST_COUNT)
-    ) u_rx (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_pulse   (i_tcp_rx_stat[p]),
-        .i_rd_index(i_rd_index),
-        .o_rd_data (block_data[BLK_PORT_RX0+p])
-    );
-    assign block_size[BLK_PORT_RX0+p] = 6'(RST_COUNT);
-
-    gsk_host_if_counters #(
-        .N(TST_COUNT)
-    ) u_tx (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_pulse   (i_mac_stat[p]),
-        .i_rd_index(i_rd_index),
-        .o_rd_data (block_data[BLK_PORT_TX0+p])
-    );
-    assign block_size[BLK_PORT_TX0+p] = 6'(TST_COUNT);
-  end
-
-  gsk_host_if_counters #(
-      .N(HST_COUNT)
-  ) u_host (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_pulse   (i_host_stat),
-      .i_rd_index(i_rd_index),
-      .o_rd_data (block_data[BLK_HOST])
-  );
-  assign block_size[BLK_HOST] = 6'(HST_COUNT);
-
-  // decode
   always_comb begin
-    o_rd_hit  = 1'b0;
-    o_rd_data = '0;
-    if (int'(i_rd_block) < NUM_BLOCKS_STAT) begin
-      o_rd_hit = {1'b0, i_rd_index} < block_size[i_rd_block];
-      if (o_rd_hit) begin
-        o_rd_data = block_data[i_rd_block];
+    pending_pad = '0;
+    pending_pad[NUM_COUNTERS-1:0] = pending_r;
+    written_pad = '0;
+    written_pad[NUM_COUNTERS-1:0] = written_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_r   <= '0;
+      pending_r <= '0;
+    end else begin
+      if (!i_rd_valid) begin
+        sweep_r <= sweep_r == LAST_COUNTER ? '0 : sweep_r + 1'b1;
+      end
+      for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
+        if (flush_addr == CTR_W'(counter)) begin
+          pending_r[counter] <= PEND_W'(pulse_r[counter]);
+        end else begin
+          pending_r[counter] <= pending_r[counter] + PEND_W'(pulse_r[counter]);
+        end
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s1_read_r  <= 1'b0;
+    end else begin
+      s1_valid_r <= 1'b1;
+      s1_read_r  <= i_rd_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_addr_r    <= flush_addr;
+    s1_add_r     <= pending_pad[flush_addr];
+    s1_written_r <= written_pad[flush_addr];
+    s1_forward_r <= s1_valid_r && s1_addr_r == flush_addr;
+  end
+
+  // The RAM gives the old word for a read of the word written in the same
+  // cycle, so a flush right behind one of the same counter takes its sum.
+  gsk_ram_1r1w #(
+      .DEPTH(CTR_SLOTS),
+      .WIDTH(32)
+  ) u_counts (
+      .i_clk    (i_clk),
+      .i_wr_en  (s1_valid_r),
+      .i_wr_addr(s1_addr_r),
+      .i_wr_data(new_count),
+      .i_rd_en  (1'b1),
+      .i_rd_addr(flush_addr),
+      .o_rd_data(ram_rdata)
+  );
+
+  always_comb begin
+    if (s1_forward_r) begin
+      old_count = last_count_r;
+    end else if (s1_written_r) begin
+      old_count = ram_rdata;
+    end else begin
+      old_count = '0;
+    end
+  end
+
+  assign new_count = old_count + 32'(s1_add_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      written_r <= '0;
+      o_rd_data_valid <= 1'b0;
+    end else begin
+      o_rd_data_valid <= s1_valid_r && s1_read_r;
+      if (s1_valid_r) begin
+        for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
+          if (s1_addr_r == CTR_W'(counter)) begin
+            written_r[counter] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    last_count_r <= new_count;
+  end
+
+  assign o_rd_data = last_count_r;
+
+`ifndef SYNTHESIS
+  logic [NUM_COUNTERS-1:0] pending_full;
+
+  always_comb begin
+    for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
+      pending_full[counter] = pending_r[counter] == '1;
+    end
+  end
+
+  pending_never_wraps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_full == '0);
+
+  read_only_of_a_counter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> o_rd_hit);
+
+  sweep_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r <= LAST_COUNTER);
+
+  one_read_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |=> !i_rd_valid);
+`endif
 
 endmodule

@@ -749,8 +749,8 @@ module tb_gsk_host_if;
         check(resp == SLVERR, $sformatf("RO 0x%03h write answers SLVERR", reg_table[i].addr));
         read_expect(reg_table[i].addr, reg_table[i].reset, "RO unchanged");
       end else if (quantum_refused(reg_table[i].addr, value & reg_table[i].mask)) begin
-        check(resp == SLVERR, $sformatf("quantum 0x%05h of zero answers SLVERR",
-                                        reg_table[i].addr));
+        check(resp == SLVERR, $sformatf("quantum 0x%05h of zero answers SLVERR", reg_table[i].addr
+              ));
         read_expect(reg_table[i].addr, reg_table[i].reset, "refused quantum unchanged");
       end else begin
         check(resp == OKAY, $sformatf("RW 0x%05h write", reg_table[i].addr));
