@@ -60,25 +60,28 @@ module gsk_host_if
     input  gen_tag_t                       i_gen_tag,
 
     // records toward the host
-    input  logic       [NUM_FEEDS-1:0] i_feed_raw_valid,
-    input  raw_beat_t  [NUM_FEEDS-1:0] i_feed_raw,
-    input  logic       [NUM_PORTS-1:0] i_port_raw_valid,
-    input  raw_beat_t  [NUM_PORTS-1:0] i_port_raw,
-    output logic       [         15:0] o_pay_space,
-    input  logic                       i_pay_valid,
-    output logic                       o_pay_ready,
-    input  beat_t                      i_pay,
-    input  logic                       i_pay_first,
-    input  pay_desc_t                  i_pay_desc,
-    input  logic                       i_trig_rpt_valid,
-    output logic                       o_trig_rpt_ready,
-    input  trig_rpt_t                  i_trig_rpt,
-    input  logic                       i_abort_rpt_valid,
-    output logic                       o_abort_rpt_ready,
-    input  abort_rpt_t                 i_abort_rpt,
-    input  logic       [          1:0] i_sess_evt_valid,
-    output logic       [          1:0] o_sess_evt_ready,
-    input  sess_evt_t  [          1:0] i_sess_evt,
+    input  logic       [      NUM_FEEDS-1:0] i_feed_raw_valid,
+    input  raw_beat_t  [      NUM_FEEDS-1:0] i_feed_raw,
+    input  logic       [      NUM_PORTS-1:0] i_port_raw_valid,
+    input  raw_beat_t  [      NUM_PORTS-1:0] i_port_raw,
+    output logic       [               15:0] o_pay_space,
+    input  logic                             i_pay_valid,
+    output logic                             o_pay_ready,
+    input  beat_t                            i_pay,
+    input  logic                             i_pay_first,
+    input  pay_desc_t                        i_pay_desc,
+    input  logic                             i_trig_rpt_valid,
+    output logic                             o_trig_rpt_ready,
+    input  trig_rpt_t                        i_trig_rpt,
+    input  logic                             i_abort_rpt_valid,
+    output logic                             o_abort_rpt_ready,
+    input  abort_rpt_t                       i_abort_rpt,
+    input  logic       [NUM_SEV_SOURCES-1:0] i_sess_evt_valid,
+    output logic       [NUM_SEV_SOURCES-1:0] o_sess_evt_ready,
+    input  sess_evt_t  [NUM_SEV_SOURCES-1:0] i_sess_evt,
+    input  logic                             i_hoff_valid,
+    output logic                             o_hoff_ready,
+    input  hoff_beat_t                       i_hoff,
 
     // host transmit: session segments to the scheduler
     output logic                                        o_hseg_valid,
@@ -157,8 +160,8 @@ module gsk_host_if
   logic           [                  7:0]       irq_events;
 
   logic                                         rx_rec_sent;
-  logic                                         rx_drop_prio;
-  logic                                         rx_drop_report;
+  logic                                         rx_drop_sent;
+  logic                                         rx_drop_abort;
   logic           [$clog2(NUM_RAW+1)-1:0]       raw_drop_count;
   logic           [                  7:0]       raw_drop_pending_r;
   logic           [          NUM_RAW-1:0]       raw_drop;
@@ -289,12 +292,15 @@ module gsk_host_if
       .i_sess_evt_valid (i_sess_evt_valid),
       .o_sess_evt_ready (o_sess_evt_ready),
       .i_sess_evt       (i_sess_evt),
+      .i_hoff_valid     (i_hoff_valid),
+      .o_hoff_ready     (o_hoff_ready),
+      .i_hoff           (i_hoff),
       .o_evt_taken      (evt_taken),
       .o_evt_session    (evt_session),
       .o_evt_kind       (evt_kind),
       .o_rec_sent       (rx_rec_sent),
-      .o_drop_prio      (rx_drop_prio),
-      .o_drop_report    (rx_drop_report),
+      .o_drop_sent      (rx_drop_sent),
+      .o_drop_abort     (rx_drop_abort),
       .o_drop_raw       (raw_drop)
   );
 
@@ -354,8 +360,8 @@ module gsk_host_if
   always_comb begin
     host_stat = '0;
     host_stat[HST_RX_RECORDS] = rx_rec_sent;
-    host_stat[HST_RX_DROP_PRIO] = rx_drop_prio;
-    host_stat[HST_RX_DROP_REPORT] = rx_drop_report;
+    host_stat[HST_RX_DROP_SENT] = rx_drop_sent;
+    host_stat[HST_RX_DROP_ABORT] = rx_drop_abort;
     host_stat[HST_RX_DROP_RAW] = raw_drop_pending_r != '0;
     host_stat[HST_TX_RECORDS] = tx_rec_ok;
     host_stat[HST_TX_BAD_TYPE] = tx_bad_type;
@@ -394,7 +400,7 @@ module gsk_host_if
       frame_aborted = frame_aborted || (i_tx_done_valid[p] && i_tx_done[p].aborted);
     end
     irq_events = '0;
-    irq_events[IRQ_HRX_DROP] = rx_drop_prio || rx_drop_report || (|raw_drop) || pay_refused;
+    irq_events[IRQ_HRX_DROP] = rx_drop_sent || rx_drop_abort || (|raw_drop) || pay_refused;
     irq_events[IRQ_HTX_BAD] = tx_bad_type || tx_bad_length || tx_bad_keep || tx_bad_session;
     irq_events[IRQ_OVERLOAD] = i_dedup_stat[DST_OVERLOAD];
     irq_events[IRQ_EXACT_OVERFLOW] = i_exact_stat[XST_INSERT_FULL];

@@ -4,8 +4,8 @@ package gsk_host_if_pkg;
   // host stream counters at 0xA00
   typedef enum int {
     HST_RX_RECORDS,
-    HST_RX_DROP_PRIO,
-    HST_RX_DROP_REPORT,
+    HST_RX_DROP_SENT,
+    HST_RX_DROP_ABORT,
     HST_RX_DROP_RAW,
     HST_TX_RECORDS,
     HST_TX_BAD_TYPE,
@@ -24,7 +24,8 @@ package gsk_host_if_pkg;
     REC_TRIG_FULL     = 4'd4,
     REC_TRIG_COMPACT  = 4'd5,
     REC_ABORT         = 4'd6,
-    REC_SESSION_EVENT = 4'd7
+    REC_SESSION_EVENT = 4'd7,
+    REC_UNACKED       = 4'd8
   } rec_type_e;
 
   typedef struct packed {
@@ -54,6 +55,7 @@ package gsk_host_if_pkg;
   localparam int RAW_DESC_DEPTH = 32;
 
   localparam int PAY_DEPTH = 1024;
+  localparam int UNACKED_DEPTH = 512;
   localparam int PAY_DESC_DEPTH = 8;
   localparam int PRIO_DEPTH = 8;
   localparam int REPORT_DEPTH = 8;

@@ -15,45 +15,49 @@ module gsk_host_if_rx
     output logic [ 3:0] o_hrx_tkeep,
     output logic        o_hrx_tlast,
 
-    input  logic       [NUM_FEEDS-1:0] i_feed_raw_valid,
-    input  raw_beat_t  [NUM_FEEDS-1:0] i_feed_raw,
-    input  logic       [NUM_PORTS-1:0] i_port_raw_valid,
-    input  raw_beat_t  [NUM_PORTS-1:0] i_port_raw,
-    output logic       [         15:0] o_pay_space,
-    input  logic                       i_pay_valid,
-    output logic                       o_pay_ready,
-    input  beat_t                      i_pay,
-    input  logic                       i_pay_first,
-    input  pay_desc_t                  i_pay_desc,
-    input  logic                       i_trig_rpt_valid,
-    output logic                       o_trig_rpt_ready,
-    input  trig_rpt_t                  i_trig_rpt,
-    input  logic                       i_abort_rpt_valid,
-    output logic                       o_abort_rpt_ready,
-    input  abort_rpt_t                 i_abort_rpt,
-    input  logic       [          1:0] i_sess_evt_valid,
-    output logic       [          1:0] o_sess_evt_ready,
-    input  sess_evt_t  [          1:0] i_sess_evt,
+    input  logic       [      NUM_FEEDS-1:0] i_feed_raw_valid,
+    input  raw_beat_t  [      NUM_FEEDS-1:0] i_feed_raw,
+    input  logic       [      NUM_PORTS-1:0] i_port_raw_valid,
+    input  raw_beat_t  [      NUM_PORTS-1:0] i_port_raw,
+    output logic       [               15:0] o_pay_space,
+    input  logic                             i_pay_valid,
+    output logic                             o_pay_ready,
+    input  beat_t                            i_pay,
+    input  logic                             i_pay_first,
+    input  pay_desc_t                        i_pay_desc,
+    input  logic                             i_trig_rpt_valid,
+    output logic                             o_trig_rpt_ready,
+    input  trig_rpt_t                        i_trig_rpt,
+    input  logic                             i_abort_rpt_valid,
+    output logic                             o_abort_rpt_ready,
+    input  abort_rpt_t                       i_abort_rpt,
+    input  logic       [NUM_SEV_SOURCES-1:0] i_sess_evt_valid,
+    output logic       [NUM_SEV_SOURCES-1:0] o_sess_evt_ready,
+    input  sess_evt_t  [NUM_SEV_SOURCES-1:0] i_sess_evt,
+    input  logic                             i_hoff_valid,
+    output logic                             o_hoff_ready,
+    input  hoff_beat_t                       i_hoff,
 
     output logic           o_evt_taken,
     output sess_t          o_evt_session,
     output sess_evt_kind_e o_evt_kind,
 
     output logic o_rec_sent,
-    output logic o_drop_prio,
-    output logic o_drop_report,
+    output logic o_drop_sent,
+    output logic o_drop_abort,
     output logic [NUM_FEEDS+NUM_PORTS-1:0] o_drop_raw
 );
 
   localparam int NUM_RAW = NUM_FEEDS + NUM_PORTS;
-  localparam int NUM_RR = NUM_RAW + 2;
+  localparam int NUM_RR = NUM_RAW + 3;
   localparam int RR_PAY = NUM_RAW;
   localparam int RR_REPORT = NUM_RAW + 1;
+  localparam int RR_UNACKED = NUM_RAW + 2;
   localparam int NUM_SRC = NUM_RR + 1;
   localparam int SRC_PRIO = NUM_RR;
   localparam int SRC_W = $clog2(NUM_SRC);
-  localparam int PRIO_REQ = 3;
-  localparam int PRIO_TRIG = 2;
+  localparam int PRIO_REQ = NUM_SEV_SOURCES + 1;
+  localparam int PRIO_TRIG = NUM_SEV_SOURCES;
 
   // sources as the framer sees them, the priority source last
   logic       [         NUM_SRC-1:0]       rec_valid;
@@ -63,6 +67,12 @@ module gsk_host_if_rx
   logic       [         NUM_SRC-1:0]       take;
   logic       [         NUM_RAW-1:0]       raw_drop;
 
+  // trigger reports, registered at the port
+  logic                                    trig_valid;
+  trig_rpt_t                               trig;
+  logic                                    trig_pop;
+  logic                                    trig_sent;
+
   // priority fifo: unsent trigger reports and session events
   logic       [        PRIO_REQ-1:0]       prio_req;
   logic                                    prio_any;
@@ -70,14 +80,13 @@ module gsk_host_if_rx
   logic       [$clog2(PRIO_REQ)-1:0]       prio_grant_idx;
   logic                                    prio_room;
   logic                                    prio_accept;
-  logic                                    trig_accept;
-  logic                                    trig_unsent;
   logic                                    prio_push;
   fixed_rec_t                              prio_rec;
   sess_evt_t                               evt_sel;
 
   // report fifo: sent and abort reports
   logic                                    report_room;
+  logic                                    sent_take;
   logic                                    sent_push;
   logic                                    abort_accept;
   logic                                    report_want;
@@ -85,7 +94,29 @@ module gsk_host_if_rx
   fixed_rec_t                              report_rec;
   logic       [                31:0]       latency;
 
-  assign prio_req = {i_trig_rpt_valid, i_sess_evt_valid[1], i_sess_evt_valid[0]};
+  gsk_fifo #(
+      .WIDTH($bits(trig_rpt_t)),
+      .DEPTH(2)
+  ) u_trig_in (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_trig_rpt_valid),
+      .o_ready(o_trig_rpt_ready),
+      .i_data (i_trig_rpt),
+      .o_valid(trig_valid),
+      .i_ready(trig_pop),
+      .o_data (trig),
+      // the fill level of the two input registers is not needed
+      // verilator lint_off PINCONNECTEMPTY
+      .o_count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // Only unsent reports compete for the priority fifo. A sent report is taken
+  // at once and goes to the report fifo, or is dropped when that is full, so
+  // a full priority fifo never holds back the reports of sent orders.
+  assign trig_sent = trig.outcome == OUT_SENT;
+  assign prio_req  = {trig_valid && !trig_sent, i_sess_evt_valid};
 
   gsk_rr_arb #(
       .N(PRIO_REQ)
@@ -99,16 +130,21 @@ module gsk_host_if_rx
       .o_grant_idx(prio_grant_idx)
   );
 
-  // Every trigger report takes a turn of the priority arbiter, sent or not,
-  // so o_trig_rpt_ready never depends on the report's outcome.
   assign prio_accept = prio_any && prio_room;
-  assign trig_accept = prio_accept && prio_grant[PRIO_TRIG];
-  assign trig_unsent = i_trig_rpt.outcome != OUT_SENT;
-  assign o_trig_rpt_ready = prio_room && prio_grant[PRIO_TRIG];
-  assign o_sess_evt_ready = {2{prio_room}} & prio_grant[1:0];
-  assign prio_push = prio_accept && (!prio_grant[PRIO_TRIG] || trig_unsent);
+  assign prio_push = prio_accept;
+  assign sent_take = trig_valid && trig_sent;
+  assign trig_pop = sent_take || (prio_accept && prio_grant[PRIO_TRIG]);
+  assign o_sess_evt_ready = {NUM_SEV_SOURCES{prio_room}} & prio_grant[NUM_SEV_SOURCES-1:0];
 
-  assign evt_sel = prio_grant[1] ? i_sess_evt[1] : i_sess_evt[0];
+  always_comb begin
+    evt_sel = i_sess_evt[0];
+    for (int source = 1; source < NUM_SEV_SOURCES; source++) begin
+      if (prio_grant[source]) begin
+        evt_sel = i_sess_evt[source];
+      end
+    end
+  end
+
   assign o_evt_taken = prio_accept && !prio_grant[PRIO_TRIG];
   assign o_evt_session = evt_sel.session;
   assign o_evt_kind = evt_sel.kind;
@@ -117,17 +153,17 @@ module gsk_host_if_rx
     prio_rec = '0;
     if (prio_grant[PRIO_TRIG]) begin
       prio_rec.hdr.rec_type = REC_TRIG_FULL;
-      prio_rec.hdr.source = 8'(i_trig_rpt.session);
+      prio_rec.hdr.source = 8'(trig.session);
       prio_rec.hdr.length = 16'(REC_TRIG_FULL_BYTES);
       prio_rec.body = {
-        i_trig_rpt.id[63:32],
-        i_trig_rpt.id[31:0],
-        {22'd0, i_trig_rpt.port, i_trig_rpt.feed, 4'd0, i_trig_rpt.outcome},
-        i_trig_rpt.seq,
-        i_trig_rpt.ts_arrival[63:32],
-        i_trig_rpt.ts_arrival[31:0],
-        i_trig_rpt.ts_order[63:32],
-        i_trig_rpt.ts_order[31:0]
+        trig.id[63:32],
+        trig.id[31:0],
+        {22'd0, trig.port, trig.feed, 4'd0, trig.outcome},
+        trig.seq,
+        trig.ts_arrival[63:32],
+        trig.ts_arrival[31:0],
+        trig.ts_order[63:32],
+        trig.ts_order[31:0]
       };
     end else begin
       prio_rec.hdr.rec_type = REC_SESSION_EVENT;
@@ -154,36 +190,34 @@ module gsk_host_if_rx
 
   // A sent report and an abort report meet on one fifo port, so the abort
   // report waits a cycle, which keeps the two in the order they were made.
-  assign sent_push = trig_accept && !trig_unsent && i_sent_rpt_en;
+  assign sent_push = sent_take && i_sent_rpt_en;
   assign o_abort_rpt_ready = !sent_push;
   assign abort_accept = i_abort_rpt_valid && !sent_push;
   assign report_want = sent_push || abort_accept;
   assign report_push = report_want && report_room;
-  assign latency = i_trig_rpt.ts_order[31:0] - i_trig_rpt.ts_arrival[31:0];
+  assign latency = trig.ts_order[31:0] - trig.ts_arrival[31:0];
 
   always_comb begin
     report_rec = '0;
     if (sent_push && i_compact_rpt) begin
       report_rec.hdr.rec_type = REC_TRIG_COMPACT;
-      report_rec.hdr.flags = {3'd0, i_trig_rpt.feed};
-      report_rec.hdr.source = 8'(i_trig_rpt.session);
+      report_rec.hdr.flags = {3'd0, trig.feed};
+      report_rec.hdr.source = 8'(trig.session);
       report_rec.hdr.length = 16'(REC_TRIG_COMPACT_BYTES);
-      report_rec.body = fixed_body_t'({
-        i_trig_rpt.id[63:32], i_trig_rpt.id[31:0], i_trig_rpt.seq, latency, 128'd0
-      });
+      report_rec.body = fixed_body_t'({trig.id[63:32], trig.id[31:0], trig.seq, latency, 128'd0});
     end else if (sent_push) begin
       report_rec.hdr.rec_type = REC_TRIG_FULL;
-      report_rec.hdr.source = 8'(i_trig_rpt.session);
+      report_rec.hdr.source = 8'(trig.session);
       report_rec.hdr.length = 16'(REC_TRIG_FULL_BYTES);
       report_rec.body = fixed_body_t'({
-        i_trig_rpt.id[63:32],
-        i_trig_rpt.id[31:0],
-        {22'd0, i_trig_rpt.port, i_trig_rpt.feed, 4'd0, i_trig_rpt.outcome},
-        i_trig_rpt.seq,
-        i_trig_rpt.ts_arrival[63:32],
-        i_trig_rpt.ts_arrival[31:0],
-        i_trig_rpt.ts_order[63:32],
-        i_trig_rpt.ts_order[31:0]
+        trig.id[63:32],
+        trig.id[31:0],
+        {22'd0, trig.port, trig.feed, 4'd0, trig.outcome},
+        trig.seq,
+        trig.ts_arrival[63:32],
+        trig.ts_arrival[31:0],
+        trig.ts_order[63:32],
+        trig.ts_order[31:0]
       });
     end else begin
       report_rec.hdr.rec_type = REC_ABORT;
@@ -276,6 +310,39 @@ module gsk_host_if_rx
       .i_take      (take[RR_PAY])
   );
 
+  // unacknowledged payload handed back by the retransmit manager
+  logic hoff_mid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hoff_mid_r <= 1'b0;
+    end else if (i_hoff_valid && o_hoff_ready) begin
+      hoff_mid_r <= !i_hoff.beat.last;
+    end
+  end
+
+  gsk_host_if_rx_pay #(
+      .REC_TYPE(REC_UNACKED),
+      .DEPTH   (UNACKED_DEPTH)
+  ) u_unacked (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      // the retransmit manager waits on ready and needs no space count
+      // verilator lint_off PINCONNECTEMPTY
+      .o_pay_space (),
+      // verilator lint_on PINCONNECTEMPTY
+      .i_pay_valid (i_hoff_valid),
+      .o_pay_ready (o_hoff_ready),
+      .i_pay       (i_hoff.beat),
+      .i_pay_first (!hoff_mid_r),
+      .i_pay_desc  ({i_hoff.session, i_hoff.seq, i_hoff.len}),
+      .o_rec_valid (rec_valid[RR_UNACKED]),
+      .o_rec_hdr   (rec_hdr[RR_UNACKED]),
+      .o_body_valid(body_valid[RR_UNACKED]),
+      .o_body      (body[RR_UNACKED]),
+      .i_take      (take[RR_UNACKED])
+  );
+
   // framer
   logic                          rr_any;
   logic     [        NUM_RR-1:0] rr_grant;
@@ -360,15 +427,15 @@ module gsk_host_if_rx
   end
 
   assign o_hrx_tvalid = out_valid_r;
-  assign o_hrx_tdata = out_data_r;
-  assign o_hrx_tkeep = out_keep_r;
-  assign o_hrx_tlast = out_last_r;
+  assign o_hrx_tdata  = out_data_r;
+  assign o_hrx_tkeep  = out_keep_r;
+  assign o_hrx_tlast  = out_last_r;
 
   // statistics
-  assign o_rec_sent = out_valid_r && i_hrx_tready && out_last_r;
-  assign o_drop_prio = 1'b0;
-  assign o_drop_report = report_want && !report_room;
-  assign o_drop_raw = raw_drop;
+  assign o_rec_sent   = out_valid_r && i_hrx_tready && out_last_r;
+  assign o_drop_sent  = sent_push && !report_room;
+  assign o_drop_abort = abort_accept && !report_room;
+  assign o_drop_raw   = raw_drop;
 
 `ifndef SYNTHESIS
   tvalid_held_until_ready :
@@ -403,9 +470,27 @@ module gsk_host_if_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     start && rec_valid[SRC_PRIO] |-> start_src == SRC_W'(SRC_PRIO));
 
-  unsent_report_never_dropped :
+  unsent_report_only_to_priority_fifo :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_trig_rpt_valid && o_trig_rpt_ready && trig_unsent |-> prio_push);
+    trig_pop && !trig_sent |-> prio_push && prio_grant[PRIO_TRIG]);
+
+  session_event_never_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_sess_evt_valid & o_sess_evt_ready) != '0 |-> prio_push && !prio_grant[PRIO_TRIG]);
+
+  for (genvar source = 0; source < NUM_SEV_SOURCES; source++) begin : g_event_checks
+    session_event_held_until_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sess_evt_valid[source] && !o_sess_evt_ready[source] |=> i_sess_evt_valid[source] && $stable(
+        i_sess_evt[source]
+    ));
+  end
+
+  unacked_beat_held_until_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_hoff_valid && !o_hoff_ready |=> i_hoff_valid && $stable(
+      i_hoff
+  ));
 
   stream_quiet_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |-> !start);

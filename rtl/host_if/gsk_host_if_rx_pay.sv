@@ -1,7 +1,10 @@
 module gsk_host_if_rx_pay
   import gsk_pkg::*;
   import gsk_host_if_pkg::*;
-(
+#(
+    parameter rec_type_e REC_TYPE = REC_PAYLOAD,
+    parameter int        DEPTH    = PAY_DEPTH
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -19,7 +22,7 @@ module gsk_host_if_rx_pay
     input  logic            i_take
 );
 
-  localparam int COUNT_W = $clog2(PAY_DEPTH + 1);
+  localparam int COUNT_W = $clog2(DEPTH + 1);
 
   logic                                     data_room;
   logic                                     data_push;
@@ -53,11 +56,11 @@ module gsk_host_if_rx_pay
     end
   end
 
-  assign o_pay_space = desc_room ? 16'(PAY_DEPTH) - 16'(data_count) : '0;
+  assign o_pay_space = desc_room ? 16'(DEPTH) - 16'(data_count) : '0;
 
   gsk_fifo_ram #(
       .WIDTH(32),
-      .DEPTH(PAY_DEPTH)
+      .DEPTH(DEPTH)
   ) u_data (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -106,7 +109,7 @@ module gsk_host_if_rx_pay
   end
 
   assign o_rec_valid = desc_valid && !seq_sent_r;
-  assign o_rec_hdr.rec_type = REC_PAYLOAD;
+  assign o_rec_hdr.rec_type = REC_TYPE;
   assign o_rec_hdr.flags = '0;
   assign o_rec_hdr.source = 8'(desc_head.session);
   assign o_rec_hdr.length = 16'(desc_head.len) + 16'd4;
@@ -120,7 +123,7 @@ module gsk_host_if_rx_pay
 
   fifos_within_depth :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(data_count) <= PAY_DEPTH && int'(desc_count) <= PAY_DESC_DEPTH);
+    int'(data_count) <= DEPTH && int'(desc_count) <= PAY_DESC_DEPTH);
 
   payload_has_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_valid |-> desc_head.len != '0);

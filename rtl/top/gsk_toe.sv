@@ -150,9 +150,6 @@ module gsk_toe
   beat_t                                               pay;
   logic                                                pay_first;
   pay_desc_t                                           pay_desc;
-  logic           [              1:0]                  sess_evt_valid;
-  logic           [              1:0]                  sess_evt_ready;
-  sess_evt_t      [              1:0]                  sess_evt;
 
   // per port transmit
   logic           [    NUM_PORTS-1:0]                  tx_req_valid;
@@ -195,6 +192,31 @@ module gsk_toe
   logic           [    NUM_PORTS-1:0][  TST_COUNT-1:0] mac_stat;
 
   assign init_done = dedup_init_done & exact_init_done & retx_init_done;
+
+  // session events and the handoff of unacknowledged data
+  logic       [NUM_SEV_SOURCES-1:0] sess_evt_valid;
+  logic       [NUM_SEV_SOURCES-1:0] sess_evt_ready;
+  sess_evt_t  [NUM_SEV_SOURCES-1:0] sess_evt;
+  logic                             tcp_tx_evt_valid;
+  sess_evt_t                        tcp_tx_evt;
+  logic                             hoff_valid;
+  hoff_beat_t                       hoff;
+  // nothing drives the handoff or the transmit events yet, so their ready is unread
+  // verilator lint_off UNUSEDSIGNAL
+  logic                             tcp_tx_evt_ready;
+  logic                             hoff_ready;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // The retransmit manager has no handoff output and TCP transmit no event
+  // output yet, so their host interface inputs are tied off here.
+  assign hoff_valid = 1'b0;
+  assign hoff = '0;
+  assign tcp_tx_evt_valid = 1'b0;
+  assign tcp_tx_evt = '0;
+
+  assign sess_evt_valid[SEV_SRC_TCP_TX] = tcp_tx_evt_valid;
+  assign sess_evt[SEV_SRC_TCP_TX] = tcp_tx_evt;
+  assign tcp_tx_evt_ready = sess_evt_ready[SEV_SRC_TCP_TX];
 
   // triggers are off while ctrl enable is clear, so no group matches
   group_t [NUM_GROUPS-1:0] feed_groups;
@@ -592,6 +614,9 @@ module gsk_toe
       .i_sess_evt_valid (sess_evt_valid),
       .o_sess_evt_ready (sess_evt_ready),
       .i_sess_evt       (sess_evt),
+      .i_hoff_valid     (hoff_valid),
+      .o_hoff_ready     (hoff_ready),
+      .i_hoff           (hoff),
       .o_hseg_valid     (hseg_valid),
       .i_hseg_ready     (hseg_ready),
       .o_hseg           (hseg),

@@ -103,9 +103,12 @@ module tb_gsk_host_if;
   logic abort_rpt_valid;
   logic abort_rpt_ready;
   abort_rpt_t abort_rpt;
-  logic [1:0] sess_evt_valid;
-  logic [1:0] sess_evt_ready;
-  sess_evt_t [1:0] sess_evt;
+  logic [NUM_SEV_SOURCES-1:0] sess_evt_valid;
+  logic [NUM_SEV_SOURCES-1:0] sess_evt_ready;
+  sess_evt_t [NUM_SEV_SOURCES-1:0] sess_evt;
+  logic hoff_valid;
+  logic hoff_ready;
+  hoff_beat_t hoff;
 
   logic hseg_valid;
   logic hseg_ready;
@@ -203,6 +206,9 @@ module tb_gsk_host_if;
       .i_sess_evt_valid (sess_evt_valid),
       .o_sess_evt_ready (sess_evt_ready),
       .i_sess_evt       (sess_evt),
+      .i_hoff_valid     (hoff_valid),
+      .o_hoff_ready     (hoff_ready),
+      .i_hoff           (hoff),
       .o_hseg_valid     (hseg_valid),
       .i_hseg_ready     (hseg_ready),
       .o_hseg           (hseg),
@@ -325,7 +331,8 @@ module tb_gsk_host_if;
 
   // host stream counters
   localparam int HST_RX_RECORDS = 0;
-  localparam int HST_RX_DROP_REPORT = 2;
+  localparam int HST_RX_DROP_SENT = 1;
+  localparam int HST_RX_DROP_ABORT = 2;
   localparam int HST_RX_DROP_RAW = 3;
   localparam int HST_TX_RECORDS = 4;
   localparam int HST_TX_BAD_TYPE = 5;
@@ -643,6 +650,8 @@ module tb_gsk_host_if;
     abort_rpt = '0;
     sess_evt_valid = '0;
     sess_evt = '0;
+    hoff_valid = 0;
+    hoff = '0;
     hseg_ready = 0;
     hseg_free_valid = 0;
     hseg_free = '0;
@@ -1391,11 +1400,45 @@ module tb_gsk_host_if;
 
   task automatic read_drops(output int drops);
     logic [31:0] raw;
-    logic [31:0] reports;
+    logic [31:0] sent;
+    logic [31:0] aborts;
     read_counter(HOST_BLOCK, HST_RX_DROP_RAW, raw);
-    read_counter(HOST_BLOCK, HST_RX_DROP_REPORT, reports);
-    drops = int'(raw + reports);
+    read_counter(HOST_BLOCK, HST_RX_DROP_SENT, sent);
+    read_counter(HOST_BLOCK, HST_RX_DROP_ABORT, aborts);
+    drops = int'(raw + sent + aborts);
   endtask
+
+  // unacknowledged payload of one segment, with gaps between beats
+  task automatic send_unacked(input int session, input logic [31:0] seq, input int bytes,
+                              output record_t record);
+    byte data[$];
+    random_frame(data, bytes);
+    record.header = {4'd8, 4'd0, 8'(session), 16'(bytes + 4)};
+    record.body   = {seq};
+    for (int offset = 0; offset < bytes; offset += 4)
+      record.body.push_back(pack_word(data, offset));
+    record.last_keep = keep_of(bytes);
+    for (int offset = 0; offset < bytes; offset += 4) begin
+      #1 hoff_valid = 1'b1;
+      hoff.session = sess_t'(session);
+      hoff.seq = seq;
+      hoff.len = seg_len_t'(bytes);
+      hoff.beat.data = pack_word(data, offset);
+      hoff.beat.last = offset + 4 >= bytes;
+      hoff.beat.keep = hoff.beat.last ? keep_of(bytes) : 4'hf;
+      do @(posedge clk); while (!hoff_ready);
+      #1 hoff_valid = 1'b0;
+      if ($urandom % 4 == 0) @(posedge clk);
+    end
+  endtask
+
+  function automatic record_t event_record(input int session, input sess_evt_kind_e kind);
+    record_t record;
+    record.header = {4'd7, 4'd0, 8'(session), 16'd12};
+    record.body = {32'(kind), 32'h5EC0_0000 + session, 32'hACC0_0000 + session};
+    record.last_keep = 4'hf;
+    return record;
+  endfunction
 
   task automatic test_host_receive();
     byte frame[$];
@@ -1480,12 +1523,21 @@ module tb_gsk_host_if;
           send_abort(abort_report);
         end
         begin
-          record_t event_record;
           send_event(0, 12, SEV_FIN);
-          event_record.header = {4'd7, 4'd0, 8'd12, 16'd12};
-          event_record.body = {32'(SEV_FIN), 32'h5EC0_000C, 32'hACC0_000C};
-          event_record.last_keep = 4'hf;
-          rx_expected.push_back(event_record);
+          rx_expected.push_back(event_record(12, SEV_FIN));
+          send_event(2, 41, SEV_WND_BACK);
+          rx_expected.push_back(event_record(41, SEV_WND_BACK));
+        end
+        begin
+          send_event(1, 20 + round, SEV_RTO_HALT);
+          rx_expected.push_back(event_record(20 + round, SEV_RTO_HALT));
+        end
+        begin
+          record_t unacked_record;
+          send_unacked(urand(0, 63), $urandom, urand(1, 1460), unacked_record);
+          rx_expected.push_back(unacked_record);
+          send_unacked(urand(0, 63), $urandom, urand(1, 7), unacked_record);
+          rx_expected.push_back(unacked_record);
         end
       join
     end
@@ -1588,6 +1640,73 @@ module tb_gsk_host_if;
           ));
     read_expect('h018, 32'h0000_0008, "HRX_DROP set");
     write_ok('h018, 32'hff);
+    rx_seen.delete();
+    rx_expected.delete();
+
+    // host stopped with the priority fifo full: sent reports keep flowing and
+    // drop whole, events and unacknowledged data wait and are never lost
+    begin
+      int events_sent;
+      int unacked_sent;
+      logic [31:0] sent_drops_before;
+      logic [31:0] sent_drops_after;
+      bit events_waited;
+      read_counter(HOST_BLOCK, HST_RX_DROP_SENT, sent_drops_before);
+      #1 rx_stall_percent = 100;
+      events_sent   = 0;
+      unacked_sent  = 0;
+      events_waited = 0;
+      fork
+        begin
+          for (int i = 0; i < 24; i++) begin
+            send_event(i % NUM_SEV_SOURCES, i, SEV_WND_BACK);
+            rx_expected.push_back(event_record(i, SEV_WND_BACK));
+            events_sent++;
+          end
+        end
+        begin
+          for (int i = 0; i < 6; i++) begin
+            record_t unacked_record;
+            send_unacked(i, 32'h1000 * i, 1460, unacked_record);
+            rx_expected.push_back(unacked_record);
+            unacked_sent++;
+          end
+        end
+        begin
+          repeat (100) @(posedge clk);
+          check(events_sent < 24, "events wait while the host is stopped");
+          for (int i = 0; i < 20; i++) begin
+            int waited = 0;
+            report = random_report(1);
+            rx_expected.push_back(full_report(report));
+            #1 trig_rpt_valid = 1'b1;
+            trig_rpt = report;
+            do begin
+              @(posedge clk);
+              waited++;
+              events_waited |= |sess_evt_valid;
+            end while (!trig_rpt_ready && waited < 20);
+            check(trig_rpt_ready, "sent report taken while the priority fifo is full");
+            #1 trig_rpt_valid = 1'b0;
+          end
+          check(events_waited, "events were waiting while sent reports were taken");
+          repeat (200) @(posedge clk);
+          #1 rx_stall_percent = 30;
+        end
+      join
+      repeat (3000) @(posedge clk);
+      check(events_sent == 24 && unacked_sent == 6, "every event and segment accepted");
+      match_records(rx_expected, dropped);
+      read_counter(HOST_BLOCK, HST_RX_DROP_SENT, sent_drops_after);
+      check(dropped > 0 && int'(sent_drops_after - sent_drops_before) == dropped, $sformatf(
+            "sent reports dropped whole and counted, %0d seen and %0d counted",
+            dropped,
+            sent_drops_after - sent_drops_before
+            ));
+      read_expect('h018, 32'h0000_0008 | 32'h0000_0004, "HRX_DROP and SESSION_EVENT set");
+      write_ok('h018, 32'hff);
+    end
+
     read_counter(HOST_BLOCK, HST_RX_RECORDS, value);
     check(value > records_before, "records counted");
     rx_seen.delete();
