@@ -39,8 +39,18 @@ module gsk_fifo #(
   // a full fifo refuses a push even in a cycle that pops
   assign o_ready = !full_r;
   assign o_valid = nonempty_r;
-  assign o_data = mem[rd_ptr_r];
   assign o_count = count_r;
+
+  // a mux over the entries, so no read passes the end of a depth that is not
+  // a power of two
+  always_comb begin
+    o_data = mem[0];
+    for (int entry = 1; entry < DEPTH; entry++) begin
+      if (rd_ptr_r == PTR_W'(entry)) begin
+        o_data = mem[entry];
+      end
+    end
+  end
 
   assign push = i_valid && o_ready;
   assign pop = o_valid && i_ready;
