@@ -874,6 +874,10 @@ byte in bits 7:0.
      - 7
      - to host
      - session
+   * - ``REC_UNACKED``
+     - 8
+     - to host
+     - session
 
 Host receive records
 ~~~~~~~~~~~~~~~~~~~~
@@ -885,6 +889,12 @@ left out. ``LENGTH`` is the frame length less 4.
 A session payload record (``REC_PAYLOAD``) carries one segment's in-order
 payload. Its body is the sequence number of the first byte, then the bytes.
 ``LENGTH`` is 4 plus the number of bytes.
+
+An unacknowledged data record (``REC_UNACKED``) carries one segment that a
+removed session had sent but the peer had not acknowledged when the session
+halted at its retry limit. The body is the sequence number of the segment's
+first byte, then the bytes, and ``LENGTH`` is 4 plus the number of bytes. The
+segments of a session come in sequence order.
 
 A full trigger report (``REC_TRIG_FULL``) reports every outcome other than
 ``OUT_SENT``, and ``OUT_SENT`` when ``CTRL.SENT_RPT_EN`` is set and
@@ -953,7 +963,8 @@ was sent.
      - ``LATENCY``
      - order start time minus arrival time, in nanoseconds, bits 31:0
 
-An abort report (``REC_ABORT``) is sent for every aborted order frame.
+An abort report (``REC_ABORT``) is made for every aborted order frame, and
+it can be dropped as described below.
 ``LENGTH`` is 24.
 
 .. list-table:: Abort report body
@@ -1032,21 +1043,29 @@ A session event (``REC_SESSION_EVENT``) has ``LENGTH`` 12.
      - the peer moved the right edge of its window back
 
 The words of one record leave together, with no word of another record
-between them. Full
-trigger reports and session events share one FIFO with strict priority over
-every other source, because they are the only outcome of an unsent trigger or
-a session change. The other sources are feed A raw, feed B raw, port 0 raw,
-port 1 raw, session payload, and sent and abort reports, and they are served
-round robin, one record at a time. Records of one source leave in the order
-they were made, so a session's payload records are in sequence order. A
-session event can overtake payload records of its own session, and its
-``SEQ`` and ``ACK`` words let the host place it.
+between them. Full trigger reports of unsent triggers and session events
+share one FIFO with strict priority over every other source, because they are
+the only outcome of an unsent trigger or a session change. The other sources
+are feed A raw, feed B raw, port 0 raw, port 1 raw, session payload, sent and
+abort reports, and unacknowledged data, and they are served round robin, one
+record at a time. Records of one source leave in the order they were made,
+so a session's payload records are in sequence order. A session event can
+overtake payload records of its own session, and its ``SEQ`` and ``ACK``
+words let the host place it.
 
-A record that finds its FIFO full is dropped whole and counted by reason, and
-``IRQ_STATUS.HRX_DROP`` is set. A raw frame whose verdict turns bad while it
-is being written is discarded without a count as a drop. Session payload is
-never dropped after ``rcv_nxt`` has moved, because TCP receive checks the
-FIFO's room first.
+Reports of unsent triggers, session events and unacknowledged data are never
+dropped. When their FIFO is full the block holds them back at their source,
+and a host that stops reading for long enough will therefore stall the
+decisions behind them. Session payload is never dropped after ``rcv_nxt`` has
+moved either, because TCP receive checks the FIFO's room first.
+
+Raw frames, reports of sent orders and abort reports are dropped when their
+FIFO is full. A dropped record is dropped whole, it is counted in
+``HST_RX_DROP_RAW``, ``HST_RX_DROP_SENT`` or ``HST_RX_DROP_ABORT``, and
+``IRQ_STATUS.HRX_DROP`` is set. A report of a sent order never waits for room
+in the priority FIFO, so a full priority FIFO does not hold back sent orders.
+A raw frame whose verdict turns bad while it is being written is discarded
+without a count as a drop.
 
 Host transmit records
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1755,11 +1774,11 @@ share of first copies that took the exact-table path.
      - ``HST_RX_RECORDS``
      - records sent to the host
    * - 1
-     - ``HST_RX_DROP_PRIO``
-     - full trigger reports and session events dropped
+     - ``HST_RX_DROP_SENT``
+     - reports of sent orders dropped (full and compact)
    * - 2
-     - ``HST_RX_DROP_REPORT``
-     - sent and abort reports dropped
+     - ``HST_RX_DROP_ABORT``
+     - abort reports dropped
    * - 3
      - ``HST_RX_DROP_RAW``
      - raw frames dropped

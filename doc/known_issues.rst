@@ -53,7 +53,9 @@ Features not built
    * - Session handoff
      - Remove and FIN stop issuing and free the session's buffered segments.
        Committed data that the peer has not acknowledged is not kept for the
-       host, and the retry-limit handoff does not exist.
+       host, and the retry-limit handoff does not exist. The host interface
+       frames ``REC_UNACKED`` records, but its handoff input is tied off in
+       ``gsk_toe`` because the retransmit manager has no handoff output.
    * - Reordered window updates
      - Two ACKs with the same acknowledgment and different windows that
        arrive in reverse order make the RFC 9293 window rule take the older,
@@ -62,7 +64,9 @@ Features not built
        with, a right edge that never moves back, is not in the RTL.
    * - ``SEV_WND_BACK``
      - A right edge moved back is counted (``CST_WND_BACK``) but not reported
-       as a session event, because TCP transmit has no event output.
+       as a session event, because TCP transmit has no event output. The
+       host interface takes three event sources, and the third is tied off
+       in ``gsk_toe``.
    * - Coverage, formal, layout
      - Line and branch coverage, the formal proofs, ``make pnr`` and the
        equivalence check of routed netlists have not been run.

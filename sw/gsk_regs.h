@@ -242,8 +242,8 @@
 
 /* host stream counters */
 #define GSK_HST_RX_RECORDS     0
-#define GSK_HST_RX_DROP_PRIO   1
-#define GSK_HST_RX_DROP_REPORT 2
+#define GSK_HST_RX_DROP_SENT   1
+#define GSK_HST_RX_DROP_ABORT  2
 #define GSK_HST_RX_DROP_RAW    3
 #define GSK_HST_TX_RECORDS     4
 #define GSK_HST_TX_BAD_TYPE    5
@@ -391,6 +391,7 @@
 #define GSK_REC_TRIG_COMPACT    5u
 #define GSK_REC_ABORT           6u
 #define GSK_REC_SESSION_EVENT   7u
+#define GSK_REC_UNACKED         8u
 
 /* fixed record lengths, bytes after the header word */
 #define GSK_REC_TRIG_FULL_LEN     32u
