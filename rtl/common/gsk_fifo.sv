@@ -36,8 +36,9 @@ module gsk_fifo #(
     return (ptr == LAST_PTR) ? '0 : ptr + 1'b1;
   endfunction
 
-  // a full fifo refuses a push even in a cycle that pops
-  assign o_ready = !full_r;
+  // A full fifo refuses a push even in a cycle that pops. Ready is gated by
+  // the reset input itself, so nothing is taken while the fifo is in reset.
+  assign o_ready = i_rst_n && !full_r;
   assign o_valid = nonempty_r;
   assign o_count = count_r;
 
@@ -84,7 +85,7 @@ module gsk_fifo #(
 
 `ifndef SYNTHESIS
   ready_only_when_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready == (count_r < FULL_COUNT));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready == (i_rst_n && count_r < FULL_COUNT));
 
   valid_when_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (count_r != '0));

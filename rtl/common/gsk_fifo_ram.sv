@@ -52,8 +52,9 @@ module gsk_fifo_ram #(
     return (ptr == LAST_PTR) ? '0 : ptr + 1'b1;
   endfunction
 
-  // handshakes, a full fifo refuses a push even in a cycle that pops
-  assign o_ready = !full_r;
+  // A full fifo refuses a push even in a cycle that pops. Ready is gated by
+  // the reset input itself, so nothing is taken while the fifo is in reset.
+  assign o_ready = i_rst_n && !full_r;
   assign o_valid = slot_count_r != '0;
   assign o_data = slot_data_r[0];
   assign o_count = count_r;
@@ -129,7 +130,7 @@ module gsk_fifo_ram #(
 
 `ifndef SYNTHESIS
   ready_only_when_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready == (count_r < FULL_COUNT));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready == (i_rst_n && count_r < FULL_COUNT));
 
   valid_when_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (count_r != '0));

@@ -191,8 +191,8 @@ module gsk_host_if_rx
   // A sent report and an abort report meet on one fifo port, so the abort
   // report waits a cycle, which keeps the two in the order they were made.
   assign sent_push = sent_take && i_sent_rpt_en;
-  assign o_abort_rpt_ready = !sent_push;
-  assign abort_accept = i_abort_rpt_valid && !sent_push;
+  assign o_abort_rpt_ready = i_rst_n && !sent_push;
+  assign abort_accept = i_abort_rpt_valid && o_abort_rpt_ready;
   assign report_want = sent_push || abort_accept;
   assign report_push = report_want && report_room;
   assign latency = trig.ts_order[31:0] - trig.ts_arrival[31:0];

@@ -666,6 +666,8 @@ module tb_gsk_host_if;
   endtask
 
   // reset, with a read and a write in the first cycle after it
+  trig_rpt_t sweep_report;
+
   task automatic reset_and_first_access();
     #1 rst_n = 1'b0;
     ns_check_on = 0;
@@ -675,6 +677,9 @@ module tb_gsk_host_if;
       @(posedge clk);
       check(!awready && !wready && !arready && !bvalid && !rvalid, "slave quiet in reset");
       check(!hrx_tvalid && !htx_tready && !irq, "streams quiet in reset");
+      check(
+          !trig_rpt_ready && !abort_rpt_ready && sess_evt_ready == '0 && !pay_ready && !hoff_ready,
+          "record inputs not ready in reset");
     end
     #1 rst_n = 1'b1;
     arvalid = 1'b1;
@@ -687,6 +692,7 @@ module tb_gsk_host_if;
     @(posedge clk);
     check(arready && awready && wready, "addresses taken in cycle 0");
     check(ns_time == '0 && cycle_out == '0, "counters zero in cycle 0");
+    check(!hrx_tvalid && !htx_tready, "host streams not ready in cycle 0");
     #1 arvalid = 1'b0;
     awvalid = 1'b0;
     wvalid = 1'b0;
@@ -713,6 +719,13 @@ module tb_gsk_host_if;
     end
     check(cfg.ip_ttl == 8'h21, "plain write in cycle 0 takes effect");
     write_ok('h020, 32'h40);
+    read_expect(counter_base[HOST_BLOCK] + 4 * HST_RX_RECORDS, 32'h0, "counter read in the sweep");
+
+    // a record offered during the sweep waits for INIT_DONE
+    sweep_report = random_report(0);
+    send_report(sweep_report);
+    repeat (10) @(posedge clk);
+    check(!hrx_tvalid, "no record on the host stream before INIT_DONE");
   endtask
 
   task automatic finish_init();
@@ -723,7 +736,12 @@ module tb_gsk_host_if;
     check(resp == SLVERR, "template command before INIT_DONE answers SLVERR");
     check(!htx_tready, "host transmit not ready before INIT_DONE");
     while (int'(cycle_out) < INIT_CYCLES) @(posedge clk);
+    check(!hrx_tvalid, "no record on the host stream before INIT_DONE");
     #1 init_done = 1'b1;
+    wait_rx_records(1);
+    check(same_record(rx_seen[0], full_report(sweep_report)),
+          "record of the sweep after INIT_DONE");
+    rx_seen.delete();
     repeat (5) @(posedge clk);
     read_expect('h014, 32'h0000_0005, "STATUS after init");
     read_expect('h018, 32'h0000_0001, "IRQ_STATUS.INIT_DONE after init");
