@@ -1156,6 +1156,32 @@ module tb_gsk_host_if;
     join
     repeat (40) @(posedge clk);
 
+    // NS_LO then NS_HI across the rollover of the low word: the pair is one
+    // value of the counter, the high word of the moment NS_LO was read
+    loaded = 64'h0000_0007_FFFF_FFE0;
+    write_ok('h030, loaded[31:0]);
+    fork
+      axi_write('h034, loaded[63:32], 4'hf, resp);
+      begin
+        @(posedge clk iff bvalid);
+        ns_check_on = 0;
+        @(posedge clk);
+        check(ns_time == loaded, "counter loaded below the rollover of the low word");
+        #1 ns_model = {loaded, 28'd0} + 92'(ns_inc_model);
+        ns_check_on = 1;
+      end
+    join
+    for (int pair = 0; pair < 12; pair++) begin
+      axi_read('h030, low, resp);
+      axi_read('h034, high, high_resp);
+      check(resp == OKAY && high_resp == OKAY, "NS_LO and NS_HI answer OKAY");
+      check(
+          high == (low >= 32'hFFFF_FFE0 ? 32'h7 : 32'h8) && (low >= 32'hFFFF_FFE0 || low < 32'h100),
+          $sformatf("NS_HI %08h with NS_LO %08h across the rollover", high, low));
+    end
+    check(ns_time[63:32] == 32'h8, "low word rolled over into the high word");
+    repeat (10) @(posedge clk);
+
     // the fraction is unknown once the default increment is back, so the
     // cycle check rests until the next reset
     ns_check_on = 0;
