@@ -1198,7 +1198,22 @@ module tb_gsk_host_if;
   task automatic test_counters();
     logic [31:0] value;
     stat_random_on = 1;
-    repeat (urand(300, 600)) @(posedge clk);
+    repeat (urand(100, 300)) @(posedge clk);
+
+    // a read under pulses counts every pulse before it and none after it
+    repeat (40) begin
+      int block = urand(0, HOST_BLOCK - 1);
+      int index = urand(0, counter_size[block] - 1);
+      int floor_count = stat_expected[block][index];
+      read_counter(block, index, value);
+      check(int'(value) >= floor_count && int'(value) <= stat_expected[block][index], $sformatf(
+            "counter 0x%03h reads %0d under pulses, between %0d and %0d",
+            counter_base[block] + 4 * index,
+            value,
+            floor_count,
+            stat_expected[block][index]
+            ));
+    end
     #1 stat_random_on = 0;
     repeat (4) @(posedge clk);
     for (int b = 0; b < HOST_BLOCK; b++) begin
