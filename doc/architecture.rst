@@ -350,10 +350,13 @@ builder answers. The builder's own addresses are the AXI4-Lite addresses
 every unit with session fields applies in the same cycle. Session readback
 asks TCP transmit for the session's send state and adds ``rcv_nxt``.
 
-The host receive stream is fed by one priority FIFO for full trigger reports
-and session events and by FIFOs for raw feed frames, raw port frames, session
-payload and the other reports. The priority FIFO wins whenever it holds a
+The host receive stream is fed by one priority FIFO for reports of unsent
+triggers and session events and by FIFOs for raw feed frames, raw port
+frames, session payload, the other reports and the unacknowledged data that
+the retransmit manager hands back. The priority FIFO wins whenever it holds a
 complete record, and the rest are served round robin a record at a time. The
+statistics counters are kept in a RAM bank with their pending pulses in
+flops (``doc/host_if.rst``). The
 host transmit stream is parsed into records that are staged whole, raw frames
 per port for the MAC's raw class and payload segments in slots that the
 scheduler queues on their session.

@@ -23,6 +23,7 @@ the block, and the unit interfaces give the signals between them.
    tcp_tx
    retx
    tcp_rx
+   host_if
    synthesis
    mutants
    models

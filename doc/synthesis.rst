@@ -117,7 +117,13 @@ feed receive, TCP receive, TCP transmit and scheduler gave these worst
 slacks for the units alone: feed receive +751, order builder +700, TCP
 receive +725, TCP transmit +572 and trigger scheduler +136. The other units
 are as first synthesized: dedup front +139, exact table +1,225, retransmit
-manager +189, MAC transmit +256, host interface +168.
+manager +189, MAC transmit +256.
+
+The host interface gave +168 as first synthesized, on the path from the
+trigger report input into the report FIFO. With trigger reports registered
+at its input and the counters in a RAM bank, ``make synth-host_if`` gives
++544 against a target of at least +320, with 78,088 cells and 70
+``fakeregfile_128x64`` macros (``doc/host_if.rst``).
 
 In ``gsk_retx`` the data RAM of each order port (``u_data_ram``, 4,096 x
 256 bits) is written but never read, so synthesis removes its 32

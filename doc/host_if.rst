@@ -1,0 +1,189 @@
+Host interface
+==============
+
+The host interface ``gsk_host_if`` owns the AXI4-Lite registers, the
+statistics counters, the nanosecond counter and the two host streams. It is
+built from the modules below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Function
+   * - ``gsk_host_if_axil``
+     - AXI4-Lite slave, one write and one read in service, requests passed on
+       in the order they complete
+   * - ``gsk_host_if_regs``
+     - register file, session commands, template window, session readback,
+       interrupts
+   * - ``gsk_host_if_stats``
+     - statistics counters of every unit
+   * - ``gsk_host_if_time``
+     - cycle counter and nanosecond counter
+   * - ``gsk_host_if_rx``
+     - host receive stream: record sources, priority FIFO and framer
+   * - ``gsk_host_if_rx_fixed``
+     - FIFO of fixed-length records (reports and session events)
+   * - ``gsk_host_if_rx_raw``
+     - raw frame store of one feed or port
+   * - ``gsk_host_if_rx_pay``
+     - store of records with a sequence word and payload bytes, used for
+       session payload and for unacknowledged data
+   * - ``gsk_host_if_tx``, ``gsk_host_if_tx_raw``
+     - host transmit stream, staging of raw frames and session segments
+
+Host receive stream
+-------------------
+
+Every record source has its own store, and a record is whole in its store
+before the framer starts it. The framer sends the priority FIFO first
+whenever it holds a record and serves the other sources round robin, one
+record at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 22 30
+
+   * - Source
+     - Store
+     - Depth
+     - When the store is full
+   * - unsent trigger reports, session events
+     - priority FIFO
+     - 8 records
+     - held back at the source
+   * - feed A and B raw, port 0 and 1 raw
+     - raw store each
+     - 512 words, 32 frames
+     - frame dropped, ``HST_RX_DROP_RAW``
+   * - session payload
+     - payload store
+     - 1,024 words, 8 records
+     - never full, TCP receive checks ``o_pay_space`` first
+   * - sent and abort reports
+     - report FIFO
+     - 8 records
+     - report dropped, ``HST_RX_DROP_SENT`` or ``HST_RX_DROP_ABORT``
+   * - unacknowledged data
+     - unacked store
+     - 512 words, 8 records
+     - held back at the retransmit manager
+
+Trigger reports enter through a two-entry FIFO, so ``o_trig_rpt_ready`` is a
+register and the report fields reach the record FIFOs from flops. Only
+reports of unsent triggers take part in the priority arbitration, together
+with the ``NUM_SEV_SOURCES`` session event sources. A report of a sent order
+is taken from the input FIFO in the cycle it reaches the head. It goes to the
+report FIFO when sent reports are enabled and there is room, and is dropped
+and counted otherwise, so a full priority FIFO never holds back the
+scheduler's reports of sent orders. A sent report and an abort report that
+meet take the report FIFO in that order, and the abort report waits one
+cycle.
+
+The unacked store holds the largest segment (1,460 bytes, 365 words), so a
+segment can always complete once the store has drained, and a stalled
+handoff cannot dead-lock the framer.
+
+Statistics counters
+-------------------
+
+The 142 counters of the register map (4,544 bits) are kept in a RAM bank of
+256 words of 32 bits behind ``gsk_ram_1r1w``. Pulses from every unit can
+arrive in the same cycle, so each counter has a 9-bit pending count in flops
+that every pulse increments in parallel. These pending counts and one bit
+per counter that records whether its RAM word has been written since reset
+are the only flops of the bank, because they are the only state updated in
+parallel.
+
+A read-modify-write pipeline flushes one counter a cycle. In stage 0 it reads
+the RAM word and takes the pending count, which restarts from the pulse of
+that cycle. In stage 1 it adds the two and writes the sum back. A sweep visits
+every counter once in 142 cycles, and a host read takes the place of the
+sweep for one cycle and flushes the counter it reads, so the value returned
+includes every pulse up to the cycle of the read. Host reads come at most
+every other cycle, so no counter waits more than 284 cycles between
+flushes, which nine bits cover. A flush of the counter flushed in the cycle
+before takes the previous sum, because the RAM returns the old word for a
+read of the word being written. A word that has not been written since reset
+reads as zero, which clears the bank without a sweep, so counters read zero
+from the first cycle after reset.
+
+A counter read takes two cycles more than a read of a plain register.
+
+Reset and initialization
+------------------------
+
+Every ready output of the host interface is low while ``i_rst_n`` is low. The
+AXI4-Lite ready outputs and the ready of every FIFO are gated by
+``i_rst_n`` itself, so an address or a record can be taken in the first
+cycle after reset and none is taken during it. Plain registers and counters
+can be read and written from that cycle. Session and template commands
+answer SLVERR until ``INIT_DONE``, ``o_htx_tready`` stays low and the framer
+starts no record, so records offered during the sweep wait in their stores.
+
+Nanosecond counter
+------------------
+
+The counter is kept as a 32-bit low part (4 integer and 28 fraction bits)
+and a 60-bit high part. The high part only selects between itself and its
+increment on the carry of the low part, so no carry crosses the whole width
+in one cycle. A load from ``NS_HI`` takes effect in the cycle after the write
+response, with the fraction cleared.
+
+Verification
+------------
+
+The unit testbench ``dv/unit/host_if/tb_gsk_host_if.sv`` drives every input
+of the unit and checks it against its own models of the register map, the
+counters and the records. It covers the reset values and access types of
+every register, refused writes, session commands, templates, readback, the
+nanosecond counter across a load and the rollover of its low word,
+counters under random pulses, interrupts, every record type of the host
+receive stream under random backpressure, a stopped host, the host transmit
+stream and a reset in traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Test
+     - Result
+     - Setting
+   * - ``host_if_unit``
+     - pass
+     - seed 1
+   * - ``host_if_unit_seed2``
+     - pass
+     - seed 2
+   * - ``host_if_unit_vl``
+     - pass
+     - seed 3, Verilator
+   * - ``host_if_unit_macros``
+     - pass
+     - seed 4, macro models (``GSK_MACROS``)
+
+The results are those of ``make test``.
+
+Synthesis
+---------
+
+``make synth-host_if`` synthesizes the unit alone at the slow corner. The
+figures are taken before placement. The worst paths run from
+``i_hrx_tready`` into the raw stores' FIFO counts (+544) and through the
+carry of the nanosecond counter's high part (+549).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Cells
+     - Area (um2)
+     - Macros
+     - Worst slack (ps)
+     - Target (ps)
+   * - 78,088
+     - 30,408
+     - 70
+     - +544
+     - at least +320
