@@ -115,13 +115,13 @@ Weaknesses
        draining reports for good overflows the dedup front's four-deep
        overload queue, which an assertion flags.
    * - Flop arrays over 4,096 bits
-     - The dedup entry status (5,440 bits), the TCP receive session table
-       (about 4,200 bits) and the host counters (4,640 bits) are flops,
-       because every bit is read or stepped in parallel.
+     - The dedup entry status (5,440 bits) and the TCP receive session table
+       (about 4,200 bits) are flops, because every bit is read or stepped in
+       parallel.
    * - Out-of-range reads
-     - Elaboration warns that indexed reads in feed receive, MAC transmit,
-       the scheduler and the host interface can pass the end of arrays that
-       are not a power of two deep. The indices stay in range in every test.
+     - Elaboration warns that indexed reads in feed receive, MAC transmit
+       and the scheduler can pass the end of arrays that are not a power of
+       two deep. The indices stay in range in every test.
    * - Macro timing
      - The platform gives macro timing at the typical corner only, so macro
        paths in the slow-corner synthesis are timed typical.
