@@ -121,6 +121,9 @@ module tb_gsk_fifo;
       forever begin
         @(posedge clk);
         if (!rst_n) begin
+          if (in_ready) begin
+            $fatal(1, "case %0d: ready while in reset", case_index);
+          end
           model.delete();
           after_reset = 1'b1;
           in_valid  <= 1'b1;
