@@ -119,9 +119,10 @@ Weaknesses
        (about 4,200 bits) are flops, because every bit is read or stepped in
        parallel.
    * - Out-of-range reads
-     - Elaboration warns that indexed reads in feed receive, MAC transmit
-       and the scheduler can pass the end of arrays that are not a power of
-       two deep. The indices stay in range in every test.
+     - Elaboration warns that indexed reads in feed receive, the dedup
+       front's Bloom filter, MAC transmit and the scheduler can pass the end
+       of arrays that are not a power of two deep. The indices stay in range
+       in every test.
    * - Macro timing
      - The platform gives macro timing at the typical corner only, so macro
        paths in the slow-corner synthesis are timed typical.
