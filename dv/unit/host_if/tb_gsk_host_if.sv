@@ -1428,6 +1428,16 @@ module tb_gsk_host_if;
     endcase
   endfunction
 
+  // Full reports of sent and unsent triggers of one session share a header
+  // but not a fifo, so the outcome is part of the source.
+  function automatic bit same_source(input record_t a, input record_t b);
+    bit a_sent;
+    bit b_sent;
+    a_sent = a.header[31:28] == 4'd4 && a.body[2][3:0] == 4'd0;
+    b_sent = b.header[31:28] == 4'd4 && b.body[2][3:0] == 4'd0;
+    return a.header[31:16] == b.header[31:16] && a_sent == b_sent;
+  endfunction
+
   // every record seen is the head of its own source's expected list
   task automatic match_records(ref record_t expected[$], output int dropped);
     dropped = 0;
@@ -1442,7 +1452,7 @@ module tb_gsk_host_if;
       check(found >= 0, $sformatf("record %08h was expected", rx_seen[i].header));
       // records of one source leave in order, so earlier ones of that source were dropped
       for (int e = found - 1; e >= 0; e--) begin
-        if (expected[e].header[31:16] == rx_seen[i].header[31:16]) begin
+        if (same_source(expected[e], rx_seen[i])) begin
           check(droppable(expected[e]), $sformatf("record %08h dropped", expected[e].header));
           expected.delete(e);
           dropped++;
