@@ -15,6 +15,13 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``xfail: retx_unit_macros``
+     - The retransmit manager's testbench reads the data RAM and the link
+       RAM through the hierarchical path of the flop array
+       (``g_flops.mem``), which does not exist when the wrappers map to
+       macros, so the testbench does not elaborate with ``GSK_MACROS``.
+   * - ``xfail: retx_withheld_macros``
+     - Same cause as ``retx_unit_macros``.
    * - ``xfail: tc_withheld_ack``
      - The retransmit counter ``BST_CAP_HIT`` stays at zero while a session
        waits at its block cap. The scheduler enforces the cap from the
@@ -94,18 +101,12 @@ Weaknesses
    * - Area
      - Weakness
    * - Flop arrays over 4,096 bits
-     - The match fields of the TCP receive session table (4,224 bits) and
-       the host counters (4,640 bits) are flops, because every bit is read
-       or stepped in parallel.
+     - The match fields of the TCP receive session table (4,224 bits) are
+       flops, because every bit is compared in parallel.
    * - Out-of-range reads
-     - Elaboration of ``gsk_toe`` warns that indexed reads in the scheduler,
-       the host interface and the three-deep prefetch FIFO (``gsk_fifo``)
-       can pass the end of arrays that are not a
-       power of two deep. The indices stay in range in every test.
-   * - Macro models
-     - The wrappers' simulation models hold read data between reads. The
-       platform's models give X while disabled, so the wrappers rely on a
-       property the real macros may not have.
+     - Elaboration of ``gsk_toe`` warns that indexed reads in the scheduler
+       can pass the end of arrays that are not a power of two deep. The
+       indices stay in range in every test.
    * - Macro timing
      - The platform gives macro timing at the typical corner only, so macro
        paths in the slow-corner synthesis are timed typical.
@@ -129,9 +130,6 @@ Weaknesses
        aborts, while the specification gives sixty-fourths of a token per
        visit and no refund. The slowest throttle that can be programmed is
        therefore about 4.9 million orders a second.
-   * - DWRR quantum
-     - A quantum of 0 is not refused, and a backlogged class with quantum 0 is
-       never granted.
    * - Template in use
      - A template counts as in use from the grant of an order to its last
        payload read, and while the scheduler holds it (``i_tpl_held``). The

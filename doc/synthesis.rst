@@ -113,10 +113,17 @@ in-flight count (+128, 41 cells). The margin is small, so placement may still
 open these paths, and the layout run has not been made.
 
 The unit runs by ``make synth-UNIT`` after the pipelining of the builder,
-TCP receive, TCP transmit and scheduler gave these worst slacks for the
-units alone: order builder +700, TCP receive +725, TCP transmit +572 and
-trigger scheduler +136. The retransmit manager (+189), MAC transmit (+256)
-and host interface (+168) are as first synthesized.
+feed receive, TCP receive, TCP transmit and scheduler gave these worst
+slacks for the units alone: feed receive +751, order builder +700, TCP
+receive +725, TCP transmit +572 and trigger scheduler +136. The other units
+are as first synthesized: dedup front +139, exact table +1,225, retransmit
+manager +189, MAC transmit +256.
+
+The host interface gave +168 as first synthesized, on the path from the
+trigger report input into the report FIFO. With trigger reports registered
+at its input and the counters in a RAM bank, ``make synth-host_if`` gives
++544 against a target of at least +320, with 78,088 cells and 70
+``fakeregfile_128x64`` macros (``doc/host_if.rst``).
 
 Feed receive, the dedup front and the exact table must each keep at least
 +320 ps before placement. Their current figures are these.

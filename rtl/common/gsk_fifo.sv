@@ -36,11 +36,22 @@ module gsk_fifo #(
     return (ptr == LAST_PTR) ? '0 : ptr + 1'b1;
   endfunction
 
-  // a full fifo refuses a push even in a cycle that pops
-  assign o_ready = !full_r;
+  // A full fifo refuses a push even in a cycle that pops. Ready is gated by
+  // the reset input itself, so nothing is taken while the fifo is in reset.
+  assign o_ready = i_rst_n && !full_r;
   assign o_valid = nonempty_r;
-  assign o_data = mem[rd_ptr_r];
   assign o_count = count_r;
+
+  // a mux over the entries, so no read passes the end of a depth that is not
+  // a power of two
+  always_comb begin
+    o_data = mem[0];
+    for (int entry = 1; entry < DEPTH; entry++) begin
+      if (rd_ptr_r == PTR_W'(entry)) begin
+        o_data = mem[entry];
+      end
+    end
+  end
 
   assign push = i_valid && o_ready;
   assign pop = o_valid && i_ready;
@@ -74,7 +85,7 @@ module gsk_fifo #(
 
 `ifndef SYNTHESIS
   ready_only_when_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready == (count_r < FULL_COUNT));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready == (i_rst_n && count_r < FULL_COUNT));
 
   valid_when_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (count_r != '0));

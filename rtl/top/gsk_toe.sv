@@ -149,10 +149,6 @@ module gsk_toe
   sess_t                                               halt;
   logic                                                release_valid;
   sess_t                                               release_session;
-  logic                                                tcp_tx_evt_valid;
-  logic                                                tcp_tx_evt_ready;
-  sess_evt_t                                           tcp_tx_evt;
-  logic                                                unused_tcp_tx_evt;
 
   // host receive sources
   logic           [    NUM_PORTS-1:0]                  port_raw_valid;
@@ -163,18 +159,9 @@ module gsk_toe
   beat_t                                               pay;
   logic                                                pay_first;
   pay_desc_t                                           pay_desc;
-  logic           [              1:0]                  sess_evt_valid;
-  logic           [              1:0]                  sess_evt_ready;
-  sess_evt_t      [              1:0]                  sess_evt;
 
   // timers, halts and the drain of closing sessions
   logic           [ NUM_SESSIONS-1:0]                  wnd_blocked;
-  // verilator lint_off UNUSEDSIGNAL
-  // no reader until the host interface takes the handoff
-  logic                                                hoff_valid;
-  hoff_beat_t                                          hoff;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                                                hoff_ready;
 
   // per port transmit
   logic           [    NUM_PORTS-1:0]                  tx_req_valid;
@@ -217,6 +204,21 @@ module gsk_toe
   logic           [    NUM_PORTS-1:0][  TST_COUNT-1:0] mac_stat;
 
   assign init_done = dedup_init_done & exact_init_done & retx_init_done;
+
+  // session events and the handoff of unacknowledged data
+  logic       [NUM_SEV_SOURCES-1:0] sess_evt_valid;
+  logic       [NUM_SEV_SOURCES-1:0] sess_evt_ready;
+  sess_evt_t  [NUM_SEV_SOURCES-1:0] sess_evt;
+  logic                             tcp_tx_evt_valid;
+  sess_evt_t                        tcp_tx_evt;
+  logic                             tcp_tx_evt_ready;
+  logic                             hoff_valid;
+  logic                             hoff_ready;
+  hoff_beat_t                       hoff;
+
+  assign sess_evt_valid[SEV_SRC_TCP_TX] = tcp_tx_evt_valid;
+  assign sess_evt[SEV_SRC_TCP_TX] = tcp_tx_evt;
+  assign tcp_tx_evt_ready = sess_evt_ready[SEV_SRC_TCP_TX];
 
   // triggers are off while ctrl enable is clear, so no group matches
   group_t [NUM_GROUPS-1:0] feed_groups;
@@ -453,11 +455,9 @@ module gsk_toe
       .o_stat           (tcp_tx_stat)
   );
 
-  // no reader yet for window-back events, no driver yet for the blocked window or the host side of the handoff
-  assign tcp_tx_evt_ready = 1'b1;
-  assign unused_tcp_tx_evt = ^{tcp_tx_evt_valid, tcp_tx_evt};
+
+  // the scheduler does not report blocked windows yet
   assign wnd_blocked = '0;
-  assign hoff_ready  = 1'b0;
 
   // retransmit manager
   gsk_retx u_retx (
@@ -653,6 +653,9 @@ module gsk_toe
       .i_sess_evt_valid (sess_evt_valid),
       .o_sess_evt_ready (sess_evt_ready),
       .i_sess_evt       (sess_evt),
+      .i_hoff_valid     (hoff_valid),
+      .o_hoff_ready     (hoff_ready),
+      .i_hoff           (hoff),
       .o_hseg_valid     (hseg_valid),
       .i_hseg_ready     (hseg_ready),
       .o_hseg           (hseg),

@@ -103,9 +103,12 @@ module tb_gsk_host_if;
   logic abort_rpt_valid;
   logic abort_rpt_ready;
   abort_rpt_t abort_rpt;
-  logic [1:0] sess_evt_valid;
-  logic [1:0] sess_evt_ready;
-  sess_evt_t [1:0] sess_evt;
+  logic [NUM_SEV_SOURCES-1:0] sess_evt_valid;
+  logic [NUM_SEV_SOURCES-1:0] sess_evt_ready;
+  sess_evt_t [NUM_SEV_SOURCES-1:0] sess_evt;
+  logic hoff_valid;
+  logic hoff_ready;
+  hoff_beat_t hoff;
 
   logic hseg_valid;
   logic hseg_ready;
@@ -203,6 +206,9 @@ module tb_gsk_host_if;
       .i_sess_evt_valid (sess_evt_valid),
       .o_sess_evt_ready (sess_evt_ready),
       .i_sess_evt       (sess_evt),
+      .i_hoff_valid     (hoff_valid),
+      .o_hoff_ready     (hoff_ready),
+      .i_hoff           (hoff),
       .o_hseg_valid     (hseg_valid),
       .i_hseg_ready     (hseg_ready),
       .o_hseg           (hseg),
@@ -325,7 +331,8 @@ module tb_gsk_host_if;
 
   // host stream counters
   localparam int HST_RX_RECORDS = 0;
-  localparam int HST_RX_DROP_REPORT = 2;
+  localparam int HST_RX_DROP_SENT = 1;
+  localparam int HST_RX_DROP_ABORT = 2;
   localparam int HST_RX_DROP_RAW = 3;
   localparam int HST_TX_RECORDS = 4;
   localparam int HST_TX_BAD_TYPE = 5;
@@ -643,6 +650,8 @@ module tb_gsk_host_if;
     abort_rpt = '0;
     sess_evt_valid = '0;
     sess_evt = '0;
+    hoff_valid = 0;
+    hoff = '0;
     hseg_ready = 0;
     hseg_free_valid = 0;
     hseg_free = '0;
@@ -657,6 +666,8 @@ module tb_gsk_host_if;
   endtask
 
   // reset, with a read and a write in the first cycle after it
+  trig_rpt_t sweep_report;
+
   task automatic reset_and_first_access();
     #1 rst_n = 1'b0;
     ns_check_on = 0;
@@ -666,6 +677,9 @@ module tb_gsk_host_if;
       @(posedge clk);
       check(!awready && !wready && !arready && !bvalid && !rvalid, "slave quiet in reset");
       check(!hrx_tvalid && !htx_tready && !irq, "streams quiet in reset");
+      check(
+          !trig_rpt_ready && !abort_rpt_ready && sess_evt_ready == '0 && !pay_ready && !hoff_ready,
+          "record inputs not ready in reset");
     end
     #1 rst_n = 1'b1;
     arvalid = 1'b1;
@@ -678,6 +692,7 @@ module tb_gsk_host_if;
     @(posedge clk);
     check(arready && awready && wready, "addresses taken in cycle 0");
     check(ns_time == '0 && cycle_out == '0, "counters zero in cycle 0");
+    check(!hrx_tvalid && !htx_tready, "host streams not ready in cycle 0");
     #1 arvalid = 1'b0;
     awvalid = 1'b0;
     wvalid = 1'b0;
@@ -704,6 +719,13 @@ module tb_gsk_host_if;
     end
     check(cfg.ip_ttl == 8'h21, "plain write in cycle 0 takes effect");
     write_ok('h020, 32'h40);
+    read_expect(counter_base[HOST_BLOCK] + 4 * HST_RX_RECORDS, 32'h0, "counter read in the sweep");
+
+    // a record offered during the sweep waits for INIT_DONE
+    sweep_report = random_report(0);
+    send_report(sweep_report);
+    repeat (10) @(posedge clk);
+    check(!hrx_tvalid, "no record on the host stream before INIT_DONE");
   endtask
 
   task automatic finish_init();
@@ -714,7 +736,12 @@ module tb_gsk_host_if;
     check(resp == SLVERR, "template command before INIT_DONE answers SLVERR");
     check(!htx_tready, "host transmit not ready before INIT_DONE");
     while (int'(cycle_out) < INIT_CYCLES) @(posedge clk);
+    check(!hrx_tvalid, "no record on the host stream before INIT_DONE");
     #1 init_done = 1'b1;
+    wait_rx_records(1);
+    check(same_record(rx_seen[0], full_report(sweep_report)),
+          "record of the sweep after INIT_DONE");
+    rx_seen.delete();
     repeat (5) @(posedge clk);
     read_expect('h014, 32'h0000_0005, "STATUS after init");
     read_expect('h018, 32'h0000_0001, "IRQ_STATUS.INIT_DONE after init");
@@ -724,6 +751,16 @@ module tb_gsk_host_if;
 
   // ---------------------------------------------------------------------------
   // register map
+
+  // a write that leaves a DWRR quantum at zero is refused
+  function automatic bit quantum_refused(input int addr, input logic [31:0] value);
+    bit quantum;
+    quantum = 1'b0;
+    for (int p = 0; p < 2; p++) begin
+      quantum |= addr == 'h19C + 'h40 * p || addr == 'h1A0 + 'h40 * p;
+    end
+    return quantum && (value[11:0] == '0 || value[27:16] == '0);
+  endfunction
 
   task automatic test_register_map();
     logic [31:0] data;
@@ -738,12 +775,20 @@ module tb_gsk_host_if;
       if (reg_table[i].access == ACC_RO) begin
         check(resp == SLVERR, $sformatf("RO 0x%03h write answers SLVERR", reg_table[i].addr));
         read_expect(reg_table[i].addr, reg_table[i].reset, "RO unchanged");
+      end else if (quantum_refused(reg_table[i].addr, value & reg_table[i].mask)) begin
+        check(resp == SLVERR, $sformatf("quantum 0x%05h of zero answers SLVERR", reg_table[i].addr
+              ));
+        read_expect(reg_table[i].addr, reg_table[i].reset, "refused quantum unchanged");
       end else begin
         check(resp == OKAY, $sformatf("RW 0x%05h write", reg_table[i].addr));
         read_expect(reg_table[i].addr, value & reg_table[i].mask, "RW readback");
         // byte strobes
         axi_write(reg_table[i].addr, ~value, 4'b0101, resp);
         data = ((value & 32'hFF00_FF00) | (~value & 32'h00FF_00FF)) & reg_table[i].mask;
+        if (quantum_refused(reg_table[i].addr, data)) begin
+          check(resp == SLVERR, "quantum of zero by strobes answers SLVERR");
+          data = value & reg_table[i].mask;
+        end
         read_expect(reg_table[i].addr, data, "RW with strobes");
         write_ok(reg_table[i].addr, reg_table[i].reset);
       end
@@ -784,6 +829,35 @@ module tb_gsk_host_if;
     axi_write('h3004, 32'h1, 4'hf, resp);
     check(resp == SLVERR, "readback write answers SLVERR");
     read_expect('h2000, 32'h0, "SESS_CMD reset");
+  endtask
+
+  // a DWRR quantum of zero answers SLVERR and changes nothing
+  task automatic test_quantum_zero();
+    logic [1:0] resp;
+    int address;
+    for (int p = 0; p < 2; p++) begin
+      for (int word = 0; word < 2; word++) begin
+        address = 'h19C + 'h40 * p + 4 * word;
+        write_ok(address, 32'h0321_0654);
+        axi_write(address, 32'h0000_0000, 4'hf, resp);
+        check(resp == SLVERR, "quantum word of zero answers SLVERR");
+        axi_write(address, 32'h0000_0654, 4'hf, resp);
+        check(resp == SLVERR, "high quantum of zero answers SLVERR");
+        axi_write(address, 32'h0321_0000, 4'hf, resp);
+        check(resp == SLVERR, "low quantum of zero answers SLVERR");
+        axi_write(address, 32'h0000_0000, 4'b0011, resp);
+        check(resp == SLVERR, "low quantum cleared by strobes answers SLVERR");
+        axi_write(address, 32'hf000_0000, 4'b1100, resp);
+        check(resp == SLVERR, "high quantum cleared past its mask answers SLVERR");
+        read_expect(address, 32'h0321_0654, "refused quantum left unchanged");
+        check(cfg.quantum[p][2*word] == 12'h654 && cfg.quantum[p][2*word+1] == 12'h321,
+              "refused quantum not exported");
+        axi_write(address, 32'h0000_0001, 4'b0011, resp);
+        check(resp == OKAY, "quantum of one accepted");
+        read_expect(address, 32'h0321_0001, "quantum of one written");
+        write_ok(address, 32'h0600_0600);
+      end
+    end
   endtask
 
   // exported settings follow the registers
@@ -1082,6 +1156,32 @@ module tb_gsk_host_if;
     join
     repeat (40) @(posedge clk);
 
+    // NS_LO then NS_HI across the rollover of the low word: the pair is one
+    // value of the counter, the high word of the moment NS_LO was read
+    loaded = 64'h0000_0007_FFFF_FFE0;
+    write_ok('h030, loaded[31:0]);
+    fork
+      axi_write('h034, loaded[63:32], 4'hf, resp);
+      begin
+        @(posedge clk iff bvalid);
+        ns_check_on = 0;
+        @(posedge clk);
+        check(ns_time == loaded, "counter loaded below the rollover of the low word");
+        #1 ns_model = {loaded, 28'd0} + 92'(ns_inc_model);
+        ns_check_on = 1;
+      end
+    join
+    for (int pair = 0; pair < 12; pair++) begin
+      axi_read('h030, low, resp);
+      axi_read('h034, high, high_resp);
+      check(resp == OKAY && high_resp == OKAY, "NS_LO and NS_HI answer OKAY");
+      check(
+          high == (low >= 32'hFFFF_FFE0 ? 32'h7 : 32'h8) && (low >= 32'hFFFF_FFE0 || low < 32'h100),
+          $sformatf("NS_HI %08h with NS_LO %08h across the rollover", high, low));
+    end
+    check(ns_time[63:32] == 32'h8, "low word rolled over into the high word");
+    repeat (10) @(posedge clk);
+
     // the fraction is unknown once the default increment is back, so the
     // cycle check rests until the next reset
     ns_check_on = 0;
@@ -1098,7 +1198,22 @@ module tb_gsk_host_if;
   task automatic test_counters();
     logic [31:0] value;
     stat_random_on = 1;
-    repeat (urand(300, 600)) @(posedge clk);
+    repeat (urand(100, 300)) @(posedge clk);
+
+    // a read under pulses counts every pulse before it and none after it
+    repeat (40) begin
+      int block = urand(0, HOST_BLOCK - 1);
+      int index = urand(0, counter_size[block] - 1);
+      int floor_count = stat_expected[block][index];
+      read_counter(block, index, value);
+      check(int'(value) >= floor_count && int'(value) <= stat_expected[block][index], $sformatf(
+            "counter 0x%03h reads %0d under pulses, between %0d and %0d",
+            counter_base[block] + 4 * index,
+            value,
+            floor_count,
+            stat_expected[block][index]
+            ));
+    end
     #1 stat_random_on = 0;
     repeat (4) @(posedge clk);
     for (int b = 0; b < HOST_BLOCK; b++) begin
@@ -1313,6 +1428,16 @@ module tb_gsk_host_if;
     endcase
   endfunction
 
+  // Full reports of sent and unsent triggers of one session share a header
+  // but not a fifo, so the outcome is part of the source.
+  function automatic bit same_source(input record_t a, input record_t b);
+    bit a_sent;
+    bit b_sent;
+    a_sent = a.header[31:28] == 4'd4 && a.body[2][3:0] == 4'd0;
+    b_sent = b.header[31:28] == 4'd4 && b.body[2][3:0] == 4'd0;
+    return a.header[31:16] == b.header[31:16] && a_sent == b_sent;
+  endfunction
+
   // every record seen is the head of its own source's expected list
   task automatic match_records(ref record_t expected[$], output int dropped);
     dropped = 0;
@@ -1327,11 +1452,7 @@ module tb_gsk_host_if;
       check(found >= 0, $sformatf("record %08h was expected", rx_seen[i].header));
       // records of one source leave in order, so earlier ones of that source were dropped
       for (int e = found - 1; e >= 0; e--) begin
-        if (expected[e].header[31:16] == rx_seen[i].header[31:16] && droppable(
-                expected[e]
-            ) == droppable(
-                rx_seen[i]
-            )) begin
+        if (same_source(expected[e], rx_seen[i])) begin
           check(droppable(expected[e]), $sformatf("record %08h dropped", expected[e].header));
           expected.delete(e);
           dropped++;
@@ -1348,11 +1469,45 @@ module tb_gsk_host_if;
 
   task automatic read_drops(output int drops);
     logic [31:0] raw;
-    logic [31:0] reports;
+    logic [31:0] sent;
+    logic [31:0] aborts;
     read_counter(HOST_BLOCK, HST_RX_DROP_RAW, raw);
-    read_counter(HOST_BLOCK, HST_RX_DROP_REPORT, reports);
-    drops = int'(raw + reports);
+    read_counter(HOST_BLOCK, HST_RX_DROP_SENT, sent);
+    read_counter(HOST_BLOCK, HST_RX_DROP_ABORT, aborts);
+    drops = int'(raw + sent + aborts);
   endtask
+
+  // unacknowledged payload of one segment, with gaps between beats
+  task automatic send_unacked(input int session, input logic [31:0] seq, input int bytes,
+                              output record_t record);
+    byte data[$];
+    random_frame(data, bytes);
+    record.header = {4'd8, 4'd0, 8'(session), 16'(bytes + 4)};
+    record.body   = {seq};
+    for (int offset = 0; offset < bytes; offset += 4)
+      record.body.push_back(pack_word(data, offset));
+    record.last_keep = keep_of(bytes);
+    for (int offset = 0; offset < bytes; offset += 4) begin
+      #1 hoff_valid = 1'b1;
+      hoff.session = sess_t'(session);
+      hoff.seq = seq;
+      hoff.len = seg_len_t'(bytes);
+      hoff.beat.data = pack_word(data, offset);
+      hoff.beat.last = offset + 4 >= bytes;
+      hoff.beat.keep = hoff.beat.last ? keep_of(bytes) : 4'hf;
+      do @(posedge clk); while (!hoff_ready);
+      #1 hoff_valid = 1'b0;
+      if ($urandom % 4 == 0) @(posedge clk);
+    end
+  endtask
+
+  function automatic record_t event_record(input int session, input sess_evt_kind_e kind);
+    record_t record;
+    record.header = {4'd7, 4'd0, 8'(session), 16'd12};
+    record.body = {32'(kind), 32'h5EC0_0000 + session, 32'hACC0_0000 + session};
+    record.last_keep = 4'hf;
+    return record;
+  endfunction
 
   task automatic test_host_receive();
     byte frame[$];
@@ -1437,12 +1592,21 @@ module tb_gsk_host_if;
           send_abort(abort_report);
         end
         begin
-          record_t event_record;
           send_event(0, 12, SEV_FIN);
-          event_record.header = {4'd7, 4'd0, 8'd12, 16'd12};
-          event_record.body = {32'(SEV_FIN), 32'h5EC0_000C, 32'hACC0_000C};
-          event_record.last_keep = 4'hf;
-          rx_expected.push_back(event_record);
+          rx_expected.push_back(event_record(12, SEV_FIN));
+          send_event(2, 41, SEV_WND_BACK);
+          rx_expected.push_back(event_record(41, SEV_WND_BACK));
+        end
+        begin
+          send_event(1, 20 + round, SEV_RTO_HALT);
+          rx_expected.push_back(event_record(20 + round, SEV_RTO_HALT));
+        end
+        begin
+          record_t unacked_record;
+          send_unacked(urand(0, 63), $urandom, urand(1, 1460), unacked_record);
+          rx_expected.push_back(unacked_record);
+          send_unacked(urand(0, 63), $urandom, urand(1, 7), unacked_record);
+          rx_expected.push_back(unacked_record);
         end
       join
     end
@@ -1545,6 +1709,73 @@ module tb_gsk_host_if;
           ));
     read_expect('h018, 32'h0000_0008, "HRX_DROP set");
     write_ok('h018, 32'hff);
+    rx_seen.delete();
+    rx_expected.delete();
+
+    // host stopped with the priority fifo full: sent reports keep flowing and
+    // drop whole, events and unacknowledged data wait and are never lost
+    begin
+      int events_sent;
+      int unacked_sent;
+      logic [31:0] sent_drops_before;
+      logic [31:0] sent_drops_after;
+      bit events_waited;
+      read_counter(HOST_BLOCK, HST_RX_DROP_SENT, sent_drops_before);
+      #1 rx_stall_percent = 100;
+      events_sent   = 0;
+      unacked_sent  = 0;
+      events_waited = 0;
+      fork
+        begin
+          for (int i = 0; i < 24; i++) begin
+            send_event(i % NUM_SEV_SOURCES, i, SEV_WND_BACK);
+            rx_expected.push_back(event_record(i, SEV_WND_BACK));
+            events_sent++;
+          end
+        end
+        begin
+          for (int i = 0; i < 6; i++) begin
+            record_t unacked_record;
+            send_unacked(i, 32'h1000 * i, 1460, unacked_record);
+            rx_expected.push_back(unacked_record);
+            unacked_sent++;
+          end
+        end
+        begin
+          repeat (100) @(posedge clk);
+          check(events_sent < 24, "events wait while the host is stopped");
+          for (int i = 0; i < 20; i++) begin
+            int waited = 0;
+            report = random_report(1);
+            rx_expected.push_back(full_report(report));
+            #1 trig_rpt_valid = 1'b1;
+            trig_rpt = report;
+            do begin
+              @(posedge clk);
+              waited++;
+              events_waited |= |sess_evt_valid;
+            end while (!trig_rpt_ready && waited < 20);
+            check(trig_rpt_ready, "sent report taken while the priority fifo is full");
+            #1 trig_rpt_valid = 1'b0;
+          end
+          check(events_waited, "events were waiting while sent reports were taken");
+          repeat (200) @(posedge clk);
+          #1 rx_stall_percent = 30;
+        end
+      join
+      repeat (3000) @(posedge clk);
+      check(events_sent == 24 && unacked_sent == 6, "every event and segment accepted");
+      match_records(rx_expected, dropped);
+      read_counter(HOST_BLOCK, HST_RX_DROP_SENT, sent_drops_after);
+      check(dropped > 0 && int'(sent_drops_after - sent_drops_before) == dropped, $sformatf(
+            "sent reports dropped whole and counted, %0d seen and %0d counted",
+            dropped,
+            sent_drops_after - sent_drops_before
+            ));
+      read_expect('h018, 32'h0000_0008 | 32'h0000_0004, "HRX_DROP and SESSION_EVENT set");
+      write_ok('h018, 32'hff);
+    end
+
     read_counter(HOST_BLOCK, HST_RX_RECORDS, value);
     check(value > records_before, "records counted");
     rx_seen.delete();
@@ -1913,6 +2144,8 @@ module tb_gsk_host_if;
     finish_init();
     $display("[%0d] test_cfg_export()", cycle);
     test_cfg_export();
+    $display("[%0d] test_quantum_zero()", cycle);
+    test_quantum_zero();
     $display("[%0d] test_commands()", cycle);
     test_commands();
     $display("[%0d] test_templates()", cycle);
