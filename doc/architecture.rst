@@ -119,7 +119,12 @@ the arrival timestamp and the promised verdict cycle. The fields event is
 raised in the third cycle after the one in which the last patch byte is on
 the pins. The verdict comes no later than
 the promised cycle, including for a frame that never ends, because the
-scheduler's speculation test relies on that bound.
+scheduler's speculation test relies on that bound. The promised cycle is that of the
+word which would carry the terminate of a frame of ``H + max(L, 46) + 4``
+bytes, where ``H`` is the Ethernet header length and ``L`` the IPv4 total
+length, plus the three cycles of the feed receive pipeline. It counts to the
+terminate rather than to the last FCS byte, because only the terminate rules
+out a frame that runs long.
 
 The dedup front accepts one header event a cycle, feed A before feed B when
 both fire together. The header is registered on arrival and its ID is
