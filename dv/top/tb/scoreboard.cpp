@@ -92,6 +92,7 @@ void Scoreboard::block_frame(int port, const ReceivedFrame& frame) {
   if (frame.error_char) {
     aborted++;
     if (!allow_aborts) check_.fail(where + " aborted with no bad copy to cause it");
+    if (check_abort_frames) abort_frame(port, frame);
     return;
   }
   gsk::ParsedFrame parsed = gsk::parse_frame(frame.bytes);
@@ -187,13 +188,89 @@ void Scoreboard::block_frame(int port, const ReceivedFrame& frame) {
 
   // acknowledgments owed
   for (AckDue& due : acks_due) {
-    uint64_t bound = due.pure ? ack_bound : data_ack_bound;
+    uint64_t bound = due.bound ? due.bound : due.pure ? ack_bound : data_ack_bound;
     if (!due.met && due.session == session && frame.start_cycle > due.after &&
         seq_le(due.ack, tcp.ack) && (!due.pure || parsed.packet.payload.empty()) &&
         frame.start_cycle <= due.after + bound) {
       due.met = true;
     }
   }
+}
+
+void Scoreboard::abort_frame(int port, const ReceivedFrame& frame) {
+  std::string where = "port " + std::to_string(port) + " aborted frame" + at_cycle(frame.start_cycle);
+  const Bytes& bytes = frame.bytes;
+  AbortSeen seen;
+  seen.port = port;
+  seen.start_cycle = frame.start_cycle;
+  seen.end_cycle = frame.end_cycle;
+  check_.note_check();
+
+  // error word, complemented FCS, terminate in lane 0
+  if (frame.error_at < 0 || frame.error_at % 4 != 0) {
+    check_.fail(where + ": error word after " + std::to_string(frame.error_at) +
+                " bytes, not on a word boundary");
+    return;
+  }
+  size_t before = static_cast<size_t>(frame.error_at);
+  seen.bytes_before_error = before;
+  if (bytes.size() != before + 4 || frame.terminate_lane != 0) {
+    check_.fail(where + ": " + std::to_string(bytes.size() - before) +
+                " bytes after the error word and a terminate in lane " +
+                std::to_string(frame.terminate_lane) + ", expected 4 and lane 0");
+    return;
+  }
+  uint32_t complement = ~gsk::crc32(bytes.data(), before);
+  bool fcs_ok = true;
+  for (int i = 0; i < 4; i++) fcs_ok &= bytes[before + i] == static_cast<uint8_t>(complement >> (8 * i));
+  check_.expect(fcs_ok, where + ": FCS after the error word is not the complement of the bytes sent");
+
+  // the header, as far as it left, must sit at the session's send point
+  bool vlan = before > 14 && bytes[12] == 0x81 && bytes[13] == 0x00;
+  size_t ip = vlan ? 18 : 14;
+  size_t tcp = ip + 20;
+  auto word = [&](size_t at) {
+    return (static_cast<uint32_t>(bytes[at]) << 24) | (static_cast<uint32_t>(bytes[at + 1]) << 16) |
+           (static_cast<uint32_t>(bytes[at + 2]) << 8) | bytes[at + 3];
+  };
+  if (before >= tcp + 8) {
+    uint32_t source = word(ip + 12);
+    uint32_t destination = word(ip + 16);
+    uint16_t local_port = static_cast<uint16_t>(word(tcp) >> 16);
+    uint16_t remote_port = static_cast<uint16_t>(word(tcp));
+    for (int s = 0; s < gsk::kNumSessions; s++) {
+      const gsk::SessionConfig& config = config_.sessions[s];
+      if (config.installed && config.port == port && source == config_.ports[port].local_ip &&
+          destination == config.remote_ip && local_port == config.local_port &&
+          remote_port == config.remote_port) {
+        seen.session = s;
+      }
+    }
+    if (seen.session < 0) {
+      check_.fail(where + ": header of no installed session");
+    } else {
+      SessionTrack& state = track(seen.session);
+      seen.seq = word(tcp + 4);
+      check_.expect(seen.seq == state.stream_end,
+                    where + " session " + std::to_string(seen.session) + ": sequence " +
+                        std::to_string(seen.seq) + ", send point " + std::to_string(state.stream_end));
+
+      // an acknowledgment that only left in the aborted header is still owed
+      if (before >= tcp + 12) {
+        uint32_t ack = word(tcp + 8);
+        if (seq_lt(state.last_ack, ack)) {
+          AckDue due;
+          due.session = seen.session;
+          due.ack = ack;
+          due.after = frame.end_cycle;
+          due.bound = ack_bound;
+          due.reason = "ACK that left only in an aborted frame";
+          acks_due.push_back(due);
+        }
+      }
+    }
+  }
+  aborts_seen.push_back(seen);
 }
 
 void Scoreboard::peer_frame(int port, const ScheduledFrame& frame) {
@@ -301,7 +378,8 @@ void Scoreboard::finish() {
     check_.expect(due.met, "session " + std::to_string(due.session) + ": " +
                                due.reason + " up to " + std::to_string(due.ack) +
                                " not seen within " +
-                               std::to_string(due.pure ? ack_bound : data_ack_bound) +
+                               std::to_string(due.bound ? due.bound
+                                                        : due.pure ? ack_bound : data_ack_bound) +
                                " cycles of cycle " + std::to_string(due.after));
   }
 }

@@ -27,6 +27,18 @@ struct AckDue {
   bool pure = false;
   bool met = false;
   std::string reason;
+  // cycles allowed, zero for the default of its kind
+  uint64_t bound = 0;
+};
+
+// a frame the block aborted on the wire
+struct AbortSeen {
+  int port = 0;
+  int session = -1;
+  uint32_t seq = 0;
+  uint64_t start_cycle = 0;
+  uint64_t end_cycle = 0;
+  size_t bytes_before_error = 0;
 };
 
 struct SentOrder {
@@ -72,6 +84,9 @@ class Scoreboard {
   // peer sends it again
   uint64_t data_ack_bound = 20000;
   bool allow_aborts = false;
+  // check the shape, FCS and sequence of every aborted frame
+  bool check_abort_frames = false;
+  std::vector<AbortSeen> aborts_seen;
 
   uint64_t orders_compared = 0;
   uint64_t frames_compared = 0;
@@ -96,6 +111,7 @@ class Scoreboard {
   SessionTrack& track(int session);
   void block_frame(int port, const ReceivedFrame& frame);
   void peer_frame(int port, const ScheduledFrame& frame);
+  void abort_frame(int port, const ReceivedFrame& frame);
   bool compare(const gsk::Bytes& expected, const gsk::Bytes& observed,
                const std::string& what);
 

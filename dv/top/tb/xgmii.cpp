@@ -201,6 +201,7 @@ void XgmiiSink::sample(uint64_t cycle, uint32_t data, uint8_t control) {
           if (!current_.error_char && (control != 0xF || data != 0xFEFEFEFEu)) {
             protocol(cycle, "error characters not a whole word");
           }
+          if (!current_.error_char) current_.error_at = static_cast<int>(current_.bytes.size());
           current_.error_char = true;
           continue;
         }
@@ -215,6 +216,7 @@ void XgmiiSink::sample(uint64_t cycle, uint32_t data, uint8_t control) {
           }
         }
         current_.end_cycle = cycle;
+        current_.terminate_lane = lane;
         gap_bytes_ = 4 - lane;
         terminate_lane_ = lane;
         if (!current_.error_char && current_.bytes.size() < gsk::kMinFrameBytes) {

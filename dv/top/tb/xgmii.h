@@ -85,6 +85,9 @@ struct ReceivedFrame {
   Bytes bytes;
   bool error_char = false;
   std::string protocol_error;
+  // frame byte index of the first error character, and the terminate's lane
+  int error_at = -1;
+  int terminate_lane = -1;
 };
 
 // decodes one transmit lane stream of the block into frames
