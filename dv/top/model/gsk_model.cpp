@@ -217,7 +217,26 @@ void DedupModel::resolve() {
   std::vector<CloseCall> close_calls;
   std::vector<Entry> entries;
   std::map<uint64_t, int> open;
-  std::set<uint64_t> recorded;
+  std::map<uint64_t, uint64_t> recorded;
+
+  // an ID leaves the window at the second close after its commit
+  auto closes_between = [&](uint64_t after, uint64_t until) {
+    size_t count = 0;
+    for (uint64_t close : closes) count += close > after && close <= until;
+    return count;
+  };
+  auto expired = [&](uint64_t id, uint64_t when) {
+    auto found = recorded.find(id);
+    if (found == recorded.end() || closes.empty()) return false;
+    uint64_t verdict = found->second;
+    bool surely = closes_between(verdict + close_margin, when > close_margin ? when - close_margin : 0) >= 2;
+    bool maybe = closes_between(verdict, when + close_margin) >= 2;
+    if (surely != maybe) {
+      stimulus_errors_.push_back("copy of id " + std::to_string(id) + " at cycle " +
+                                 std::to_string(when) + " too near the end of its dedup window");
+    }
+    return surely;
+  };
 
   for (int index : order) {
     const FeedCopy& copy = copies_[index];
@@ -227,6 +246,10 @@ void DedupModel::resolve() {
     uint64_t when = copy.header_cycle;
     uint64_t known = std::max(when, copy.verdict_cycle ? copy.verdict_cycle : copy.end_cycle);
 
+    if (expired(id, when)) {
+      recorded.erase(id);
+      open.erase(id);
+    }
     if (recorded.count(id)) {
       result.fate = CopyFate::kDuplicate;
       continue;
@@ -253,7 +276,7 @@ void DedupModel::resolve() {
         entry.members.push_back(index);
         if (cls.good) {
           entry.winner = index;
-          recorded.insert(id);
+          recorded[id] = known;
         } else {
           entry.verdict_cycle = std::max(entry.verdict_cycle, known);
         }
@@ -271,7 +294,7 @@ void DedupModel::resolve() {
     entry.verdict_cycle = known;
     if (cls.good) {
       entry.winner = index;
-      recorded.insert(id);
+      recorded[id] = known;
     }
     result.entry_index = static_cast<int>(entries.size());
     open[id] = result.entry_index;
@@ -300,7 +323,8 @@ void DedupModel::resolve() {
     const CopyClass& cls = results_[entry.winner].copy_class;
     Commit commit;
     commit.id = entry.id;
-    commit.session = entry.session;
+    // a takeover copy is sent on its own session
+    commit.session = cls.trigger.session_byte & 0x3F;
     commit.feed = copy.feed;
     commit.copy_index = entry.winner;
     commit.queue_cycle = entry.queue_cycle;

@@ -220,6 +220,10 @@ class DedupModel {
   size_t entries_without_outcome() const { return entries_without_outcome_; }
 
   DedupTiming timing;
+  // cycles of the generation closes, empty when the window outlasts the run
+  std::vector<uint64_t> closes;
+  // how far a commit can trail its copy's verdict, and how well closes are known
+  uint64_t close_margin = 1500;
 
  private:
   Bytes order_payload(const Trigger& trigger, Outcome& outcome) const;

@@ -189,6 +189,8 @@ void TopTest::run_until_quiet(uint64_t limit) { env.drain(limit); }
 
 gsk::DedupModel& TopTest::model() {
   dedup = std::make_unique<gsk::DedupModel>(env.config);
+  dedup->closes = generation_closes;
+  dedup->close_margin = close_margin;
   for (const SentCopy& sent : env.sent_copies) {
     gsk::FeedCopy copy;
     copy.feed = sent.feed;
@@ -555,6 +557,7 @@ bool TopTest::finish() {
   }
   scoreboard = std::make_unique<Scoreboard>(env.config, env.check);
   scoreboard->allow_aborts = allow_aborts;
+  scoreboard->check_abort_frames = check_abort_frames;
   expect_session_queues();
   for (int p = 0; p < gsk::kNumPorts; p++) {
     for (const Bytes& frame : raw_from_host[p]) scoreboard->expect_raw_frame(p, frame);

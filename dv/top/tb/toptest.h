@@ -71,6 +71,10 @@ class TopTest {
   std::vector<std::string> allowed_flags;
   std::vector<std::string> figures;
   bool allow_aborts = false;
+  bool check_abort_frames = false;
+  // generation closes the model applies to the dedup window
+  std::vector<uint64_t> generation_closes;
+  uint64_t close_margin = 1500;
   std::vector<int> sessions;
   std::vector<int> templates;
   std::vector<int> groups;
