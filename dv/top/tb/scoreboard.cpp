@@ -210,6 +210,7 @@ void Scoreboard::abort_frame(int port, const ReceivedFrame& frame) {
   if (frame.error_at < 0 || frame.error_at % 4 != 0) {
     check_.fail(where + ": error word after " + std::to_string(frame.error_at) +
                 " bytes, not on a word boundary");
+    aborts_seen.push_back(seen);
     return;
   }
   size_t before = static_cast<size_t>(frame.error_at);
@@ -218,6 +219,7 @@ void Scoreboard::abort_frame(int port, const ReceivedFrame& frame) {
     check_.fail(where + ": " + std::to_string(bytes.size() - before) +
                 " bytes after the error word and a terminate in lane " +
                 std::to_string(frame.terminate_lane) + ", expected 4 and lane 0");
+    aborts_seen.push_back(seen);
     return;
   }
   uint32_t complement = ~gsk::crc32(bytes.data(), before);

@@ -183,6 +183,13 @@ void XgmiiSink::sample(uint64_t cycle, uint32_t data, uint8_t control) {
       return;
 
     case State::kPreamble:
+      // an abort as the frame starts puts the error word where the preamble word goes
+      if (control == 0xF && data == 0xFEFEFEFEu) {
+        current_.error_char = true;
+        current_.error_at = 0;
+        state_ = State::kData;
+        return;
+      }
       if (control != 0 || lane_data[0] != kPreamble || lane_data[1] != kPreamble ||
           lane_data[2] != kPreamble || lane_data[3] != kSfd) {
         protocol(cycle, "bad preamble or SFD");
