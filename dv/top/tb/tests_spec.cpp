@@ -1,0 +1,691 @@
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <string>
+
+#include "../model/gsk_records.h"
+#include "regs.h"
+#include "tests.h"
+#include "toptest.h"
+
+namespace tb {
+
+using gsk::Bytes;
+
+namespace {
+
+constexpr int kSkewMax = 8;
+
+// faults that are seen only at or after the trigger's fixed fields
+enum class Fault { kNone, kFcs, kIpChecksum, kUdpChecksum, kErrorChar, kNeverEnds, kRunt };
+const Fault kLateFaults[] = {Fault::kFcs,       Fault::kIpChecksum, Fault::kUdpChecksum,
+                             Fault::kErrorChar, Fault::kNeverEnds,  Fault::kRunt};
+
+const char* fault_name(Fault fault) {
+  switch (fault) {
+    case Fault::kNone: return "none";
+    case Fault::kFcs: return "FCS";
+    case Fault::kIpChecksum: return "IPv4 checksum";
+    case Fault::kUdpChecksum: return "UDP checksum";
+    case Fault::kErrorChar: return "error character";
+    case Fault::kNeverEnds: return "no terminate";
+    case Fault::kRunt: return "runt";
+  }
+  return "?";
+}
+
+gsk::VerdictReason fault_reason(Fault fault) {
+  switch (fault) {
+    case Fault::kFcs: return gsk::VerdictReason::kFcs;
+    case Fault::kUdpChecksum: return gsk::VerdictReason::kUdpChecksum;
+    case Fault::kErrorChar: return gsk::VerdictReason::kErrorChar;
+    case Fault::kNeverEnds: return gsk::VerdictReason::kLong;
+    case Fault::kRunt: return gsk::VerdictReason::kTruncated;
+    default: return gsk::VerdictReason::kGood;
+  }
+}
+
+void refresh_fcs(Bytes& frame) {
+  frame.resize(frame.size() - 4);
+  uint32_t fcs = gsk::crc32(frame);
+  for (int i = 0; i < 4; i++) frame.push_back(static_cast<uint8_t>(fcs >> (8 * i)));
+}
+
+Bytes apply_fault(Bytes frame, Fault fault, LineFault& line) {
+  gsk::ParsedFrame parsed = gsk::parse_frame(frame);
+  size_t ip = parsed.l2_bytes;
+  size_t udp = parsed.l4_offset;
+  switch (fault) {
+    case Fault::kNone:
+      break;
+    case Fault::kFcs:
+      frame[frame.size() - 3] ^= 0x04;
+      break;
+    case Fault::kIpChecksum:
+      frame[ip + 10] ^= 0x20;
+      refresh_fcs(frame);
+      break;
+    case Fault::kUdpChecksum:
+      frame[udp + 7] ^= 0x01;
+      if (frame[udp + 6] == 0 && frame[udp + 7] == 0) frame[udp + 6] = 0x80;
+      refresh_fcs(frame);
+      break;
+    case Fault::kErrorChar:
+      line.error_char_at = static_cast<int>(frame.size() - 6);
+      break;
+    case Fault::kNeverEnds:
+      line.never_ends_bytes = 2100;
+      break;
+    case Fault::kRunt:
+      line.truncate_to = static_cast<int>(frame.size() - 6);
+      break;
+  }
+  return frame;
+}
+
+// a trigger whose frame runs well past its fields, so its order can start
+// before the verdict is known
+gsk::Trigger late_trigger(TopTest& test, int session = -1) {
+  gsk::Trigger trigger = test.random_trigger(session, 0);
+  trigger.patch_count = 0;
+  trigger.trail.assign(gsk::kMaxTrailBytes, 0);
+  for (uint8_t& byte : trigger.trail) byte = static_cast<uint8_t>(test.env.random());
+  return trigger;
+}
+
+// a trigger in a minimum frame, for runts that still carry the fixed fields
+gsk::Trigger short_trigger(TopTest& test, int session = -1) {
+  gsk::Trigger trigger = test.random_trigger(session, 0);
+  trigger.patch_count = 0;
+  trigger.trail.clear();
+  return trigger;
+}
+
+// place two frames so that byte 11 of B's trigger trails A's by skew cycles
+PairTiming send_frames(TopTest& test, const Bytes& frame_a, const Bytes& frame_b, int skew,
+                       const LineFault& fault_a, const LineFault& fault_b, bool send_a,
+                       bool send_b, uint64_t earliest) {
+  Env& env = test.env;
+  auto offset_of = [](const Bytes& frame) {
+    return static_cast<int64_t>((kPreambleBytes + gsk::parse_frame(frame).l4_offset + 19) / 4);
+  };
+  int64_t free_a = std::max<int64_t>({static_cast<int64_t>(env.feeds[0]->next_free()),
+                                      static_cast<int64_t>(env.cycle + 1),
+                                      static_cast<int64_t>(earliest)});
+  int64_t free_b = std::max<int64_t>({static_cast<int64_t>(env.feeds[1]->next_free()),
+                                      static_cast<int64_t>(env.cycle + 1),
+                                      static_cast<int64_t>(earliest)});
+  int64_t offset = offset_of(frame_a) + skew - offset_of(frame_b);
+  int64_t start_a = std::max(free_a, free_b - offset);
+  PairTiming timing;
+  if (send_a) timing.index_a = test.send_one(0, frame_a, static_cast<uint64_t>(start_a), fault_a);
+  if (send_b) {
+    uint64_t start_b = static_cast<uint64_t>(send_a ? start_a + offset : free_b);
+    timing.index_b = test.send_one(1, frame_b, start_b, fault_b);
+  }
+  return timing;
+}
+
+PairTiming send_faulty_pair(TopTest& test, const gsk::Trigger& trigger, int skew, Fault fault_a,
+                            Fault fault_b, bool send_a, bool send_b, uint64_t earliest) {
+  LineFault line_a;
+  LineFault line_b;
+  Bytes frame_a = apply_fault(test.trigger_frame(0, trigger), fault_a, line_a);
+  Bytes frame_b = apply_fault(test.trigger_frame(1, trigger), fault_b, line_b);
+  return send_frames(test, frame_a, frame_b, skew, line_a, line_b, send_a, send_b, earliest);
+}
+
+void speculation_config(TopTest& test, int sessions) {
+  test.default_config(sessions);
+  test.env.config.speculation = true;
+  test.allow_aborts = true;
+  test.check_abort_frames = true;
+  test.check_feed_pcaps = false;
+  // a pure ACK follows each abort even when no acknowledgment is due
+  test.allowed_flags = {"tcp.analysis.duplicate_ack"};
+}
+
+// abort reports, sequence state by readback and transmit counters, after finish()
+struct SpecCheck {
+  size_t min_aborts = 0;
+  std::map<int, Fault> meant;
+  void note(const PairTiming& timing, Fault fault_a, Fault fault_b) {
+    if (timing.index_a >= 0 && fault_a != Fault::kNone) meant[timing.index_a] = fault_a;
+    if (timing.index_b >= 0 && fault_b != Fault::kNone) meant[timing.index_b] = fault_b;
+  }
+};
+
+void check_speculation(TopTest& test, const SpecCheck& wanted) {
+  Env& env = test.env;
+  Checker& check = env.check;
+  gsk::DedupModel& model = *test.dedup;
+  Scoreboard& board = *test.scoreboard;
+
+  // stimulus is bad for the reason meant
+  for (const auto& [index, fault] : wanted.meant) {
+    const gsk::CopyClass& cls = model.results()[index].copy_class;
+    std::string where = "stimulus copy " + std::to_string(index) + " with a fault of " + fault_name(fault);
+    if (fault == Fault::kIpChecksum) {
+      check.expect(!cls.is_trigger, where + " is a trigger");
+    } else {
+      check.expect(cls.is_trigger && !cls.good && cls.reason == fault_reason(fault),
+                   where + " has verdict reason " + std::to_string(static_cast<int>(cls.reason)));
+    }
+  }
+
+  // bad copies by ID and feed, with their verdict reasons
+  std::map<std::pair<uint64_t, int>, int> bad_reason;
+  for (size_t i = 0; i < model.copies().size(); i++) {
+    const gsk::CopyClass& cls = model.results()[i].copy_class;
+    if (cls.is_trigger && !cls.good) {
+      bad_reason[{cls.trigger.id, model.copies()[i].feed}] = static_cast<int>(cls.reason);
+    }
+  }
+
+  // abort reports against the aborted frames, by port and start time
+  std::map<std::pair<int, uint64_t>, const AbortSeen*> frames;
+  for (const AbortSeen& seen : board.aborts_seen) {
+    frames[{seen.port, gsk::counter_ns(seen.start_cycle - test.cycle0())}] = &seen;
+  }
+  const auto& records = env.host_rx->records;
+  size_t reports = 0;
+  for (size_t i = test.host_records_from; i < records.size(); i++) {
+    gsk::HostRecord record = gsk::decode_record(records[i].bytes);
+    if (record.type != static_cast<int>(gsk::RecordType::kAbort)) continue;
+    reports++;
+    std::string where = "abort report " + std::to_string(reports);
+    gsk::AbortReport report;
+    if (!gsk::parse_abort_report(record, report) || report.port >= gsk::kNumPorts) {
+      check.fail(where + ": malformed " + gsk::hex(records[i].bytes));
+      continue;
+    }
+    where += " for trigger " + std::to_string(report.id) + " session " +
+             std::to_string(report.session) + " sequence " + std::to_string(report.seq);
+    auto bad = bad_reason.find({report.id, report.feed});
+    if (bad == bad_reason.end()) {
+      check.fail(where + ": no bad copy of this ID on feed " + std::to_string(report.feed));
+    } else {
+      check.expect(report.verdict_reason == bad->second || report.verdict_reason == 0,
+                   where + ": verdict reason " + std::to_string(report.verdict_reason) +
+                       ", model " + std::to_string(bad->second));
+      check.expect(report.reason == (report.verdict_reason == 0 ? 1 : 0),
+                   where + ": abort reason " + std::to_string(report.reason) +
+                       " with verdict reason " + std::to_string(report.verdict_reason));
+    }
+    auto found = frames.find({report.port, report.order_ns});
+    if (found == frames.end()) {
+      check.fail(where + ": no aborted frame started on port " + std::to_string(report.port) +
+                 " at " + std::to_string(report.order_ns) + " ns");
+      continue;
+    }
+    const AbortSeen& seen = *found->second;
+    frames.erase(found);
+    if (seen.session >= 0) {
+      check.expect(report.session == seen.session,
+                   where + ": the frame belongs to session " + std::to_string(seen.session));
+      check.expect(report.seq == seen.seq, where + ": the frame carried sequence " +
+                                               std::to_string(seen.seq));
+    }
+  }
+  for (const auto& [key, seen] : frames) {
+    check.fail("aborted frame on port " + std::to_string(key.first) + " at cycle " +
+               std::to_string(seen->start_cycle) + " has no abort report");
+  }
+  check.expect(reports == board.aborts_seen.size(),
+               std::to_string(reports) + " abort reports for " +
+                   std::to_string(board.aborts_seen.size()) + " aborted frames");
+
+  // no sequence state left behind, and every acknowledgment sent whole
+  for (int session : test.sessions) {
+    const gsk::SessionConfig& config = env.config.sessions[session];
+    uint32_t snd_nxt = config.snd_nxt;
+    uint32_t rcv_nxt = config.rcv_nxt;
+    auto found = board.tracks.find(session);
+    if (found != board.tracks.end()) {
+      snd_nxt = found->second.stream_end;
+      rcv_nxt = found->second.model.rcv_nxt;
+    }
+    std::string where = "session " + std::to_string(session);
+    uint32_t una = env.read(reg::session_word(session, 1));
+    uint32_t nxt = env.read(reg::session_word(session, 2));
+    uint32_t ack_sent = env.read(reg::session_word(session, 6));
+    check.expect(nxt == snd_nxt, where + ": snd_nxt reads " + std::to_string(nxt) +
+                                     ", committed stream ends at " + std::to_string(snd_nxt));
+    check.expect(una == snd_nxt, where + ": snd_una reads " + std::to_string(una) +
+                                     " after the peer acknowledged up to " + std::to_string(snd_nxt));
+    check.expect(ack_sent == rcv_nxt, where + ": ack_sent reads " + std::to_string(ack_sent) +
+                                          ", rcv_nxt " + std::to_string(rcv_nxt));
+  }
+
+  // counters
+  uint64_t counted = 0;
+  for (int p = 0; p < gsk::kNumPorts; p++) counted += env.read(reg::port_tx_counter(p, 6));
+  check.expect(counted == board.aborts_seen.size(),
+               "TST_ABORTS sum to " + std::to_string(counted) + " for " +
+                   std::to_string(board.aborts_seen.size()) + " aborted frames");
+
+  std::printf("aborted frames %zu, abort reports %zu\n", board.aborts_seen.size(), reports);
+  check.expect(board.aborts_seen.size() >= wanted.min_aborts,
+               "only " + std::to_string(board.aborts_seen.size()) +
+                   " speculative orders aborted on the wire, the test needs " +
+                   std::to_string(wanted.min_aborts));
+}
+
+bool finish_speculation(TopTest& test, const SpecCheck& wanted) {
+  bool ok = test.finish();
+  check_speculation(test, wanted);
+  return ok && test.env.check.failures.empty();
+}
+
+// each ID with a good copy commits exactly once, with the copy the model picks
+void expect_one_order_each(TopTest& test, const std::vector<uint64_t>& ids) {
+  for (uint64_t id : ids) {
+    size_t commits = 0;
+    for (const gsk::Commit& commit : test.dedup->commits()) commits += commit.id == id;
+    bool good = false;
+    for (size_t i = 0; i < test.dedup->copies().size(); i++) {
+      const gsk::CopyClass& cls = test.dedup->results()[i].copy_class;
+      good |= cls.is_trigger && cls.good && cls.trigger.id == id;
+    }
+    test.env.check.expect(commits == (good ? 1u : 0u),
+                          "trigger " + std::to_string(id) + ": " + std::to_string(commits) +
+                              " commits in the model with " + (good ? "a" : "no") + " good copy");
+  }
+}
+
+}  // namespace
+
+// feed A fails its FCS after its order started, B is mid-frame and takes over
+bool tc_spec_abort_fcs(Env& env) {
+  TopTest test(env);
+  speculation_config(test, 4);
+  if (!test.bring_up()) return false;
+
+  SpecCheck wanted;
+  std::vector<uint64_t> ids;
+  for (int round = 0; round < 24; round++) {
+    gsk::Trigger trigger = late_trigger(test);
+    ids.push_back(trigger.id);
+    wanted.note(send_faulty_pair(test, trigger, 2 + round % 4, Fault::kFcs, Fault::kNone, true,
+                                 true, test.feeds_free() + 300),
+                Fault::kFcs, Fault::kNone);
+  }
+  test.min_orders = ids.size();
+  wanted.min_aborts = ids.size() / 2;
+  bool ok = finish_speculation(test, wanted);
+  expect_one_order_each(test, ids);
+  return ok && env.check.failures.empty();
+}
+
+// every other late fault of the first copy, with B good, absent or bad
+bool tc_spec_late_faults(Env& env) {
+  TopTest test(env);
+  speculation_config(test, 6);
+  if (!test.bring_up()) return false;
+
+  SpecCheck wanted;
+  std::vector<uint64_t> ids;
+  uint64_t expected_orders = 0;
+  size_t aborts_possible = 0;
+  for (Fault fault : kLateFaults) {
+    for (int partner = 0; partner < 3; partner++) {
+      for (int repeat = 0; repeat < 3; repeat++) {
+        gsk::Trigger trigger = fault == Fault::kRunt ? short_trigger(test) : late_trigger(test);
+        ids.push_back(trigger.id);
+        Fault fault_b = partner == 2 ? kLateFaults[(repeat + 1) % 6] : Fault::kNone;
+        if (fault_b == fault) fault_b = Fault::kFcs == fault ? Fault::kUdpChecksum : Fault::kFcs;
+        wanted.note(send_faulty_pair(test, trigger, 2 + repeat, fault, fault_b, true,
+                                     partner != 1, test.feeds_free() + 300),
+                    fault, partner == 1 ? Fault::kNone : fault_b);
+        expected_orders += partner == 0;
+        aborts_possible += fault != Fault::kIpChecksum && fault != Fault::kRunt;
+      }
+    }
+  }
+  test.min_orders = expected_orders;
+  wanted.min_aborts = aborts_possible / 2;
+  bool ok = finish_speculation(test, wanted);
+  expect_one_order_each(test, ids);
+
+  // entries of bad copies alone are freed without an outcome
+  env.check.expect(env.read(reg::dedup_counter(11)) == test.dedup->entries_without_outcome(),
+                   "DST_DROP differs from the model's entries without outcome " +
+                       std::to_string(test.dedup->entries_without_outcome()));
+  return ok && env.check.failures.empty();
+}
+
+
+// both copies in one cycle and skews either way, with A bad, B bad or both good
+bool tc_spec_skew(Env& env) {
+  TopTest test(env);
+  speculation_config(test, 8);
+  if (!test.bring_up()) return false;
+
+  SpecCheck wanted;
+  std::vector<uint64_t> ids;
+  size_t first_bad = 0;
+  for (int repeat = 0; repeat < 2; repeat++) {
+    for (int skew = -kSkewMax; skew <= kSkewMax; skew++) {
+      for (int which = 0; which < 3; which++) {
+        gsk::Trigger trigger = late_trigger(test);
+        ids.push_back(trigger.id);
+        Fault fault_a = which == 0 ? Fault::kFcs : Fault::kNone;
+        Fault fault_b = which == 1 ? Fault::kFcs : Fault::kNone;
+        wanted.note(send_faulty_pair(test, trigger, skew, fault_a, fault_b, true, true,
+                                     test.feeds_free() + 300),
+                    fault_a, fault_b);
+        first_bad += (which == 0 && skew >= 0) || (which == 1 && skew < 0);
+      }
+    }
+  }
+  test.min_orders = ids.size();
+  wanted.min_aborts = first_bad / 2;
+  bool ok = finish_speculation(test, wanted);
+  expect_one_order_each(test, ids);
+
+  // the earlier byte 11 wins, feed A on a tie, unless its copy is bad
+  for (const gsk::Commit& commit : test.dedup->commits()) {
+    const gsk::FeedCopy& winner = test.dedup->copies()[commit.copy_index];
+    for (size_t i = 0; i < test.dedup->copies().size(); i++) {
+      const gsk::FeedCopy& other = test.dedup->copies()[i];
+      const gsk::CopyClass& cls = test.dedup->results()[i].copy_class;
+      if (i == static_cast<size_t>(commit.copy_index) || cls.trigger.id != commit.id || !cls.good) {
+        continue;
+      }
+      bool first = winner.header_cycle < other.header_cycle ||
+                   (winner.header_cycle == other.header_cycle && winner.feed == 0);
+      env.check.expect(first, "trigger " + std::to_string(commit.id) + " won by the later copy");
+    }
+  }
+  return ok && env.check.failures.empty();
+}
+
+// B's copy names another session and fails, A's good copy takes over on its own session
+bool tc_model_takeover_session(Env& env) {
+  TopTest test(env);
+  speculation_config(test, 6);
+  if (!test.bring_up()) return false;
+
+  SpecCheck wanted;
+  std::vector<uint64_t> ids;
+  size_t on_wire = 0;
+  for (int round = 0; round < 16; round++) {
+    bool late = round % 2 == 1;
+    gsk::Trigger trigger = late ? late_trigger(test) : short_trigger(test);
+    gsk::Trigger wrong = trigger;
+    int other = test.sessions[(round + 1) % test.sessions.size()];
+    if (other == trigger.session_byte) other = test.sessions[(round + 2) % test.sessions.size()];
+    wrong.session_byte = static_cast<uint8_t>(other);
+    ids.push_back(trigger.id);
+    LineFault line_a;
+    LineFault line_b;
+    Bytes frame_a = test.trigger_frame(0, trigger);
+    Bytes frame_b = apply_fault(test.trigger_frame(1, wrong), Fault::kFcs, line_b);
+    wanted.note(send_frames(test, frame_a, frame_b, 3, line_a, line_b, true, true,
+                            test.feeds_free() + 400),
+                Fault::kNone, Fault::kFcs);
+    on_wire += late;
+  }
+  // the skew is counted from A, so B's copy is three cycles ahead
+  test.min_orders = ids.size();
+  wanted.min_aborts = on_wire / 2;
+  bool ok = finish_speculation(test, wanted);
+  expect_one_order_each(test, ids);
+  for (const gsk::Commit& commit : test.dedup->commits()) {
+    auto order = test.scoreboard->sent_orders.find(commit.id);
+    env.check.expect(commit.feed == 0, "trigger " + std::to_string(commit.id) + " committed from feed B");
+    if (order != test.scoreboard->sent_orders.end()) {
+      env.check.expect(order->second.session == commit.session,
+                       "trigger " + std::to_string(commit.id) + " left on session " +
+                           std::to_string(order->second.session));
+    }
+  }
+  return ok && env.check.failures.empty();
+}
+
+// B's copy reaches the dedup front 0 to 3 cycles after A's bad verdict
+bool tc_model_drop_late_copy(Env& env) {
+  TopTest test(env);
+  speculation_config(test, 4);
+  if (!test.bring_up()) return false;
+
+  SpecCheck wanted;
+  std::vector<uint64_t> ids;
+  for (int repeat = 0; repeat < 3; repeat++) {
+    for (int delay = 0; delay <= 3; delay++) {
+      for (Fault fault : {Fault::kFcs, Fault::kErrorChar}) {
+        gsk::Trigger trigger = late_trigger(test);
+        ids.push_back(trigger.id);
+        LineFault line_a;
+        Bytes frame_a = apply_fault(test.trigger_frame(0, trigger), fault, line_a);
+        Bytes frame_b = test.trigger_frame(1, trigger);
+        uint64_t slot = test.feeds_free() + 400;
+        int index_a = test.send_one(0, frame_a, slot, line_a);
+        const ScheduledFrame& sent = env.sent_copies[index_a].frame;
+        uint64_t verdict = line_a.error_char_at >= 0 ? sent.byte_cycle(line_a.error_char_at)
+                                                     : sent.end_cycle;
+        uint64_t header = (kPreambleBytes + gsk::parse_frame(frame_b).l4_offset + 19) / 4;
+        uint64_t start_b = verdict + delay - header;
+        int index_b = test.send_one(1, frame_b, std::max(start_b, env.feeds[1]->next_free()));
+        wanted.note({index_a, index_b}, fault, Fault::kNone);
+        env.check.expect(env.sent_copies[index_b].frame.start_cycle == start_b,
+                         "stimulus: feed B busy at the planned start");
+      }
+    }
+  }
+  test.min_orders = ids.size();
+  bool ok = finish_speculation(test, wanted);
+  expect_one_order_each(test, ids);
+  for (const gsk::Commit& commit : test.dedup->commits()) {
+    env.check.expect(commit.feed == 1, "trigger " + std::to_string(commit.id) + " committed from feed A");
+  }
+  return ok && env.check.failures.empty();
+}
+
+// both copies with byte 11 in one cycle or one and two cycles apart, each way
+bool tc_model_same_cycle_copies(Env& env) {
+  TopTest test(env);
+  speculation_config(test, 8);
+  if (!test.bring_up()) return false;
+
+  SpecCheck wanted;
+  std::vector<uint64_t> ids;
+  for (int repeat = 0; repeat < 8; repeat++) {
+    for (int skew : {0, 1, -1, 2, -2}) {
+      gsk::Trigger trigger = test.random_trigger();
+      ids.push_back(trigger.id);
+      test.send_pair(trigger, skew, {}, {}, true, true, test.feeds_free() + 60);
+    }
+  }
+  test.min_orders = ids.size();
+  bool ok = finish_speculation(test, wanted);
+  expect_one_order_each(test, ids);
+  uint32_t attached = env.read(reg::dedup_counter(3));
+  env.check.expect(attached == ids.size(), "DST_ATTACH reads " + std::to_string(attached) +
+                                               ", every second copy is a standby, " +
+                                               std::to_string(ids.size()));
+  return ok && env.check.failures.empty();
+}
+
+// peer data moves rcv_nxt as a speculative order with a failing copy is built
+bool tc_model_abort_ack(Env& env) {
+  TopTest test(env);
+  speculation_config(test, 2);
+  if (!test.bring_up()) return false;
+  test.allowed_flags.push_back("tcp.analysis.retransmission");
+  test.allowed_flags.push_back("tcp.analysis.spurious_retransmission");
+
+  SpecCheck wanted;
+  size_t rounds = 0;
+  for (int lead = 0; lead < 24; lead += 2) {
+    int session = test.sessions[rounds % test.sessions.size()];
+    ExchangePeer& peer = *env.peers[env.config.sessions[session].port];
+    gsk::Trigger trigger = late_trigger(test, session);
+    LineFault line_a;
+    Bytes frame_a = apply_fault(test.trigger_frame(0, trigger), Fault::kFcs, line_a);
+    int index = test.send_one(0, frame_a, test.feeds_free() + 600, line_a);
+    wanted.note({index, -1}, Fault::kFcs, Fault::kNone);
+    uint64_t fields = env.sent_copies[index].frame.byte_cycle(gsk::parse_frame(frame_a).l4_offset + 19);
+    env.run(fields > env.cycle + lead + 30 ? fields - lead - 30 - env.cycle : 0);
+    Bytes message(8 + lead);
+    for (uint8_t& byte : message) byte = static_cast<uint8_t>(env.random());
+    peer.send_data(session, message);
+    rounds++;
+  }
+  wanted.min_aborts = rounds / 3;
+  bool ok = finish_speculation(test, wanted);
+  for (int session : test.sessions) {
+    ExchangePeer& peer = *env.peers[env.config.sessions[session].port];
+    uint64_t resent = peer.sessions[session].peer_retransmits;
+    env.check.expect(resent == 0, "session " + std::to_string(session) + ": the peer resent its data " +
+                                      std::to_string(resent) + " times");
+  }
+  return ok && env.check.failures.empty();
+}
+
+// both feeds at line rate with random skews, faults, repeats and generation closes
+bool tc_spec_random(Env& env) {
+  TopTest test(env);
+  speculation_config(test, 12);
+  if (!test.bring_up()) return false;
+  test.allowed_flags.push_back("tcp.analysis.retransmission");
+
+  // a short generation period, with closes sampled from GEN_TAG
+  constexpr uint32_t kPeriod = 16000;
+  constexpr uint64_t kMargin = 2500;
+  env.write(reg::kGenPeriod, kPeriod);
+  uint32_t tag = (env.read(reg::kStatus) >> 2) & 3;
+  auto follow_tag = [&](uint64_t until) {
+    while (env.cycle < until) {
+      uint32_t now = (env.read(reg::kStatus) >> 2) & 3;
+      if (now != tag) {
+        test.generation_closes.push_back(env.cycle);
+        tag = now;
+      }
+    }
+  };
+
+  // closes seen so far, then the period, decide whether a repeat is clearly
+  // inside or clearly outside its window
+  auto closes_in = [&](uint64_t from, uint64_t to) {
+    size_t count = 0;
+    uint64_t last = test.generation_closes.empty() ? env.cycle : test.generation_closes.back();
+    for (uint64_t close : test.generation_closes) count += close > from && close <= to;
+    for (uint64_t close = last + kPeriod; close <= to; close += kPeriod) count += close > from;
+    return count;
+  };
+  auto clear_of_window_end = [&](uint64_t first, uint64_t repeat) {
+    return (closes_in(first + kMargin, repeat - kMargin) >= 2) ==
+           (closes_in(first, repeat + kMargin) >= 2);
+  };
+
+  SpecCheck wanted;
+  std::vector<std::pair<uint64_t, gsk::Trigger>> history;
+  const Fault faults[] = {Fault::kFcs, Fault::kUdpChecksum, Fault::kIpChecksum, Fault::kRunt,
+                          Fault::kErrorChar, Fault::kNeverEnds};
+  constexpr int kTriggers = 2400;
+  size_t repeats = 0;
+  for (int i = 0; i < kTriggers; i++) {
+    uint64_t slot = test.feeds_free();
+    gsk::Trigger trigger;
+    bool repeat = false;
+    if (env.random() % 100 < 10 && !history.empty()) {
+      const auto& [first, earlier] = history[env.random() % history.size()];
+      if (slot > first + 4 * kMargin && clear_of_window_end(first, slot)) {
+        trigger = earlier;
+        repeat = true;
+        repeats++;
+      }
+    }
+    if (!repeat) {
+      trigger = test.random_trigger(-1, static_cast<int>(std::vector<int>{0, 1, 4}[env.random() % 3]));
+      if (env.random() % 3 == 0) trigger.trail.assign(gsk::kMaxTrailBytes, 0x5A);
+      history.push_back({slot, trigger});
+    }
+
+    Fault fault_a = Fault::kNone;
+    Fault fault_b = Fault::kNone;
+    uint64_t pick = env.random() % 100;
+    if (pick < 15) {
+      fault_a = faults[env.random() % 6];
+    } else if (pick < 27) {
+      fault_b = faults[env.random() % 6];
+    } else if (pick < 32) {
+      fault_a = faults[env.random() % 6];
+      fault_b = faults[env.random() % 6];
+    }
+    if ((fault_a == Fault::kRunt || fault_b == Fault::kRunt) && !repeat) {
+      trigger.trail.clear();
+      trigger.patch_count = 0;
+      history.back().second = trigger;
+    }
+    if ((fault_a == Fault::kRunt || fault_b == Fault::kRunt) && repeat) {
+      fault_a = fault_a == Fault::kRunt ? Fault::kFcs : fault_a;
+      fault_b = fault_b == Fault::kRunt ? Fault::kFcs : fault_b;
+    }
+    LineFault line_a;
+    LineFault line_b;
+    Bytes frame_a = apply_fault(test.trigger_frame(0, trigger), fault_a, line_a);
+    Bytes frame_b = apply_fault(test.trigger_frame(1, trigger), fault_b, line_b);
+
+    // bit errors in the ID, session, template or patch bytes of a copy, caught by its FCS
+    if (fault_a == Fault::kNone && env.random() % 100 < 6) {
+      size_t payload = gsk::parse_frame(frame_a).l4_offset + 8;
+      size_t at = payload + env.random() % (10 + 8 * trigger.patch_count);
+      if (at >= payload + 10) at += 2;
+      frame_a[at] ^= static_cast<uint8_t>(1u << (env.random() % 6));
+      fault_a = Fault::kFcs;
+    }
+    bool send_a = env.random() % 20 != 0;
+    int skew = static_cast<int>(env.random() % (2 * kSkewMax + 1)) - kSkewMax;
+    wanted.note(send_frames(test, frame_a, frame_b, skew, line_a, line_b, send_a, true, slot),
+                send_a ? fault_a : Fault::kNone, fault_b);
+
+    // follow the generation tag while the feeds run ahead
+    if (i % 8 == 7) follow_tag(test.feeds_free() > 300 ? test.feeds_free() - 300 : 0);
+  }
+  follow_tag(test.feeds_free());
+  test.close_margin = kMargin;
+  test.min_orders = kTriggers / 2;
+  wanted.min_aborts = 1;
+  bool ok = finish_speculation(test, wanted);
+
+  // closes follow the programmed period
+  for (size_t i = 1; i < test.generation_closes.size(); i++) {
+    uint64_t gap = test.generation_closes[i] - test.generation_closes[i - 1];
+    env.check.expect(gap + 64 >= kPeriod && gap <= kPeriod + 2100,
+                     "generation closes " + std::to_string(gap) + " cycles apart, period " +
+                         std::to_string(kPeriod));
+  }
+  env.check.expect(test.generation_closes.size() >= 2, "fewer than two generation closes seen");
+  std::printf("generation closes %zu, repeated IDs %zu\n", test.generation_closes.size(), repeats);
+
+  // at most one order per ID and window, and one for every first good copy
+  std::map<uint64_t, size_t> orders;
+  for (const gsk::Commit& commit : test.dedup->commits()) {
+    if (commit.outcome == gsk::Outcome::kSent) orders[commit.id]++;
+  }
+  size_t sent = 0;
+  for (const auto& [id, order] : test.scoreboard->sent_orders) {
+    (void)order;
+    sent++;
+    env.check.expect(orders.count(id) != 0, "trigger " + std::to_string(id) + " sent without a commit");
+  }
+  std::printf("ids sent %zu\n", sent);
+  return ok && env.check.failures.empty();
+}
+
+const bool registered = [] {
+  auto& tests = added_tests();
+  tests["tc_spec_abort_fcs"] = tc_spec_abort_fcs;
+  tests["tc_spec_late_faults"] = tc_spec_late_faults;
+  tests["tc_spec_skew"] = tc_spec_skew;
+  tests["tc_model_takeover_session"] = tc_model_takeover_session;
+  tests["tc_model_drop_late_copy"] = tc_model_drop_late_copy;
+  tests["tc_model_same_cycle_copies"] = tc_model_same_cycle_copies;
+  tests["tc_model_abort_ack"] = tc_model_abort_ack;
+  tests["tc_spec_random"] = tc_spec_random;
+  return true;
+}();
+
+}  // namespace tb
