@@ -173,6 +173,7 @@ void Scoreboard::block_frame(int port, const ReceivedFrame& frame) {
       order.seq = tcp.seq;
       order.start_cycle = frame.start_cycle;
       sent_orders[expected.id] = order;
+      orders_by_id[expected.id].push_back(order);
     }
   } else if (seq_lt(tcp.seq, state.stream_end) && state.sent.count(tcp.seq)) {
     state.retransmits++;

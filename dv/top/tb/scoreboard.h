@@ -87,6 +87,8 @@ class Scoreboard {
   // check the shape, FCS and sequence of every aborted frame
   bool check_abort_frames = false;
   std::vector<AbortSeen> aborts_seen;
+  // every order by trigger ID, for IDs that commit again in a later window
+  std::map<uint64_t, std::vector<SentOrder>> orders_by_id;
 
   uint64_t orders_compared = 0;
   uint64_t frames_compared = 0;

@@ -317,6 +317,13 @@ void TopTest::check_host_records() {
   // trigger reports against the model's outcomes
   const gsk::BlockConfig& config = env.config;
   std::map<uint64_t, bool> committed;
+  std::map<uint64_t, size_t> commits_of_id;
+  for (const gsk::Commit& commit : dedup->commits()) {
+    bool wanted_report = commit.outcome != gsk::Outcome::kSent || config.sent_reports;
+    commits_of_id[commit.id] += wanted_report;
+  }
+  std::map<uint64_t, size_t> nth_commit;
+  std::map<uint64_t, size_t> nth_order;
   for (const gsk::Commit& commit : dedup->commits()) {
     committed[commit.id] = true;
     bool sent = commit.outcome == gsk::Outcome::kSent;
@@ -331,11 +338,17 @@ void TopTest::check_host_records() {
       check.fail(what + ": no report, expected " + gsk::outcome_name(commit.outcome));
       continue;
     }
-    if (found->second.size() != 1) {
-      check.fail(what + ": " + std::to_string(found->second.size()) + " reports");
+    // an ID can commit once in each dedup window
+    size_t nth = nth_commit[commit.id]++;
+    if (found->second.size() != commits_of_id[commit.id]) {
+      if (nth == 0) {
+        check.fail(what + ": " + std::to_string(found->second.size()) + " reports for " +
+                   std::to_string(commits_of_id[commit.id]) + " commits");
+      }
+      if (nth >= found->second.size()) continue;
     }
-    const gsk::TriggerReport& report = found->second.front().first;
-    uint64_t made = found->second.front().second;
+    const gsk::TriggerReport& report = found->second[nth].first;
+    uint64_t made = found->second[nth].second;
     const gsk::FeedCopy& winner = dedup->copies()[commit.copy_index];
     uint64_t arrival = gsk::counter_ns(winner.start_cycle - cycle0());
     bool compact = sent && config.compact_reports;
@@ -357,10 +370,12 @@ void TopTest::check_host_records() {
       }
     }
     if (sent) {
-      auto order = scoreboard->sent_orders.find(commit.id);
-      if (order == scoreboard->sent_orders.end()) continue;
-      uint64_t order_ns = gsk::counter_ns(order->second.start_cycle - cycle0());
-      check.expect(report.seq == order->second.seq, what + ": report sequence " +
+      size_t nth_sent = nth_order[commit.id]++;
+      auto orders = scoreboard->orders_by_id.find(commit.id);
+      if (orders == scoreboard->orders_by_id.end() || nth_sent >= orders->second.size()) continue;
+      const SentOrder& order = orders->second[nth_sent];
+      uint64_t order_ns = gsk::counter_ns(order.start_cycle - cycle0());
+      check.expect(report.seq == order.seq, what + ": report sequence " +
                                                         std::to_string(report.seq));
       if (compact) {
         check.expect(report.latency_ns == static_cast<uint32_t>(order_ns - arrival),
