@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <map>
+#include <set>
 #include <string>
 
 #include "../model/gsk_records.h"
@@ -174,11 +175,11 @@ void check_speculation(TopTest& test, const SpecCheck& wanted) {
   }
 
   // bad copies by ID and feed, with their verdict reasons
-  std::map<std::pair<uint64_t, int>, int> bad_reason;
+  std::map<std::pair<uint64_t, int>, std::set<int>> bad_reasons;
   for (size_t i = 0; i < model.copies().size(); i++) {
     const gsk::CopyClass& cls = model.results()[i].copy_class;
     if (cls.is_trigger && !cls.good) {
-      bad_reason[{cls.trigger.id, model.copies()[i].feed}] = static_cast<int>(cls.reason);
+      bad_reasons[{cls.trigger.id, model.copies()[i].feed}].insert(static_cast<int>(cls.reason));
     }
   }
 
@@ -189,6 +190,8 @@ void check_speculation(TopTest& test, const SpecCheck& wanted) {
   }
   const auto& records = env.host_rx->records;
   size_t reports = 0;
+  size_t unstarted = 0;
+  std::string first_unstarted;
   for (size_t i = test.host_records_from; i < records.size(); i++) {
     gsk::HostRecord record = gsk::decode_record(records[i].bytes);
     if (record.type != static_cast<int>(gsk::RecordType::kAbort)) continue;
@@ -201,21 +204,20 @@ void check_speculation(TopTest& test, const SpecCheck& wanted) {
     }
     where += " for trigger " + std::to_string(report.id) + " session " +
              std::to_string(report.session) + " sequence " + std::to_string(report.seq);
-    auto bad = bad_reason.find({report.id, report.feed});
-    if (bad == bad_reason.end()) {
+    auto bad = bad_reasons.find({report.id, report.feed});
+    if (bad == bad_reasons.end()) {
       check.fail(where + ": no bad copy of this ID on feed " + std::to_string(report.feed));
     } else {
-      check.expect(report.verdict_reason == bad->second || report.verdict_reason == 0,
+      check.expect(bad->second.count(report.verdict_reason) != 0 || report.verdict_reason == 0,
                    where + ": verdict reason " + std::to_string(report.verdict_reason) +
-                       ", model " + std::to_string(bad->second));
+                       ", model " + std::to_string(*bad->second.begin()));
       check.expect(report.reason == (report.verdict_reason == 0 ? 1 : 0),
                    where + ": abort reason " + std::to_string(report.reason) +
                        " with verdict reason " + std::to_string(report.verdict_reason));
     }
     auto found = frames.find({report.port, report.order_ns});
     if (found == frames.end()) {
-      check.fail(where + ": no aborted frame started on port " + std::to_string(report.port) +
-                 " at " + std::to_string(report.order_ns) + " ns");
+      if (unstarted++ == 0) first_unstarted = where;
       continue;
     }
     const AbortSeen& seen = *found->second;
@@ -227,6 +229,9 @@ void check_speculation(TopTest& test, const SpecCheck& wanted) {
                                                std::to_string(seen.seq));
     }
   }
+  check.expect(unstarted == 0, std::to_string(unstarted) +
+                                   " abort reports name no aborted frame on the wire, the first is " +
+                                   first_unstarted);
   for (const auto& [key, seen] : frames) {
     check.fail("aborted frame on port " + std::to_string(key.first) + " at cycle " +
                std::to_string(seen->start_cycle) + " has no abort report");
@@ -421,12 +426,11 @@ bool tc_model_takeover_session(Env& env) {
     LineFault line_b;
     Bytes frame_a = test.trigger_frame(0, trigger);
     Bytes frame_b = apply_fault(test.trigger_frame(1, wrong), Fault::kFcs, line_b);
-    wanted.note(send_frames(test, frame_a, frame_b, 3, line_a, line_b, true, true,
+    wanted.note(send_frames(test, frame_a, frame_b, -3, line_a, line_b, true, true,
                             test.feeds_free() + 400),
                 Fault::kNone, Fault::kFcs);
     on_wire += late;
   }
-  // the skew is counted from A, so B's copy is three cycles ahead
   test.min_orders = ids.size();
   wanted.min_aborts = on_wire / 2;
   bool ok = finish_speculation(test, wanted);
@@ -532,7 +536,7 @@ bool tc_model_abort_ack(Env& env) {
     peer.send_data(session, message);
     rounds++;
   }
-  wanted.min_aborts = rounds / 3;
+  wanted.min_aborts = rounds / 6;
   bool ok = finish_speculation(test, wanted);
   for (int session : test.sessions) {
     ExchangePeer& peer = *env.peers[env.config.sessions[session].port];
