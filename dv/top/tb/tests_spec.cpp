@@ -298,6 +298,57 @@ void expect_one_order_each(TopTest& test, const std::vector<uint64_t>& ids) {
   }
 }
 
+// generation closes seen by polling STATUS.GEN_TAG, each bracketed by the
+// poll before the change and the poll that saw it
+struct TagWatch {
+  explicit TagWatch(TopTest& test) : test(test) {
+    tag = read_tag();
+    last_poll = test.env.cycle;
+  }
+  uint32_t read_tag() { return (test.env.read(reg::kStatus) >> 2) & 3; }
+  void poll() {
+    uint64_t before = last_poll;
+    uint32_t now = read_tag();
+    last_poll = test.env.cycle;
+    if (now == tag) return;
+    tag = now;
+    earliest.push_back(before);
+    test.generation_closes.push_back(last_poll);
+  }
+  void until(uint64_t cycle) {
+    while (test.env.cycle < cycle) poll();
+  }
+  bool next_close(uint64_t limit) {
+    size_t count = earliest.size();
+    uint64_t end = test.env.cycle + limit;
+    while (earliest.size() == count && test.env.cycle < end) poll();
+    return earliest.size() > count;
+  }
+  TopTest& test;
+  uint32_t tag = 0;
+  uint64_t last_poll = 0;
+  std::vector<uint64_t> earliest;
+};
+
+// orders of an ID by its sent reports, which also count orders the model did not expect
+size_t orders_of(TopTest& test, uint64_t id) {
+  size_t count = 0;
+  const auto& records = test.env.host_rx->records;
+  for (size_t i = test.host_records_from; i < records.size(); i++) {
+    gsk::HostRecord record = gsk::decode_record(records[i].bytes);
+    gsk::TriggerReport report;
+    if (record.type != static_cast<int>(gsk::RecordType::kTriggerFull) &&
+        record.type != static_cast<int>(gsk::RecordType::kTriggerCompact)) {
+      continue;
+    }
+    if (gsk::parse_trigger_report(record, report) && report.id == id &&
+        report.outcome == gsk::Outcome::kSent) {
+      count++;
+    }
+  }
+  return count;
+}
+
 }  // namespace
 
 // feed A fails its FCS after its order started, B is mid-frame and takes over
@@ -679,6 +730,149 @@ bool tc_spec_random(Env& env) {
   return ok && env.check.failures.empty();
 }
 
+// an ID repeated inside its dedup window gives no order, after the window it is new
+bool tc_spec_window(Env& env) {
+  TopTest test(env);
+  speculation_config(test, 6);
+  if (!test.bring_up()) return false;
+  constexpr uint32_t kPeriod = 8000;
+  env.write(reg::kGenPeriod, kPeriod);
+  TagWatch watch(test);
+  if (!watch.next_close(3 * kPeriod)) {
+    env.check.fail("no generation close");
+    return false;
+  }
+
+  // first copies, then repeats on the same feed and on the other feed
+  constexpr int kIds = 8;
+  std::vector<gsk::Trigger> triggers;
+  for (int i = 0; i < kIds; i++) triggers.push_back(test.random_trigger());
+  uint64_t first = watch.last_poll + 1500;
+  auto send_round = [&](uint64_t at, bool swap_feed) {
+    for (int i = 0; i < kIds; i++) {
+      int feed = (i % 2 == 0) != swap_feed ? 0 : 1;
+      if (i >= kIds / 2 && !swap_feed) {
+        test.send_pair(triggers[i], static_cast<int>(i) - 6, {}, {}, true, true, at);
+      } else {
+        test.send_one(feed, test.trigger_frame(feed, triggers[i]), std::max(at, test.feeds_free()));
+      }
+    }
+  };
+  send_round(first, false);
+  send_round(first + 2500, false);
+  send_round(first + 5000, true);
+
+  // past the second close after the first commits, in the middle of a generation
+  watch.until(first + 5600);
+  size_t closes = watch.earliest.size();
+  while (watch.earliest.size() < closes + 2) {
+    if (!watch.next_close(3 * kPeriod)) {
+      env.check.fail("generation closes stopped");
+      return false;
+    }
+  }
+  uint64_t later = watch.last_poll + 2000;
+  send_round(later, true);
+  send_round(later + 2500, false);
+  watch.until(test.feeds_free());
+
+  test.close_margin = 600;
+  test.min_orders = 2 * kIds;
+  SpecCheck wanted;
+  bool ok = finish_speculation(test, wanted);
+  for (const gsk::Trigger& trigger : triggers) {
+    size_t orders = orders_of(test, trigger.id);
+    env.check.expect(orders == 2, "trigger " + std::to_string(trigger.id) + ": " +
+                                      std::to_string(orders) + " orders, one per window expected");
+  }
+  return ok && env.check.failures.empty();
+}
+
+// late copies of IDs from the generation before, with headers just before the
+// close that ends their window, so their exact lookups span the swap
+bool tc_model_swap_exact_lookup(Env& env) {
+  TopTest test(env);
+  speculation_config(test, 6);
+  if (!test.bring_up()) return false;
+  constexpr uint32_t kPeriod = 6000;
+  constexpr int kRounds = 10;
+  constexpr int kBatch = 4;
+  env.write(reg::kGenPeriod, kPeriod);
+  TagWatch watch(test);
+  if (!watch.next_close(3 * kPeriod)) {
+    env.check.fail("no generation close");
+    return false;
+  }
+
+  std::vector<std::vector<gsk::Trigger>> batches;
+  std::vector<uint64_t> late_ids;
+  std::vector<uint64_t> late_headers;
+  for (int round = 0; round < kRounds; round++) {
+    uint64_t close = watch.earliest.back();
+    std::vector<gsk::Trigger> batch;
+    for (int i = 0; i < kBatch; i++) {
+      gsk::Trigger trigger = short_trigger(test);
+      batch.push_back(trigger);
+      test.send_pair(trigger, 0, {}, {}, true, true, std::max(close + 1500, test.feeds_free()));
+    }
+    batches.push_back(batch);
+
+    // the previous batch is in the previous generation until the next close
+    if (round > 0) {
+      uint64_t next = close + kPeriod;
+      // longest lead first, since a feed sends its frames in the order given.
+      // A lead under 6 cycles is avoided because byte 11 needs a few cycles to
+      // reach the dedup front, and the copy may then sample the new roles.
+      for (int i = kBatch - 1; i >= 0; i--) {
+        int feed = i % 2;
+        int lead = 6 + round % 6 + 24 * (i / 2) + 3 * feed;
+        const gsk::Trigger& trigger = batches[round - 1][i];
+        Bytes frame = test.trigger_frame(feed, trigger);
+        uint64_t header = (kPreambleBytes + gsk::parse_frame(frame).l4_offset + 19) / 4;
+        int index = test.send_one(feed, frame, next - lead - header);
+        late_ids.push_back(trigger.id);
+        late_headers.push_back(env.sent_copies[index].frame.start_cycle + header);
+      }
+    }
+    if (!watch.next_close(3 * kPeriod)) {
+      env.check.fail("generation closes stopped");
+      return false;
+    }
+  }
+  watch.until(test.feeds_free());
+
+  test.close_margin = 0;
+  test.min_orders = kRounds * kBatch;
+  SpecCheck wanted;
+  bool ok = finish_speculation(test, wanted);
+  for (size_t i = 0; i < late_ids.size(); i++) {
+    size_t orders = orders_of(test, late_ids[i]);
+    if (orders == 1) continue;
+    size_t next = 0;
+    while (next < watch.earliest.size() && watch.earliest[next] < late_headers[i]) next++;
+    std::string close = next < watch.earliest.size()
+                            ? " before the close seen between cycles " +
+                                  std::to_string(watch.earliest[next]) + " and " +
+                                  std::to_string(test.generation_closes[next])
+                            : "";
+    env.check.fail("trigger " + std::to_string(late_ids[i]) + ": " + std::to_string(orders) +
+                   " orders with a late copy whose byte 11 arrived in cycle " +
+                   std::to_string(late_headers[i]) + close);
+  }
+  for (size_t i = 1; i < watch.earliest.size(); i++) {
+    uint64_t gap = test.generation_closes[i] - watch.earliest[i - 1];
+    env.check.expect(gap + 64 >= kPeriod && gap <= kPeriod + 64,
+                     "generation closes about " + std::to_string(gap) + " cycles apart, period " +
+                         std::to_string(kPeriod));
+  }
+  uint32_t swaps = env.read(reg::dedup_counter(12));
+  uint32_t scrubs = env.read(reg::exact_counter(4));
+  env.check.expect(scrubs + 1 >= swaps && scrubs <= swaps,
+                   "XST_SCRUB reads " + std::to_string(scrubs) + " after " + std::to_string(swaps) +
+                       " generation closes");
+  return ok && env.check.failures.empty();
+}
+
 const bool registered = [] {
   auto& tests = added_tests();
   tests["tc_spec_abort_fcs"] = tc_spec_abort_fcs;
@@ -689,6 +883,8 @@ const bool registered = [] {
   tests["tc_model_same_cycle_copies"] = tc_model_same_cycle_copies;
   tests["tc_model_abort_ack"] = tc_model_abort_ack;
   tests["tc_spec_random"] = tc_spec_random;
+  tests["tc_spec_window"] = tc_spec_window;
+  tests["tc_model_swap_exact_lookup"] = tc_model_swap_exact_lookup;
   return true;
 }();
 
