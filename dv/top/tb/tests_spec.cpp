@@ -873,6 +873,147 @@ bool tc_model_swap_exact_lookup(Env& env) {
   return ok && env.check.failures.empty();
 }
 
+// the generation closes at the 4,096th commit, twice, and late copies of IDs
+// from before the first close arrive just before and well after the second
+bool tc_spec_swap_insert_count(Env& env) {
+  TopTest test(env);
+  speculation_config(test, 8);
+  if (!test.bring_up()) return false;
+  env.write(reg::kGenPeriod, 0);
+  TagWatch watch(test);
+  constexpr uint64_t kCloseAt = 4096;
+  constexpr int kEarly = 8;
+
+  std::vector<gsk::Trigger> early;
+  for (int i = 0; i < kEarly; i++) {
+    early.push_back(short_trigger(test));
+    test.send_pair(early.back(), 1, {}, {}, true, true, test.feeds_free() + 30);
+  }
+
+  // single copies on alternate feeds up to two commits short of the second close
+  uint64_t commits = kEarly;
+  while (commits < 2 * kCloseAt - 2) {
+    for (int i = 0; i < 256 && commits < 2 * kCloseAt - 2; i++, commits++) {
+      int feed = static_cast<int>(commits % 2);
+      gsk::Trigger trigger = short_trigger(test);
+      test.send_one(feed, test.trigger_frame(feed, trigger),
+                    std::max(env.feeds[feed]->next_free(), env.cycle) + 6);
+    }
+    env.run(test.feeds_free() - env.cycle);
+    watch.poll();
+  }
+  watch.until(env.cycle + 400);
+  uint32_t counted = env.read(reg::dedup_counter(9));
+  env.check.expect(counted == commits, "DST_COMMIT reads " + std::to_string(counted) + ", " +
+                                           std::to_string(commits) + " triggers sent");
+  env.check.expect(watch.earliest.size() == 1, std::to_string(watch.earliest.size()) +
+                                                   " generation closes before the 4,096th commit");
+
+  // one more commit measures the time from byte 11 to the end of the order
+  int session = test.sessions[0];
+  int port = env.config.sessions[session].port;
+  gsk::Trigger probe = short_trigger(test, session);
+  Bytes probe_frame = test.trigger_frame(0, probe);
+  uint64_t header = (kPreambleBytes + gsk::parse_frame(probe_frame).l4_offset + 19) / 4;
+  size_t before = env.block_frames[port].size();
+  int probe_index = test.send_one(0, probe_frame, test.feeds_free() + 50);
+  watch.until(test.feeds_free() + 300);
+  if (env.block_frames[port].size() <= before) {
+    env.check.fail("the probe order did not leave");
+    return false;
+  }
+  uint64_t delay = env.block_frames[port][before].end_cycle -
+                   (env.sent_copies[probe_index].frame.start_cycle + header);
+
+  // the last commit closes the generation, with late copies on feed B around it
+  gsk::Trigger last = short_trigger(test, session);
+  uint64_t slot = test.feeds_free() + 100;
+  int last_index = test.send_one(0, test.trigger_frame(0, last), slot);
+  uint64_t close = env.sent_copies[last_index].frame.start_cycle + header + delay;
+  std::vector<uint64_t> inside;
+  std::vector<uint64_t> outside;
+  for (int i = 0; i < kEarly; i++) {
+    Bytes frame = test.trigger_frame(1, early[i]);
+    uint64_t offset = (kPreambleBytes + gsk::parse_frame(frame).l4_offset + 19) / 4;
+    if (i < kEarly / 2) {
+      uint64_t lead = 6 + 24 * static_cast<uint64_t>(kEarly / 2 - 1 - i);
+      test.send_one(1, frame, close - lead - offset);
+      inside.push_back(early[i].id);
+    } else {
+      test.send_one(1, frame, close + 300 + 40 * static_cast<uint64_t>(i));
+      outside.push_back(early[i].id);
+    }
+  }
+  watch.until(test.feeds_free() + 300);
+  env.check.expect(watch.earliest.size() == 2, std::to_string(watch.earliest.size()) +
+                                                   " generation closes after the 8,192nd commit");
+
+  test.close_margin = 0;
+  test.min_orders = commits + 2;
+  SpecCheck wanted;
+  bool ok = finish_speculation(test, wanted);
+  for (uint64_t id : inside) {
+    size_t orders = orders_of(test, id);
+    env.check.expect(orders == 1, "trigger " + std::to_string(id) + ": " + std::to_string(orders) +
+                                      " orders with a late copy just before the close");
+  }
+  for (uint64_t id : outside) {
+    size_t orders = orders_of(test, id);
+    env.check.expect(orders == 2, "trigger " + std::to_string(id) + ": " + std::to_string(orders) +
+                                      " orders with a copy after its window");
+  }
+  uint32_t swaps = env.read(reg::dedup_counter(12));
+  env.check.expect(swaps == 2, "DST_SWAP reads " + std::to_string(swaps));
+  std::printf("DST_COMMIT %u, XST_INSERT %u, XST_INSERT_FULL %u, DST_SWAP %u, closes seen at",
+              env.read(reg::dedup_counter(9)), env.read(reg::exact_counter(2)),
+              env.read(reg::exact_counter(3)), swaps);
+  for (uint64_t cycle : test.generation_closes) std::printf(" %llu", static_cast<unsigned long long>(cycle));
+  std::printf("\n");
+  return ok && env.check.failures.empty();
+}
+
+// padded minimum triggers and 0 to 32 trailing bytes: every speculative order
+// finds its verdict in time and commits
+bool tc_latency_patch_tail(Env& env) {
+  TopTest test(env);
+  test.default_config(4);
+  env.config.speculation = true;
+  if (!test.bring_up()) return false;
+
+  for (int count = 0; count <= gsk::kNumSlots; count++) {
+    for (int tail : {0, 1, 4, 9, 16, 31, 32}) {
+      for (int session : test.sessions) {
+        gsk::Trigger trigger = test.random_trigger(session, count == 0 ? 0 : 2);
+        trigger.patch_count = static_cast<uint8_t>(count);
+        trigger.trail.assign(tail, 0x3C);
+        test.send_pair(trigger, static_cast<int>(env.random() % 5) - 2, {}, {}, true, true,
+                       test.feeds_free() + 400);
+      }
+    }
+  }
+  test.min_orders = 5 * 7 * test.sessions.size();
+  test.allow_aborts = false;
+  bool ok = test.finish();
+
+  // the padded frames are the ones that reach 64 bytes only with padding
+  size_t padded = 0;
+  uint64_t worst = 0;
+  for (const gsk::Commit& commit : test.dedup->commits()) {
+    const gsk::FeedCopy& copy = test.dedup->copies()[commit.copy_index];
+    gsk::ParsedFrame parsed = gsk::parse_frame(copy.frame);
+    padded += parsed.l4_offset + parsed.packet.udp.length + 4 < gsk::kMinFrameBytes;
+    auto order = test.scoreboard->sent_orders.find(commit.id);
+    if (order != test.scoreboard->sent_orders.end()) {
+      worst = std::max(worst, order->second.start_cycle - commit.fields_cycle);
+    }
+  }
+  env.check.expect(padded > 0, "no padded trigger in the stimulus");
+  uint32_t aborts = env.read(reg::port_tx_counter(0, 6)) + env.read(reg::port_tx_counter(1, 6));
+  env.check.expect(aborts == 0, "TST_ABORTS reads " + std::to_string(aborts) + " with every copy good");
+  test.figure("trigger_to_order_latency_tail", static_cast<double>(worst), "cycles", "<=12");
+  return ok && env.check.failures.empty();
+}
+
 const bool registered = [] {
   auto& tests = added_tests();
   tests["tc_spec_abort_fcs"] = tc_spec_abort_fcs;
@@ -885,6 +1026,8 @@ const bool registered = [] {
   tests["tc_spec_random"] = tc_spec_random;
   tests["tc_spec_window"] = tc_spec_window;
   tests["tc_model_swap_exact_lookup"] = tc_model_swap_exact_lookup;
+  tests["tc_spec_swap_insert_count"] = tc_spec_swap_insert_count;
+  tests["tc_latency_patch_tail"] = tc_latency_patch_tail;
   return true;
 }();
 
