@@ -335,6 +335,11 @@ void DedupModel::resolve() {
     } else {
       commit.payload = order_payload(cls.trigger, commit.outcome);
     }
+    auto overridden = outcome_override.find(commit.id);
+    if (overridden != outcome_override.end() && commit.outcome == Outcome::kSent) {
+      commit.outcome = overridden->second;
+      if (commit.outcome != Outcome::kSent) commit.payload.clear();
+    }
     commits_.push_back(commit);
   }
 

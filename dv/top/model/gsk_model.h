@@ -224,6 +224,8 @@ class DedupModel {
   std::vector<uint64_t> closes;
   // how far a commit can trail its copy's verdict, and how well closes are known
   uint64_t close_margin = 1500;
+  // outcomes that a session close or removal decides, by trigger ID
+  std::map<uint64_t, Outcome> outcome_override;
 
  private:
   Bytes order_payload(const Trigger& trigger, Outcome& outcome) const;

@@ -191,6 +191,7 @@ gsk::DedupModel& TopTest::model() {
   dedup = std::make_unique<gsk::DedupModel>(env.config);
   dedup->closes = generation_closes;
   dedup->close_margin = close_margin;
+  dedup->outcome_override = outcome_override;
   for (const SentCopy& sent : env.sent_copies) {
     gsk::FeedCopy copy;
     copy.feed = sent.feed;

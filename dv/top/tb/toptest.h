@@ -75,6 +75,7 @@ class TopTest {
   // generation closes the model applies to the dedup window
   std::vector<uint64_t> generation_closes;
   uint64_t close_margin = 1500;
+  std::map<uint64_t, gsk::Outcome> outcome_override;
   std::vector<int> sessions;
   std::vector<int> templates;
   std::vector<int> groups;
