@@ -150,6 +150,8 @@ void speculation_config(TopTest& test, int sessions) {
 struct SpecCheck {
   size_t min_aborts = 0;
   std::map<int, Fault> meant;
+  // halted sessions drop later ACKs, so their snd_una may stop short of snd_nxt
+  std::set<int> halted;
   void note(const PairTiming& timing, Fault fault_a, Fault fault_b) {
     if (timing.index_a >= 0 && fault_a != Fault::kNone) meant[timing.index_a] = fault_a;
     if (timing.index_b >= 0 && fault_b != Fault::kNone) meant[timing.index_b] = fault_b;
@@ -256,8 +258,14 @@ void check_speculation(TopTest& test, const SpecCheck& wanted) {
     uint32_t ack_sent = env.read(reg::session_word(session, 6));
     check.expect(nxt == snd_nxt, where + ": snd_nxt reads " + std::to_string(nxt) +
                                      ", committed stream ends at " + std::to_string(snd_nxt));
-    check.expect(una == snd_nxt, where + ": snd_una reads " + std::to_string(una) +
-                                     " after the peer acknowledged up to " + std::to_string(snd_nxt));
+    if (wanted.halted.count(session)) {
+      check.expect(gsk::seq_le(una, snd_nxt), where + ": snd_una reads " + std::to_string(una) +
+                                                  " past snd_nxt " + std::to_string(snd_nxt));
+    } else {
+      check.expect(una == snd_nxt, where + ": snd_una reads " + std::to_string(una) +
+                                       " after the peer acknowledged up to " +
+                                       std::to_string(snd_nxt));
+    }
     check.expect(ack_sent == rcv_nxt, where + ": ack_sent reads " + std::to_string(ack_sent) +
                                           ", rcv_nxt " + std::to_string(rcv_nxt));
   }
@@ -1014,6 +1022,131 @@ bool tc_latency_patch_tail(Env& env) {
   return ok && env.check.failures.empty();
 }
 
+enum class Close { kFin, kRst, kRemove };
+
+// FIN, RST or remove while a speculative order of the session is on the wire,
+// with the first copy failing and the other copy ready to take over
+bool close_during_speculation(Env& env, const std::vector<Close>& kinds) {
+  TopTest test(env);
+  speculation_config(test, 12);
+  if (!test.bring_up()) return false;
+
+  struct Race {
+    int session = 0;
+    Close kind = Close::kFin;
+    gsk::Trigger trigger;
+    uint64_t event_cycle = 0;
+    uint32_t una_before = 0;
+  };
+  SpecCheck wanted;
+  std::vector<Race> races;
+  std::vector<uint64_t> ids;
+  for (size_t i = 0; i < test.sessions.size(); i++) {
+    Race race;
+    race.session = test.sessions[i];
+    race.kind = kinds[i % kinds.size()];
+    int port = env.config.sessions[race.session].port;
+    ExchangePeer& peer = *env.peers[port];
+
+    gsk::Trigger before = test.random_trigger(race.session, 1);
+    test.send_pair(before, 1, {}, {}, true, true, test.feeds_free() + 200);
+    ids.push_back(before.id);
+
+    race.trigger = test.random_trigger(race.session, 1);
+    race.trigger.patch_count = 2;
+    race.trigger.trail.assign(gsk::kMaxTrailBytes, 0x11);
+    PairTiming timing = send_faulty_pair(test, race.trigger, 2, Fault::kFcs, Fault::kNone, true,
+                                         true, test.feeds_free() + 600);
+    wanted.note(timing, Fault::kFcs, Fault::kNone);
+    ids.push_back(race.trigger.id);
+    const ScheduledFrame& copy = env.sent_copies[timing.index_a].frame;
+    size_t fields = gsk::parse_frame(copy.bytes).l4_offset + 8 + 12 + 16;
+    uint64_t at = copy.byte_cycle(fields) + 16 + 3 * (i / kinds.size());
+
+    // the event reaches the pins around the start of A's speculative order
+    env.run(copy.start_cycle > env.cycle + 100 ? copy.start_cycle - 100 - env.cycle : 0);
+    race.una_before = env.read(reg::session_word(race.session, 1));
+    if (race.kind == Close::kRemove) {
+      env.run(at > env.cycle ? at - env.cycle : 0);
+      uint8_t response = test.driver.session_command(race.session, 1);
+      env.check.expect(response == reg::kOkay, "remove of session " + std::to_string(race.session) +
+                                                   " answered " + std::to_string(response));
+      race.event_cycle = env.cycle;
+      test.expected_events[race.session].push_back({4, 0});
+    } else {
+      PeerSession& state = peer.sessions[race.session];
+      gsk::TcpFields tcp;
+      tcp.seq = state.snd_nxt;
+      tcp.ack = state.rcv_nxt;
+      tcp.window = state.window_raw;
+      tcp.flags = race.kind == Close::kFin ? gsk::kTcpFin | gsk::kTcpAck : gsk::kTcpRst | gsk::kTcpAck;
+      peer.send_segment(race.session, tcp, {}, at - 18);
+      if (race.kind == Close::kFin) state.snd_nxt++;
+      if (race.kind == Close::kRst) wanted.halted.insert(race.session);
+      race.event_cycle = env.port_rx[port]->next_free();
+      test.expected_events[race.session].push_back({race.kind == Close::kFin ? 1 : 2, 0});
+
+      // a trigger well after the event finds the session closing
+      gsk::Trigger after = test.random_trigger(race.session, 1);
+      test.send_pair(after, 0, {}, {}, true, true, test.feeds_free() + 2000);
+      test.outcome_override[after.id] = gsk::Outcome::kClosing;
+      ids.push_back(after.id);
+    }
+    races.push_back(race);
+  }
+  env.drain(test.feeds_free() - std::min(test.feeds_free(), env.cycle) + 60000);
+
+  // the takeover copy is sent only when its order left before the close took hold
+  size_t straddled = 0;
+  for (const Race& race : races) {
+    const gsk::SessionConfig& config = env.config.sessions[race.session];
+    Bytes payload = gsk::apply_template(env.config.templates[1], race.trigger);
+    bool sent = false;
+    bool aborted_over_event = false;
+    std::string abort_span = "none";
+    for (const ReceivedFrame& frame : env.block_frames[config.port]) {
+      gsk::ParsedFrame parsed = gsk::parse_frame(frame.bytes);
+      bool ours = frame.start_cycle + 200 > race.event_cycle && frame.start_cycle < race.event_cycle + 400;
+      if (!ours) continue;
+      if (frame.error_char) {
+        aborted_over_event |= frame.start_cycle <= race.event_cycle && frame.end_cycle >= race.event_cycle;
+        abort_span = std::to_string(frame.start_cycle) + " to " + std::to_string(frame.end_cycle);
+      } else if (parsed.is_tcp && parsed.packet.tcp.source_port == config.local_port &&
+                 parsed.packet.payload == payload) {
+        sent = true;
+      }
+    }
+    straddled += aborted_over_event;
+    if (!sent) {
+      test.outcome_override[race.trigger.id] =
+          race.kind == Close::kRemove ? gsk::Outcome::kRemoved : gsk::Outcome::kClosing;
+    }
+    std::printf("session %d close kind %d at cycle %llu: aborted frame %s, takeover %s\n",
+                race.session, static_cast<int>(race.kind),
+                static_cast<unsigned long long>(race.event_cycle), abort_span.c_str(),
+                sent ? "sent" : "retired");
+  }
+
+  test.min_orders = test.sessions.size();
+  bool ok = finish_speculation(test, wanted);
+  for (const Race& race : races) {
+    uint32_t una = env.read(reg::session_word(race.session, 1));
+    env.check.expect(gsk::seq_le(race.una_before, una),
+                     "session " + std::to_string(race.session) + ": snd_una read " +
+                         std::to_string(race.una_before) + " before the close and " +
+                         std::to_string(una) + " after it");
+  }
+  expect_one_order_each(test, ids);
+  env.check.expect(straddled > 0, "no aborted order was on the wire when its session closed");
+  return ok && env.check.failures.empty();
+}
+
+bool tc_close_during_speculation(Env& env) {
+  return close_during_speculation(env, {Close::kFin, Close::kRst});
+}
+
+bool tc_remove_during_speculation(Env& env) { return close_during_speculation(env, {Close::kRemove}); }
+
 const bool registered = [] {
   auto& tests = added_tests();
   tests["tc_spec_abort_fcs"] = tc_spec_abort_fcs;
@@ -1028,6 +1161,8 @@ const bool registered = [] {
   tests["tc_model_swap_exact_lookup"] = tc_model_swap_exact_lookup;
   tests["tc_spec_swap_insert_count"] = tc_spec_swap_insert_count;
   tests["tc_latency_patch_tail"] = tc_latency_patch_tail;
+  tests["tc_close_during_speculation"] = tc_close_during_speculation;
+  tests["tc_remove_during_speculation"] = tc_remove_during_speculation;
   return true;
 }();
 
