@@ -881,9 +881,120 @@ bool tc_model_swap_exact_lookup(Env& env) {
   return ok && env.check.failures.empty();
 }
 
+// the first close comes from a short period, the second from the 4,096th
+// commit after it, and late copies of IDs from before the first close arrive
+// just before and well after the second
+bool tc_spec_swap_insert_count(Env& env) {
+  TopTest test(env);
+  speculation_config(test, 8);
+  if (!test.bring_up()) return false;
+  constexpr uint32_t kPeriod = 3000;
+  constexpr uint64_t kCloseAt = 4096;
+  constexpr int kEarly = 8;
+  env.write(reg::kGenPeriod, kPeriod);
+  TagWatch watch(test);
+  if (!watch.next_close(3 * kPeriod)) {
+    env.check.fail("no generation close");
+    return false;
+  }
+
+  std::vector<gsk::Trigger> early;
+  for (int i = 0; i < kEarly; i++) {
+    early.push_back(short_trigger(test));
+    test.send_pair(early.back(), 1, {}, {}, true, true, test.feeds_free() + 30);
+  }
+  if (!watch.next_close(2 * kPeriod)) {
+    env.check.fail("no second generation close");
+    return false;
+  }
+  env.write(reg::kGenPeriod, 0);
+  uint32_t base = env.read(reg::dedup_counter(9));
+
+  // single copies on alternate feeds up to two commits short of the next close
+  uint64_t commits = 0;
+  while (commits < kCloseAt - 2) {
+    for (int i = 0; i < 256 && commits < kCloseAt - 2; i++, commits++) {
+      int feed = static_cast<int>(commits % 2);
+      gsk::Trigger trigger = short_trigger(test);
+      test.send_one(feed, test.trigger_frame(feed, trigger),
+                    std::max(env.feeds[feed]->next_free(), env.cycle) + 6);
+    }
+    env.run(test.feeds_free() - env.cycle);
+    watch.poll();
+  }
+  watch.until(env.cycle + 400);
+  uint32_t counted = env.read(reg::dedup_counter(9)) - base;
+  env.check.expect(counted == commits, "DST_COMMIT grew by " + std::to_string(counted) + ", " +
+                                           std::to_string(commits) + " triggers sent");
+  env.check.expect(watch.earliest.size() == 2, std::to_string(watch.earliest.size()) +
+                                                   " generation closes before the 4,096th commit");
+
+  // one more commit measures the time from byte 11 to the end of the order
+  int session = test.sessions[0];
+  int port = env.config.sessions[session].port;
+  gsk::Trigger probe = short_trigger(test, session);
+  Bytes probe_frame = test.trigger_frame(0, probe);
+  uint64_t header = (kPreambleBytes + gsk::parse_frame(probe_frame).l4_offset + 19) / 4;
+  size_t before = env.block_frames[port].size();
+  int probe_index = test.send_one(0, probe_frame, test.feeds_free() + 50);
+  watch.until(test.feeds_free() + 300);
+  if (env.block_frames[port].size() <= before) {
+    env.check.fail("the probe order did not leave");
+    return false;
+  }
+  uint64_t delay = env.block_frames[port][before].end_cycle -
+                   (env.sent_copies[probe_index].frame.start_cycle + header);
+
+  // the last commit closes the generation, with late copies on feed B around it
+  gsk::Trigger last = short_trigger(test, session);
+  uint64_t slot = test.feeds_free() + 100;
+  int last_index = test.send_one(0, test.trigger_frame(0, last), slot);
+  uint64_t close = env.sent_copies[last_index].frame.start_cycle + header + delay;
+  std::vector<uint64_t> inside;
+  std::vector<uint64_t> outside;
+  for (int i = 0; i < kEarly; i++) {
+    Bytes frame = test.trigger_frame(1, early[i]);
+    uint64_t offset = (kPreambleBytes + gsk::parse_frame(frame).l4_offset + 19) / 4;
+    if (i < kEarly / 2) {
+      uint64_t lead = 6 + 24 * static_cast<uint64_t>(kEarly / 2 - 1 - i);
+      test.send_one(1, frame, close - lead - offset);
+      inside.push_back(early[i].id);
+    } else {
+      test.send_one(1, frame, close + 300 + 40 * static_cast<uint64_t>(i));
+      outside.push_back(early[i].id);
+    }
+  }
+  watch.until(test.feeds_free() + 300);
+  env.check.expect(watch.earliest.size() == 3, std::to_string(watch.earliest.size()) +
+                                                   " generation closes, the last at the 4,096th commit");
+
+  test.close_margin = 0;
+  test.min_orders = commits + 2 + kEarly;
+  SpecCheck wanted;
+  bool ok = finish_speculation(test, wanted);
+  for (uint64_t id : inside) {
+    size_t orders = orders_of(test, id);
+    env.check.expect(orders == 1, "trigger " + std::to_string(id) + ": " + std::to_string(orders) +
+                                      " orders with a late copy just before the close");
+  }
+  for (uint64_t id : outside) {
+    size_t orders = orders_of(test, id);
+    env.check.expect(orders == 2, "trigger " + std::to_string(id) + ": " + std::to_string(orders) +
+                                      " orders with a copy after its window");
+  }
+  uint32_t swaps = env.read(reg::dedup_counter(12));
+  env.check.expect(swaps == 3, "DST_SWAP reads " + std::to_string(swaps));
+  std::printf("DST_COMMIT %u, XST_INSERT %u, XST_INSERT_FULL %u, DST_SWAP %u, closes seen at",
+              env.read(reg::dedup_counter(9)), env.read(reg::exact_counter(2)),
+              env.read(reg::exact_counter(3)), swaps);
+  for (uint64_t cycle : test.generation_closes) std::printf(" %llu", static_cast<unsigned long long>(cycle));
+  std::printf("\n");
+  return ok && env.check.failures.empty();
+}
+
 // the generation closes at the 4,096th commit, twice, and late copies of IDs
 // from before the first close arrive just before and well after the second
-bool tc_spec_swap_insert_count(Env& env) {
+bool tc_spec_swap_two_counts(Env& env) {
   TopTest test(env);
   speculation_config(test, 8);
   if (!test.bring_up()) return false;
@@ -1160,6 +1271,7 @@ const bool registered = [] {
   tests["tc_spec_window"] = tc_spec_window;
   tests["tc_model_swap_exact_lookup"] = tc_model_swap_exact_lookup;
   tests["tc_spec_swap_insert_count"] = tc_spec_swap_insert_count;
+  tests["tc_spec_swap_two_counts"] = tc_spec_swap_two_counts;
   tests["tc_latency_patch_tail"] = tc_latency_patch_tail;
   tests["tc_close_during_speculation"] = tc_close_during_speculation;
   tests["tc_remove_during_speculation"] = tc_remove_during_speculation;
