@@ -28,6 +28,45 @@ Failing tests
        exported block counts, so the retransmit manager never sees a segment
        wait. The session itself stops at its cap and the other sessions keep
        sending, as the test checks.
+   * - ``xfail: tc_spec_abort_fcs``
+     - An order whose verdict turns bad after issue but before its start
+       character is reported with ``REC_ABORT`` (``ORDER`` time zero) and
+       counted in ``TST_ABORTS``, although no frame started. Every abort
+       report must name a frame that was aborted on the wire. The aborts on
+       the wire, the takeover, the sequence state and the peer's stream are
+       correct.
+   * - ``xfail: tc_spec_late_faults``
+     - Abort reports and ``TST_ABORTS`` for orders that never started, as
+       for ``tc_spec_abort_fcs``.
+   * - ``xfail: tc_spec_skew``
+     - Abort reports and ``TST_ABORTS`` for orders that never started, as
+       for ``tc_spec_abort_fcs``.
+   * - ``xfail: tc_model_takeover_session``
+     - Abort reports and ``TST_ABORTS`` for orders that never started, as
+       for ``tc_spec_abort_fcs``. The takeover order leaves on the good
+       copy's session.
+   * - ``xfail: tc_model_drop_late_copy``
+     - Abort reports and ``TST_ABORTS`` for orders that never started, as
+       for ``tc_spec_abort_fcs``. Every late copy gets its order.
+   * - ``xfail: tc_model_abort_ack``
+     - Abort reports and ``TST_ABORTS`` for orders that never started, as
+       for ``tc_spec_abort_fcs``. The acknowledgment carried by an aborted
+       header leaves again in a good frame.
+   * - ``xfail: tc_spec_random``
+     - Abort reports and ``TST_ABORTS`` for orders that never started, as
+       for ``tc_spec_abort_fcs`` (353 of 434 reports with seed 1). The three
+       dedup invariants hold over the run.
+   * - ``xfail: tc_remove_during_speculation``
+     - A remove that arrives while an order of the session is issued
+       speculatively fires the retransmit manager's assertion
+       ``no_new_segment_while_removed`` and stops the simulation. The
+       specification lets the frame on the wire commit before the removal
+       proceeds.
+   * - ``xfail: tc_spec_swap_two_counts``
+     - With seed 2 the second generation close does not come at the
+       8,192nd commit (``DST_COMMIT`` 8,192, ``DST_SWAP`` 1), so a copy after
+       the window of an ID from before the first close is dropped. Seeds 1
+       and 3 close at the 8,192nd commit.
 
 Features not built
 ------------------
@@ -59,10 +98,6 @@ Features not built
    * - Coverage, formal, layout
      - Line and branch coverage, the formal proofs, ``make pnr`` and the
        equivalence check of routed netlists have not been run.
-   * - Speculative abort at the top level
-     - No top-level test aborts a speculative order on the wire and takes
-       over with the other feed's copy. The scheduler's unit testbench covers
-       the abort, the rollback and the resend.
    * - Dedup unit testbench
      - The dedup front's unit testbench checks against a transaction-level
        model written in SystemVerilog inside the testbench, not against the
@@ -138,3 +173,19 @@ Weaknesses
    * - Arrival cycle
      - The dedup front stamps ``arrival_cyc`` from its own cycle counter,
        started by the same reset as the host interface's counter.
+   * - Pure ACK after an abort
+     - Every abort, including an order that never started, is followed by a
+       pure ACK of the session although no acknowledgment is due. The
+       speculation tests allow the duplicate ACKs this shows in the packet
+       check.
+   * - Exact-table buckets
+     - The specification does not define the exact table's bank hashes, so
+       no top-level test fills a bucket pair. ``OUT_EXACT_FULL`` and
+       ``OUT_POSSIBLE_DUP`` are not tested at the top level, and
+       ``tc_model_same_cycle_copies`` cannot force a Bloom false positive on
+       the first copy.
+   * - Byte 11 to the dedup front
+     - The number of cycles from byte 11 on the feed pins to the dedup
+       front's generation sample is not specified. Late copies in
+       ``tc_model_swap_exact_lookup`` therefore arrive at least 6 cycles
+       before a close.
