@@ -28,7 +28,8 @@ does not exist yet is marked "not yet covered".
        lookup-pending, where the next header event meets it.
      - trigger_pipe, trigger_pipe_late_allocate. dedup_unit (copies at skews
        0 to 8 cycles either way) and tc_skew (same cycle and skews 1 to 8 at
-       the pins). The dedup formal proof, not yet covered.
+       the pins). tc_model_same_cycle_copies and tc_spec_skew with
+       speculation. The dedup formal proof, not yet covered.
    * - DR-2
      - A late copy hits the previous Bloom set and starts an exact lookup. The
        generation closes, and the scrub of the dying tag removes the ID before
@@ -38,7 +39,8 @@ does not exist yet is marked "not yet covered".
        lookup and insert that sampled the old roles is done with the arrays.
      - trigger_pipe, trigger_pipe_early_scrub. dedup_unit (swaps during slow
        exact lookups, with a testbench exact table that fails on an early
-       scrub). tc_model_swap_exact_lookup at the top level, not yet covered.
+       scrub). tc_model_swap_exact_lookup, tc_spec_swap_insert_count and
+       tc_spec_swap_two_counts at the top level.
    * - DR-3
      - FIN or remove arrives while a speculative order is on the wire. The
        queue is retired, the order aborts, and the takeover copy returns to a
@@ -47,8 +49,9 @@ does not exist yet is marked "not yet covered".
      - Remove, FIN and RST wait for the frame on the wire to commit or abort
        before the queue is retired, and a takeover copy on a closing session is
        retired to the host.
-     - tc_close_during_speculation, not yet covered. Outside the pipeline
-       model.
+     - tc_close_during_speculation (FIN and RST) and
+       tc_remove_during_speculation (known to fail, see the known issues).
+       Outside the pipeline model.
    * - DR-4
      - The peer reopens its window to less than the head segment and the
        update is lost. Persist ran only at zero window and nothing was
@@ -104,7 +107,7 @@ does not exist yet is marked "not yet covered".
      - The verdict cycle uses the padded length, and a trigger carries at most
        32 trailing bytes.
      - feed_rx (verdict by the promised cycle for padded minimum frames and
-       0 to 32 trailing bytes). tc_latency_patch_tail, not yet covered.
+       0 to 32 trailing bytes). tc_latency_patch_tail.
    * - DR-10
      - Reports for every trigger plus session payload exceeded the host
        stream, and a full FIFO dropped the only record of unsent triggers.
@@ -146,8 +149,7 @@ does not exist yet is marked "not yet covered".
      - An abort makes an ACK due again until a frame with the current
        acknowledgment has left with a good FCS.
      - tx_session, tx_session_no_abort_ack. tcp_tx_seed1 (an aborted frame
-       makes an ACK due again). tc_model_abort_ack at the top level, not yet
-       covered.
+       makes an ACK due again). tc_model_abort_ack at the top level.
    * - DR-15
      - The peer reopens its window to less than the head segment and the
        update is lost, checked again against the fixed architecture.
@@ -164,15 +166,14 @@ does not exist yet is marked "not yet covered".
        another session requeues the entry at the head of that session's queue.
      - trigger_pipe, trigger_pipe_entry_session. sched_unit (a takeover copy
        of another session moves the entry to that session's queue).
-       tc_model_takeover_session at the top level, not yet covered.
+       tc_model_takeover_session at the top level.
    * - DR-17
      - A copy arrives while a dropped entry is being unlinked, matches it in
        the compare and is freed with it. The valid trigger has no outcome.
      - lost order
      - A drop removes the entry from the compare in the drop cycle, and the
        late copy allocates a new entry.
-     - trigger_pipe, trigger_pipe_slow_drop. tc_model_drop_late_copy, not yet
-       covered.
+     - trigger_pipe, trigger_pipe_slow_drop. tc_model_drop_late_copy.
    * - DR-18
      - A trigger with fewer patches than the template's enabled slots leaves
        the slots' default bytes in the payload, but the base sum counts them
