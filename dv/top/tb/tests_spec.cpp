@@ -17,7 +17,7 @@ namespace {
 
 constexpr int kSkewMax = 8;
 
-// faults that are seen only at or after the trigger's fixed fields
+// copy faults, all but the IPv4 checksum seen after the fixed fields
 enum class Fault { kNone, kFcs, kIpChecksum, kUdpChecksum, kErrorChar, kNeverEnds, kRunt };
 const Fault kLateFaults[] = {Fault::kFcs,       Fault::kIpChecksum, Fault::kUdpChecksum,
                              Fault::kErrorChar, Fault::kNeverEnds,  Fault::kRunt};
@@ -290,19 +290,27 @@ bool finish_speculation(TopTest& test, const SpecCheck& wanted) {
   return ok && test.env.check.failures.empty();
 }
 
-// each ID with a good copy commits exactly once, with the copy the model picks
+// each ID with a good copy gets exactly one trigger report from the block,
+// and an ID without one gets none
 void expect_one_order_each(TopTest& test, const std::vector<uint64_t>& ids) {
+  std::map<uint64_t, size_t> reports;
+  const auto& records = test.env.host_rx->records;
+  for (size_t i = test.host_records_from; i < records.size(); i++) {
+    gsk::HostRecord record = gsk::decode_record(records[i].bytes);
+    gsk::TriggerReport report;
+    bool trigger = record.type == static_cast<int>(gsk::RecordType::kTriggerFull) ||
+                   record.type == static_cast<int>(gsk::RecordType::kTriggerCompact);
+    if (trigger && gsk::parse_trigger_report(record, report)) reports[report.id]++;
+  }
   for (uint64_t id : ids) {
-    size_t commits = 0;
-    for (const gsk::Commit& commit : test.dedup->commits()) commits += commit.id == id;
     bool good = false;
     for (size_t i = 0; i < test.dedup->copies().size(); i++) {
       const gsk::CopyClass& cls = test.dedup->results()[i].copy_class;
       good |= cls.is_trigger && cls.good && cls.trigger.id == id;
     }
-    test.env.check.expect(commits == (good ? 1u : 0u),
-                          "trigger " + std::to_string(id) + ": " + std::to_string(commits) +
-                              " commits in the model with " + (good ? "a" : "no") + " good copy");
+    test.env.check.expect(reports[id] == (good ? 1u : 0u),
+                          "trigger " + std::to_string(id) + ": " + std::to_string(reports[id]) +
+                              " trigger reports with " + (good ? "a" : "no") + " good copy");
   }
 }
 
