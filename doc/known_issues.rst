@@ -50,8 +50,12 @@ Failing tests
        for ``tc_spec_abort_fcs``. Every late copy gets its order.
    * - ``xfail: tc_model_abort_ack``
      - Abort reports and ``TST_ABORTS`` for orders that never started, as
-       for ``tc_spec_abort_fcs``. The acknowledgment carried by an aborted
-       header leaves again in a good frame.
+       for ``tc_spec_abort_fcs``. No aborted frame carries the TCP
+       acknowledgment field either, because the verdict of a feed copy
+       arrives at most 6 cycles after its order's start character when the
+       order starts 19 cycles after the last patch byte (``tm_latency``).
+       The case of an acknowledgment that left only in an aborted header is
+       therefore not reached.
    * - ``xfail: tc_spec_random``
      - Abort reports and ``TST_ABORTS`` for orders that never started, as
        for ``tc_spec_abort_fcs`` (353 of 434 reports with seed 1). The three

@@ -605,6 +605,10 @@ bool tc_model_abort_ack(Env& env) {
   }
   wanted.min_aborts = rounds / 6;
   bool ok = finish_speculation(test, wanted);
+  size_t carried = 0;
+  for (const AckDue& due : test.scoreboard->acks_due) carried += due.bound != 0;
+  std::printf("aborted frames that carried a new acknowledgment %zu\n", carried);
+  env.check.expect(carried > 0, "no aborted frame carried a new acknowledgment");
   for (int session : test.sessions) {
     ExchangePeer& peer = *env.peers[env.config.sessions[session].port];
     uint64_t resent = peer.sessions[session].peer_retransmits;
