@@ -51,9 +51,10 @@ Failing tests
    * - ``xfail: tc_model_abort_ack``
      - Abort reports and ``TST_ABORTS`` for orders that never started, as
        for ``tc_spec_abort_fcs``. No aborted frame carries the TCP
-       acknowledgment field either, because the verdict of a feed copy
-       arrives at most 6 cycles after its order's start character when the
-       order starts 19 cycles after the last patch byte (``tm_latency``).
+       acknowledgment field either. The order starts 19 cycles after the
+       last patch byte (``tm_latency``), and the bad verdict then arrives
+       within a few cycles of the start character, before the TCP header
+       has left.
        The case of an acknowledgment that left only in an aborted header is
        therefore not reached.
    * - ``xfail: tc_spec_random``
