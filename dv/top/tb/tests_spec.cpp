@@ -893,6 +893,96 @@ bool tc_model_swap_exact_lookup(Env& env) {
   return ok && env.check.failures.empty();
 }
 
+// unique triggers as single copies on alternate feeds, each committing once
+void send_single_copies(TopTest& test, TagWatch& watch, uint64_t count) {
+  Env& env = test.env;
+  uint64_t sent = 0;
+  while (sent < count) {
+    for (int i = 0; i < 256 && sent < count; i++, sent++) {
+      int feed = static_cast<int>(sent % 2);
+      gsk::Trigger trigger = short_trigger(test);
+      test.send_one(feed, test.trigger_frame(feed, trigger),
+                    std::max(env.feeds[feed]->next_free(), env.cycle) + 6);
+    }
+    env.run(test.feeds_free() - env.cycle);
+    watch.poll();
+  }
+  watch.until(env.cycle + 400);
+}
+
+// the commit that closes the generation, probed once for its timing, with
+// late copies of the early IDs on feed B just before and well after the close
+bool late_copies_at_count_close(TopTest& test, TagWatch& watch,
+                                const std::vector<gsk::Trigger>& early, size_t closes,
+                                uint64_t min_orders) {
+  Env& env = test.env;
+
+  // one more commit measures the time from byte 11 to the end of the order
+  int session = test.sessions[0];
+  int port = env.config.sessions[session].port;
+  gsk::Trigger probe = short_trigger(test, session);
+  Bytes probe_frame = test.trigger_frame(0, probe);
+  uint64_t header = (kPreambleBytes + gsk::parse_frame(probe_frame).l4_offset + 19) / 4;
+  size_t before = env.block_frames[port].size();
+  int probe_index = test.send_one(0, probe_frame, test.feeds_free() + 50);
+  watch.until(test.feeds_free() + 300);
+  if (env.block_frames[port].size() <= before) {
+    env.check.fail("the probe order did not leave");
+    return false;
+  }
+  uint64_t delay = env.block_frames[port][before].end_cycle -
+                   (env.sent_copies[probe_index].frame.start_cycle + header);
+
+  // the last commit closes the generation
+  gsk::Trigger last = short_trigger(test, session);
+  int last_index = test.send_one(0, test.trigger_frame(0, last), test.feeds_free() + 100);
+  uint64_t close = env.sent_copies[last_index].frame.start_cycle + header + delay;
+  std::vector<uint64_t> inside;
+  std::vector<uint64_t> outside;
+  size_t half = early.size() / 2;
+  for (size_t i = 0; i < early.size(); i++) {
+    Bytes frame = test.trigger_frame(1, early[i]);
+    uint64_t offset = (kPreambleBytes + gsk::parse_frame(frame).l4_offset + 19) / 4;
+    if (i < half) {
+      uint64_t lead = 6 + 24 * static_cast<uint64_t>(half - 1 - i);
+      test.send_one(1, frame, close - lead - offset);
+      inside.push_back(early[i].id);
+    } else {
+      test.send_one(1, frame, close + 300 + 40 * static_cast<uint64_t>(i));
+      outside.push_back(early[i].id);
+    }
+  }
+  watch.until(test.feeds_free() + 300);
+  env.check.expect(watch.earliest.size() == closes,
+                   std::to_string(watch.earliest.size()) + " generation closes seen, " +
+                       std::to_string(closes) + " expected with the last commit");
+
+  test.close_margin = 0;
+  test.min_orders = min_orders;
+  SpecCheck wanted;
+  bool ok = finish_speculation(test, wanted);
+  for (uint64_t id : inside) {
+    size_t orders = orders_of(test, id);
+    env.check.expect(orders == 1, "trigger " + std::to_string(id) + ": " + std::to_string(orders) +
+                                      " orders with a late copy just before the close");
+  }
+  for (uint64_t id : outside) {
+    size_t orders = orders_of(test, id);
+    env.check.expect(orders == 2, "trigger " + std::to_string(id) + ": " + std::to_string(orders) +
+                                      " orders with a copy after its window");
+  }
+  uint32_t swaps = env.read(reg::dedup_counter(12));
+  env.check.expect(swaps == closes, "DST_SWAP reads " + std::to_string(swaps));
+  std::printf("DST_COMMIT %u, XST_INSERT %u, XST_INSERT_FULL %u, DST_SWAP %u, closes seen at",
+              env.read(reg::dedup_counter(9)), env.read(reg::exact_counter(2)),
+              env.read(reg::exact_counter(3)), swaps);
+  for (uint64_t cycle : test.generation_closes) {
+    std::printf(" %llu", static_cast<unsigned long long>(cycle));
+  }
+  std::printf("\n");
+  return ok && env.check.failures.empty();
+}
+
 // the first close comes from a short period, the second from the 4,096th
 // commit after it, and late copies of IDs from before the first close arrive
 // just before and well after the second
@@ -922,86 +1012,16 @@ bool tc_spec_swap_insert_count(Env& env) {
   env.write(reg::kGenPeriod, 0);
   uint32_t base = env.read(reg::dedup_counter(9));
 
-  // single copies on alternate feeds up to two commits short of the next close
-  uint64_t commits = 0;
-  while (commits < kCloseAt - 2) {
-    for (int i = 0; i < 256 && commits < kCloseAt - 2; i++, commits++) {
-      int feed = static_cast<int>(commits % 2);
-      gsk::Trigger trigger = short_trigger(test);
-      test.send_one(feed, test.trigger_frame(feed, trigger),
-                    std::max(env.feeds[feed]->next_free(), env.cycle) + 6);
-    }
-    env.run(test.feeds_free() - env.cycle);
-    watch.poll();
-  }
-  watch.until(env.cycle + 400);
+  // two commits short of the next close
+  uint64_t commits = kCloseAt - 2;
+  send_single_copies(test, watch, commits);
   uint32_t counted = env.read(reg::dedup_counter(9)) - base;
   env.check.expect(counted == commits, "DST_COMMIT grew by " + std::to_string(counted) + ", " +
                                            std::to_string(commits) + " triggers sent");
   env.check.expect(watch.earliest.size() == 2, std::to_string(watch.earliest.size()) +
                                                    " generation closes before the 4,096th commit");
 
-  // one more commit measures the time from byte 11 to the end of the order
-  int session = test.sessions[0];
-  int port = env.config.sessions[session].port;
-  gsk::Trigger probe = short_trigger(test, session);
-  Bytes probe_frame = test.trigger_frame(0, probe);
-  uint64_t header = (kPreambleBytes + gsk::parse_frame(probe_frame).l4_offset + 19) / 4;
-  size_t before = env.block_frames[port].size();
-  int probe_index = test.send_one(0, probe_frame, test.feeds_free() + 50);
-  watch.until(test.feeds_free() + 300);
-  if (env.block_frames[port].size() <= before) {
-    env.check.fail("the probe order did not leave");
-    return false;
-  }
-  uint64_t delay = env.block_frames[port][before].end_cycle -
-                   (env.sent_copies[probe_index].frame.start_cycle + header);
-
-  // the last commit closes the generation, with late copies on feed B around it
-  gsk::Trigger last = short_trigger(test, session);
-  uint64_t slot = test.feeds_free() + 100;
-  int last_index = test.send_one(0, test.trigger_frame(0, last), slot);
-  uint64_t close = env.sent_copies[last_index].frame.start_cycle + header + delay;
-  std::vector<uint64_t> inside;
-  std::vector<uint64_t> outside;
-  for (int i = 0; i < kEarly; i++) {
-    Bytes frame = test.trigger_frame(1, early[i]);
-    uint64_t offset = (kPreambleBytes + gsk::parse_frame(frame).l4_offset + 19) / 4;
-    if (i < kEarly / 2) {
-      uint64_t lead = 6 + 24 * static_cast<uint64_t>(kEarly / 2 - 1 - i);
-      test.send_one(1, frame, close - lead - offset);
-      inside.push_back(early[i].id);
-    } else {
-      test.send_one(1, frame, close + 300 + 40 * static_cast<uint64_t>(i));
-      outside.push_back(early[i].id);
-    }
-  }
-  watch.until(test.feeds_free() + 300);
-  env.check.expect(watch.earliest.size() == 3, std::to_string(watch.earliest.size()) +
-                                                   " generation closes, the last at the 4,096th commit");
-
-  test.close_margin = 0;
-  test.min_orders = commits + 2 + kEarly;
-  SpecCheck wanted;
-  bool ok = finish_speculation(test, wanted);
-  for (uint64_t id : inside) {
-    size_t orders = orders_of(test, id);
-    env.check.expect(orders == 1, "trigger " + std::to_string(id) + ": " + std::to_string(orders) +
-                                      " orders with a late copy just before the close");
-  }
-  for (uint64_t id : outside) {
-    size_t orders = orders_of(test, id);
-    env.check.expect(orders == 2, "trigger " + std::to_string(id) + ": " + std::to_string(orders) +
-                                      " orders with a copy after its window");
-  }
-  uint32_t swaps = env.read(reg::dedup_counter(12));
-  env.check.expect(swaps == 3, "DST_SWAP reads " + std::to_string(swaps));
-  std::printf("DST_COMMIT %u, XST_INSERT %u, XST_INSERT_FULL %u, DST_SWAP %u, closes seen at",
-              env.read(reg::dedup_counter(9)), env.read(reg::exact_counter(2)),
-              env.read(reg::exact_counter(3)), swaps);
-  for (uint64_t cycle : test.generation_closes) std::printf(" %llu", static_cast<unsigned long long>(cycle));
-  std::printf("\n");
-  return ok && env.check.failures.empty();
+  return late_copies_at_count_close(test, watch, early, 3, commits + 2 + kEarly);
 }
 
 // the generation closes at the 4,096th commit, twice, and late copies of IDs
@@ -1021,86 +1041,16 @@ bool tc_spec_swap_two_counts(Env& env) {
     test.send_pair(early.back(), 1, {}, {}, true, true, test.feeds_free() + 30);
   }
 
-  // single copies on alternate feeds up to two commits short of the second close
-  uint64_t commits = kEarly;
-  while (commits < 2 * kCloseAt - 2) {
-    for (int i = 0; i < 256 && commits < 2 * kCloseAt - 2; i++, commits++) {
-      int feed = static_cast<int>(commits % 2);
-      gsk::Trigger trigger = short_trigger(test);
-      test.send_one(feed, test.trigger_frame(feed, trigger),
-                    std::max(env.feeds[feed]->next_free(), env.cycle) + 6);
-    }
-    env.run(test.feeds_free() - env.cycle);
-    watch.poll();
-  }
-  watch.until(env.cycle + 400);
+  // two commits short of the second close
+  uint64_t commits = 2 * kCloseAt - 2;
+  send_single_copies(test, watch, commits - kEarly);
   uint32_t counted = env.read(reg::dedup_counter(9));
   env.check.expect(counted == commits, "DST_COMMIT reads " + std::to_string(counted) + ", " +
                                            std::to_string(commits) + " triggers sent");
   env.check.expect(watch.earliest.size() == 1, std::to_string(watch.earliest.size()) +
                                                    " generation closes before the 4,096th commit");
 
-  // one more commit measures the time from byte 11 to the end of the order
-  int session = test.sessions[0];
-  int port = env.config.sessions[session].port;
-  gsk::Trigger probe = short_trigger(test, session);
-  Bytes probe_frame = test.trigger_frame(0, probe);
-  uint64_t header = (kPreambleBytes + gsk::parse_frame(probe_frame).l4_offset + 19) / 4;
-  size_t before = env.block_frames[port].size();
-  int probe_index = test.send_one(0, probe_frame, test.feeds_free() + 50);
-  watch.until(test.feeds_free() + 300);
-  if (env.block_frames[port].size() <= before) {
-    env.check.fail("the probe order did not leave");
-    return false;
-  }
-  uint64_t delay = env.block_frames[port][before].end_cycle -
-                   (env.sent_copies[probe_index].frame.start_cycle + header);
-
-  // the last commit closes the generation, with late copies on feed B around it
-  gsk::Trigger last = short_trigger(test, session);
-  uint64_t slot = test.feeds_free() + 100;
-  int last_index = test.send_one(0, test.trigger_frame(0, last), slot);
-  uint64_t close = env.sent_copies[last_index].frame.start_cycle + header + delay;
-  std::vector<uint64_t> inside;
-  std::vector<uint64_t> outside;
-  for (int i = 0; i < kEarly; i++) {
-    Bytes frame = test.trigger_frame(1, early[i]);
-    uint64_t offset = (kPreambleBytes + gsk::parse_frame(frame).l4_offset + 19) / 4;
-    if (i < kEarly / 2) {
-      uint64_t lead = 6 + 24 * static_cast<uint64_t>(kEarly / 2 - 1 - i);
-      test.send_one(1, frame, close - lead - offset);
-      inside.push_back(early[i].id);
-    } else {
-      test.send_one(1, frame, close + 300 + 40 * static_cast<uint64_t>(i));
-      outside.push_back(early[i].id);
-    }
-  }
-  watch.until(test.feeds_free() + 300);
-  env.check.expect(watch.earliest.size() == 2, std::to_string(watch.earliest.size()) +
-                                                   " generation closes after the 8,192nd commit");
-
-  test.close_margin = 0;
-  test.min_orders = commits + 2;
-  SpecCheck wanted;
-  bool ok = finish_speculation(test, wanted);
-  for (uint64_t id : inside) {
-    size_t orders = orders_of(test, id);
-    env.check.expect(orders == 1, "trigger " + std::to_string(id) + ": " + std::to_string(orders) +
-                                      " orders with a late copy just before the close");
-  }
-  for (uint64_t id : outside) {
-    size_t orders = orders_of(test, id);
-    env.check.expect(orders == 2, "trigger " + std::to_string(id) + ": " + std::to_string(orders) +
-                                      " orders with a copy after its window");
-  }
-  uint32_t swaps = env.read(reg::dedup_counter(12));
-  env.check.expect(swaps == 2, "DST_SWAP reads " + std::to_string(swaps));
-  std::printf("DST_COMMIT %u, XST_INSERT %u, XST_INSERT_FULL %u, DST_SWAP %u, closes seen at",
-              env.read(reg::dedup_counter(9)), env.read(reg::exact_counter(2)),
-              env.read(reg::exact_counter(3)), swaps);
-  for (uint64_t cycle : test.generation_closes) std::printf(" %llu", static_cast<unsigned long long>(cycle));
-  std::printf("\n");
-  return ok && env.check.failures.empty();
+  return late_copies_at_count_close(test, watch, early, 2, commits + 2);
 }
 
 // padded minimum triggers and 0 to 32 trailing bytes: every speculative order
