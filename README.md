@@ -36,7 +36,7 @@ of 32-bit AXI4-Stream channels.
   registered ready bits, usable windows, entry caps with backlog retirement,
   token buckets, staleness, and speculative issue under the speculation
   enable (abort and takeover on the wire are tested in the scheduler's unit
-  testbench, not yet at the top level).
+  testbench and by the top-level speculation tests).
 - Order builder: 128 templates of 256 bytes, four patch slots, base and
   default-byte sums computed at enable, payload sum in a pipelined adder tree.
 - TCP transmit and receive per RFC 9293 and RFC 5681 without a congestion
