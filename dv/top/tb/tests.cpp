@@ -1354,8 +1354,13 @@ bool tc_withheld_ack(Env& env) {
   return ok && env.check.failures.empty();
 }
 
+std::map<std::string, TestFunction>& added_tests() {
+  static std::map<std::string, TestFunction> tests;
+  return tests;
+}
+
 const std::map<std::string, TestFunction>& test_table() {
-  static const std::map<std::string, TestFunction> table = {
+  static std::map<std::string, TestFunction> table = {
       {"tc_basic_sf", tc_basic_sf},
       {"tc_bad_copy", tc_bad_copy},
       {"tc_skew", tc_skew},
@@ -1375,6 +1380,11 @@ const std::map<std::string, TestFunction>& test_table() {
       {"tm_throughput", tm_throughput},
       {"tm_latency", tm_latency},
   };
+  static const bool merged = [] {
+    for (const auto& entry : added_tests()) table.insert(entry);
+    return true;
+  }();
+  (void)merged;
   return table;
 }
 

@@ -10,5 +10,7 @@ namespace tb {
 using TestFunction = bool (*)(Env&);
 
 const std::map<std::string, TestFunction>& test_table();
+// tests in other files add themselves here during static initialization
+std::map<std::string, TestFunction>& added_tests();
 
 }  // namespace tb
