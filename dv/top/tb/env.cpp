@@ -34,6 +34,7 @@ Env::Env(uint64_t seed, const std::string& output, int argc, char** argv)
     abort_capture_[p].open(folder + "/" + name + "_aborted.pcap");
     port_rx[p]->on_frame_done = [this, p](const ScheduledFrame& frame) {
       peer_frames[p].push_back(frame);
+      peers[p]->line_done(frame);
       port_rx_capture_[p].write(time_ns(frame.end_cycle), frame.bytes);
       port_capture_[p].write(time_ns(frame.end_cycle), frame.bytes);
     };
@@ -199,6 +200,7 @@ bool Env::quiet() const {
     if (sink->in_frame()) return false;
   }
   for (const auto& peer : peers) {
+    if (peer->busy()) return false;
     for (const auto& [session, state] : peer->sessions) {
       if (state.ack_scheduled || !state.sent_segments.empty()) return false;
     }

@@ -1,4 +1,5 @@
 #include <cstdio>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -142,6 +143,177 @@ void check_peer(Random& random) {
   check.expect(!peer.errors.empty(), "peer reports a bad checksum");
 }
 
+// impairments of the peer and its bound on the block's send window
+void check_peer_impairments(Random& random) {
+  gsk::BlockConfig config = make_config();
+  const gsk::SessionConfig& session = config.sessions[3];
+  XgmiiSource line("impaired line");
+  auto peer = std::make_unique<ExchangePeer>(0, config, line, random);
+  std::vector<gsk::ParsedFrame> replies;
+  std::vector<uint64_t> reply_cycles;
+  line.on_frame_done = [&](const ScheduledFrame& frame) {
+    peer->line_done(frame);
+    replies.push_back(gsk::parse_frame(frame.bytes));
+    reply_cycles.push_back(frame.end_cycle);
+  };
+  uint64_t cycle = 0;
+  auto run = [&](int cycles) {
+    for (int i = 0; i < cycles; i++, cycle++) {
+      peer->step(cycle);
+      line.word(cycle);
+    }
+  };
+  auto deliver = [&](uint32_t seq, const Bytes& payload, uint8_t flags = gsk::kTcpAck | gsk::kTcpPsh) {
+    gsk::OrderFields fields;
+    fields.session = 3;
+    fields.seq = seq;
+    fields.ack = session.rcv_nxt;
+    fields.window = 4096;
+    fields.flags = flags;
+    fields.payload = payload;
+    ReceivedFrame frame;
+    frame.bytes = gsk::build_order_frame(config, fields);
+    frame.start_cycle = cycle;
+    frame.end_cycle = cycle + 20;
+    peer->on_frame(frame);
+  };
+  auto restart = [&] {
+    peer = std::make_unique<ExchangePeer>(0, config, line, random);
+    peer->start_session(3);
+    run(3000);
+    replies.clear();
+    reply_cycles.clear();
+  };
+
+  std::vector<Bytes> pieces;
+  std::vector<uint32_t> starts;
+  Bytes stream;
+  uint32_t seq = session.snd_nxt;
+  for (int i = 0; i < 8; i++) {
+    pieces.push_back(random_bytes(random, 1 + random() % 200));
+    starts.push_back(seq);
+    stream.insert(stream.end(), pieces.back().begin(), pieces.back().end());
+    seq += static_cast<uint32_t>(pieces.back().size());
+  }
+  uint32_t stream_end = seq;
+  auto send_all = [&](int gap) {
+    for (size_t i = 0; i < pieces.size(); i++) {
+      deliver(starts[i], pieces[i]);
+      run(gap);
+    }
+  };
+
+  // first segment of a burst lost, then resent
+  restart();
+  peer->drop_segment_if = [](const SegmentSeen& seen) { return !seen.resent && seen.index == 0; };
+  send_all(30);
+  PeerSession& lost_first = peer->sessions[3];
+  check.expect(lost_first.dropped_segments == 1 && lost_first.delivered.empty() &&
+                   lost_first.out_of_order.size() == pieces.size() - 1,
+               "first segment lost, the rest held out of order");
+  size_t duplicates = 0;
+  for (const auto& reply : replies) duplicates += reply.packet.tcp.ack == session.snd_nxt;
+  check.expect(duplicates >= pieces.size() - 1, "every held segment answered with a duplicate ACK");
+  deliver(starts[0], pieces[0]);
+  run(200);
+  check.expect(lost_first.delivered == stream && lost_first.resends.size() == 1,
+               "resent first segment completes the stream");
+  check.expect(!replies.empty() && replies.back().packet.tcp.ack == stream_end, "whole stream acknowledged");
+
+  // last segment of a burst lost
+  restart();
+  peer->drop_segment_if = [&](const SegmentSeen& seen) { return seen.seq == starts.back() && !seen.resent; };
+  send_all(30);
+  check.expect(peer->sessions[3].delivered.size() == stream.size() - pieces.back().size(),
+               "last segment lost");
+  deliver(starts.back(), pieces.back());
+  run(200);
+  check.expect(peer->sessions[3].delivered == stream, "last segment resent");
+
+  // duplicated and delayed segments reach the stream once, in order
+  restart();
+  peer->faults.duplicate_data = 1.0;
+  send_all(30);
+  run(200);
+  check.expect(peer->sessions[3].delivered == stream && peer->sessions[3].duplicated_segments == pieces.size(),
+               "duplicated segments delivered once");
+  restart();
+  peer->faults.duplicate_data = 0.0;
+  peer->faults.delay_data = 0.5;
+  send_all(5);
+  check.expect(peer->busy() && peer->sessions[3].delayed_segments > 0, "delayed segments held");
+  run(peer->faults.data_delay_max + 200);
+  check.expect(!peer->busy() && peer->sessions[3].delivered == stream, "reordered segments reassembled");
+  peer->faults.delay_data = 0.0;
+
+  // every ACK lost for a while, then held back on the way
+  restart();
+  peer->sessions[3].drop_acks_until = cycle + 1000;
+  send_all(30);
+  check.expect(replies.empty() && peer->sessions[3].dropped_acks > 0, "no ACK while they are lost");
+  run(1000);
+  deliver(starts[0], pieces[0]);
+  run(200);
+  check.expect(!replies.empty() && replies.back().packet.tcp.ack == stream_end, "ACKs resume");
+  restart();
+  peer->faults.delay_ack = 1.0;
+  peer->faults.ack_hold_min = 500;
+  peer->faults.ack_hold_max = 500;
+  uint64_t sent_at = cycle;
+  deliver(starts[0], pieces[0]);
+  run(peer->faults.ack_delay_max + 10);
+  check.expect(replies.empty() && peer->busy(), "delayed ACK held");
+  run(600);
+  check.expect(replies.size() == 1 && reply_cycles[0] >= sent_at + 500, "delayed ACK released");
+  peer->faults.delay_ack = 0.0;
+
+  // storm and an acknowledgment of data not yet sent
+  restart();
+  deliver(starts[0], pieces[0]);
+  run(200);
+  replies.clear();
+  peer->ack_storm(3, 6);
+  peer->send_ack_ahead(3, 1000);
+  run(400);
+  check.expect(replies.size() == 7, "storm of six ACKs and one ahead");
+  bool storm_same = replies.size() == 7;
+  for (size_t i = 0; storm_same && i < 6; i++) storm_same = replies[i].packet.tcp.ack == replies[0].packet.tcp.ack;
+  check.expect(storm_same, "storm ACKs identical");
+  check.expect(replies.size() == 7 && replies[6].packet.tcp.ack == starts[1] + 1000, "ACK ahead of snd_nxt");
+
+  // held edge: the window closes, a probe is answered, an update can be lost
+  restart();
+  PeerSession& held = peer->sessions[3];
+  held.hold_edge = true;
+  held.right_edge = session.snd_nxt + static_cast<uint32_t>(pieces[0].size() + pieces[1].size());
+  deliver(starts[0], pieces[0]);
+  deliver(starts[1], pieces[1]);
+  run(200);
+  check.expect(!replies.empty() && replies.back().packet.tcp.window == 0, "window closed at the held edge");
+  replies.clear();
+  peer->open_window(3, 10, false);
+  run(100);
+  check.expect(replies.empty(), "lost window update not sent");
+  deliver(starts[2] - 1, {}, gsk::kTcpAck);
+  run(200);
+  check.expect(held.probes.size() == 1 && held.probes[0].seq == starts[2] - 1, "probe seen");
+  check.expect(replies.size() == 1 && replies[0].packet.tcp.window == 10, "probe answered with the open window");
+  peer->open_window(3, 5);
+  check.expect(!peer->errors.empty(), "moving the edge back is refused");
+
+  // the window bound catches a segment past the edge and a gap
+  restart();
+  PeerSession& bound = peer->sessions[3];
+  bound.edge_history = {{0, session.snd_nxt + 100}};
+  deliver(session.snd_nxt, random_bytes(random, 100));
+  check.expect(peer->errors.empty() && bound.window_checks == 1, "segment within the window passes");
+  deliver(session.snd_nxt + 100, random_bytes(random, 1));
+  check.expect(!peer->errors.empty(), "segment past snd_una + snd_wnd caught");
+  restart();
+  deliver(session.snd_nxt + 8, random_bytes(random, 10));
+  check.expect(!peer->errors.empty(), "segment after a gap caught");
+}
+
 // the scoreboard passes ideal traffic and fails damaged traffic
 void check_scoreboard(Random& random) {
   gsk::BlockConfig config = make_config();
@@ -263,6 +435,7 @@ int main() {
   Random random(12345);
   check_xgmii(random);
   check_peer(random);
+  check_peer_impairments(random);
   check_scoreboard(random);
   check_records();
   std::printf("harness self-check: %llu checks, %zu failed\n",

@@ -32,7 +32,26 @@ void ExchangePeer::start_session(int session) {
   state.right_edge =
       config.snd_una + (static_cast<uint32_t>(config.snd_wnd_raw) << config.snd_wscale);
   state.snd_una = config.rcv_nxt;
+  state.wire_nxt = config.snd_nxt;
+  state.wire_una = config.snd_una;
+  state.edge_history.push_back({0, state.right_edge});
   sessions[session] = state;
+}
+
+uint16_t ExchangePeer::advertised_window(const PeerSession& state) const {
+  if (!state.hold_edge) return state.window_raw;
+  if (seq_le(state.right_edge, state.rcv_nxt)) return 0;
+  uint32_t room = (state.right_edge - state.rcv_nxt) >> state.window_scale;
+  return static_cast<uint16_t>(std::min<uint32_t>(room, 0xFFFF));
+}
+
+uint32_t ExchangePeer::edge_at(const PeerSession& state, uint64_t cycle) const {
+  uint32_t edge = state.edge_history.front().second;
+  for (const auto& [when, value] : state.edge_history) {
+    if (when >= cycle) break;
+    edge = value;
+  }
+  return edge;
 }
 
 gsk::Packet ExchangePeer::packet_for(int session) const {
@@ -75,12 +94,21 @@ void ExchangePeer::send_ack(int session) {
   packet.tcp.seq = state.snd_nxt;
   packet.tcp.ack = state.rcv_nxt;
   packet.tcp.flags = gsk::kTcpAck;
-  packet.tcp.window = state.window_raw;
+  packet.tcp.window = advertised_window(state);
   uint32_t edge =
-      state.rcv_nxt + (static_cast<uint32_t>(state.window_raw) << state.window_scale);
+      state.rcv_nxt + (static_cast<uint32_t>(packet.tcp.window) << state.window_scale);
   if (seq_lt(state.right_edge, edge)) state.right_edge = edge;
-  if (chance(random_, faults.drop_ack)) return;
+  bool lost = cycle_ < state.drop_acks_until || (drop_ack_if && drop_ack_if(session));
+  if (lost || chance(random_, faults.drop_ack)) {
+    state.dropped_acks++;
+    return;
+  }
   Bytes frame = gsk::build_frame(packet);
+  if (faults.delay_ack > 0 && chance(random_, faults.delay_ack)) {
+    state.delayed_acks++;
+    outbox_.insert({cycle_ + pick(random_, faults.ack_hold_min, faults.ack_hold_max), frame});
+    return;
+  }
   if (chance(random_, faults.reorder)) {
     held_.push_back(frame);
     return;
@@ -96,6 +124,59 @@ void ExchangePeer::send_ack(int session) {
 void ExchangePeer::set_window(int session, uint16_t window_raw) {
   sessions[session].window_raw = window_raw;
   send_ack(session);
+}
+
+// the edge never moves back, so a test can only open the window
+void ExchangePeer::open_window(int session, uint32_t bytes, bool deliver) {
+  PeerSession& state = sessions[session];
+  uint32_t edge = state.rcv_nxt + bytes;
+  if (seq_lt(edge, state.right_edge)) error(cycle_, "a test moved the right edge back");
+  state.right_edge = edge;
+  state.hold_edge = true;
+  if (deliver) {
+    send_ack(session);
+  } else {
+    state.dropped_acks++;
+  }
+}
+
+void ExchangePeer::ack_storm(int session, int count) {
+  PeerSession& state = sessions[session];
+  gsk::Packet packet = packet_for(session);
+  packet.tcp.seq = state.snd_nxt;
+  packet.tcp.ack = state.rcv_nxt;
+  packet.tcp.flags = gsk::kTcpAck;
+  packet.tcp.window = advertised_window(state);
+  Bytes frame = gsk::build_frame(packet);
+  for (int i = 0; i < count; i++) send_frame(frame);
+}
+
+void ExchangePeer::send_ack_ahead(int session, uint32_t distance) {
+  PeerSession& state = sessions[session];
+  gsk::Packet packet = packet_for(session);
+  packet.tcp.seq = state.snd_nxt;
+  packet.tcp.ack = state.wire_nxt + distance;
+  packet.tcp.flags = gsk::kTcpAck;
+  packet.tcp.window = advertised_window(state);
+  send_frame(gsk::build_frame(packet));
+}
+
+// acknowledgments as they reach the block bound what it may send
+void ExchangePeer::line_done(const ScheduledFrame& frame) {
+  gsk::ParsedFrame parsed = gsk::parse_frame(frame.bytes);
+  if (!parsed.fcs_ok || !parsed.is_tcp || !parsed.l4_checksum_ok) return;
+  const gsk::TcpFields& tcp = parsed.packet.tcp;
+  if (!(tcp.flags & gsk::kTcpAck) || (tcp.flags & (gsk::kTcpSyn | gsk::kTcpRst))) return;
+  int session = gsk::find_session(config_, port_, parsed.packet);
+  auto found = sessions.find(session);
+  if (found == sessions.end()) return;
+  PeerSession& state = found->second;
+  if (seq_lt(state.wire_nxt, tcp.ack) || seq_lt(tcp.ack, state.wire_una)) return;
+  state.wire_una = tcp.ack;
+  uint32_t edge = tcp.ack + (static_cast<uint32_t>(tcp.window) << state.window_scale);
+  if (seq_lt(state.edge_history.back().second, edge)) {
+    state.edge_history.push_back({frame.end_cycle, edge});
+  }
 }
 
 void ExchangePeer::send_data(int session, const Bytes& data) {
@@ -148,18 +229,25 @@ void ExchangePeer::receive_data(PeerSession& state, int session, uint32_t seq,
   uint32_t trim = state.rcv_nxt - seq;
   state.delivered.insert(state.delivered.end(), payload.begin() + trim, payload.end());
   state.rcv_nxt = end;
-  for (auto held = state.out_of_order.begin(); held != state.out_of_order.end();) {
-    uint32_t held_end = held->first + static_cast<uint32_t>(held->second.size());
-    if (seq_le(held_end, state.rcv_nxt)) {
-      held = state.out_of_order.erase(held);
-    } else if (seq_le(held->first, state.rcv_nxt)) {
-      uint32_t skip = state.rcv_nxt - held->first;
-      state.delivered.insert(state.delivered.end(), held->second.begin() + skip,
-                             held->second.end());
-      state.rcv_nxt = held_end;
-      held = state.out_of_order.erase(held);
-    } else {
-      ++held;
+  // held segments are keyed by raw sequence, so sweep again after a merge
+  // to join those past the 2^32 wrap
+  bool merged = true;
+  while (merged) {
+    merged = false;
+    for (auto held = state.out_of_order.begin(); held != state.out_of_order.end();) {
+      uint32_t held_end = held->first + static_cast<uint32_t>(held->second.size());
+      if (seq_le(held_end, state.rcv_nxt)) {
+        held = state.out_of_order.erase(held);
+      } else if (seq_le(held->first, state.rcv_nxt)) {
+        uint32_t skip = state.rcv_nxt - held->first;
+        state.delivered.insert(state.delivered.end(), held->second.begin() + skip,
+                               held->second.end());
+        state.rcv_nxt = held_end;
+        held = state.out_of_order.erase(held);
+        merged = true;
+      } else {
+        ++held;
+      }
     }
   }
   if (!state.ack_scheduled) {
@@ -230,6 +318,25 @@ void ExchangePeer::on_frame(const ReceivedFrame& frame) {
   }
 
   PeerSession& state = sessions[session];
+  bool data = !packet.payload.empty();
+  uint32_t data_end = packet.tcp.seq + static_cast<uint32_t>(packet.payload.size());
+  bool resent = data && seq_lt(packet.tcp.seq, state.wire_nxt);
+  if (data && check_window) {
+    // snd_una <= snd_nxt <= snd_una + snd_wnd at the frame's start
+    state.window_checks++;
+    uint32_t edge = edge_at(state, frame.start_cycle);
+    if (seq_lt(edge, data_end)) {
+      error(cycle, "segment " + std::to_string(packet.tcp.seq) + "+" +
+                       std::to_string(packet.payload.size()) + " passes snd_una + snd_wnd = " +
+                       std::to_string(edge) + " as acknowledged to the block");
+    }
+    if (seq_lt(state.wire_nxt, packet.tcp.seq)) {
+      error(cycle, "segment " + std::to_string(packet.tcp.seq) + " leaves a gap after snd_nxt " +
+                       std::to_string(state.wire_nxt));
+    }
+  }
+  if (data && seq_lt(state.wire_nxt, data_end)) state.wire_nxt = data_end;
+  if (resent) state.resends.push_back({packet.tcp.seq, packet.payload.size(), frame.start_cycle});
   if (seq_lt(state.snd_nxt, packet.tcp.ack)) {
     error(cycle, "block acknowledges data the peer never sent");
   }
@@ -251,6 +358,11 @@ void ExchangePeer::on_frame(const ReceivedFrame& frame) {
 
   if (packet.payload.empty()) {
     state.pure_acks++;
+    // a probe lies below rcv_nxt and is answered like any unacceptable segment
+    if (seq_lt(packet.tcp.seq, state.rcv_nxt)) {
+      state.probes.push_back({packet.tcp.seq, frame.start_cycle});
+      send_ack(session);
+    }
     return;
   }
   state.data_frames++;
@@ -258,12 +370,51 @@ void ExchangePeer::on_frame(const ReceivedFrame& frame) {
   if (seq_lt(state.right_edge, end)) {
     error(cycle, "segment beyond the advertised window");
   }
-  if (chance(random_, faults.drop_data)) return;
+
+  SegmentSeen seen;
+  seen.session = session;
+  seen.seq = packet.tcp.seq;
+  seen.length = packet.payload.size();
+  seen.resent = resent;
+  seen.cycle = frame.start_cycle;
+  seen.index = state.new_segments;
+  if (!resent) {
+    if (state.new_segments == 0) state.first_data_cycle = frame.start_cycle;
+    state.new_segments++;
+  }
+  if ((drop_segment_if && drop_segment_if(seen)) || chance(random_, faults.drop_data)) {
+    state.dropped_segments++;
+    return;
+  }
+  if (faults.delay_data > 0 && chance(random_, faults.delay_data)) {
+    state.delayed_segments++;
+    uint64_t release = cycle + pick(random_, faults.data_delay_min, faults.data_delay_max);
+    delayed_.push_back({release, session, packet.tcp.seq, packet.payload});
+    return;
+  }
   receive_data(state, session, packet.tcp.seq, packet.payload, cycle);
+  if (faults.duplicate_data > 0 && chance(random_, faults.duplicate_data)) {
+    state.duplicated_segments++;
+    receive_data(state, session, packet.tcp.seq, packet.payload, cycle);
+  }
 }
 
 void ExchangePeer::step(uint64_t cycle) {
   cycle_ = cycle;
+  while (!outbox_.empty() && outbox_.begin()->first <= cycle) {
+    send_frame(outbox_.begin()->second);
+    outbox_.erase(outbox_.begin());
+  }
+  for (size_t i = 0; i < delayed_.size();) {
+    if (delayed_[i].release > cycle) {
+      i++;
+      continue;
+    }
+    Delayed item = delayed_[i];
+    delayed_.erase(delayed_.begin() + static_cast<long>(i));
+    auto found = sessions.find(item.session);
+    if (found != sessions.end()) receive_data(found->second, item.session, item.seq, item.payload, cycle);
+  }
   for (auto& [session, state] : sessions) {
     if (state.ack_scheduled && state.ack_due <= cycle) send_ack(session);
     if (!state.sent_segments.empty() && state.retransmit_due <= cycle) {
