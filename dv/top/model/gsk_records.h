@@ -15,6 +15,7 @@ enum class RecordType : uint8_t {
   kTriggerCompact = 5,
   kAbort = 6,
   kSessionEvent = 7,
+  kUnacked = 8,
 };
 
 struct HostRecord {

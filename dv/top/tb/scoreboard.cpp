@@ -142,7 +142,10 @@ void Scoreboard::block_frame(int port, const ReceivedFrame& frame) {
   if (parsed.packet.payload.empty()) {
     state.pure_acks++;
     pure_acks++;
-    check_.expect(seq_le(state.previous_end, tcp.seq) && seq_le(tcp.seq, state.stream_end),
+    // a persist probe carries snd_una - 1
+    bool probe = tcp.seq + 1 == state.model.snd_una;
+    probes += probe;
+    check_.expect(probe || (seq_le(state.previous_end, tcp.seq) && seq_le(tcp.seq, state.stream_end)),
                   where + " pure ACK sequence " + std::to_string(tcp.seq) +
                       " is outside the segment last sent");
     fields.flags = gsk::kTcpAck;

@@ -77,6 +77,7 @@ class Scoreboard {
   uint64_t frames_compared = 0;
   uint64_t retransmits = 0;
   uint64_t pure_acks = 0;
+  uint64_t probes = 0;
   uint64_t aborted = 0;
   uint64_t out_of_order = 0;
   uint64_t trimmed = 0;

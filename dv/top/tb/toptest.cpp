@@ -300,6 +300,9 @@ void TopTest::check_host_records() {
         aborts++;
         if (!allow_aborts) check.fail(where + ": abort report with no abort expected");
         break;
+      case gsk::RecordType::kUnacked:
+        unacked_records.push_back(record);
+        break;
       case gsk::RecordType::kSessionEvent:
         if (record.length != 12) {
           check.fail(where + ": session event of length " + std::to_string(record.length));

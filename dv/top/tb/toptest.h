@@ -78,6 +78,8 @@ class TopTest {
   std::map<int, std::vector<std::pair<int, uint32_t>>> expected_events;
   std::vector<gsk::Bytes> raw_from_host[gsk::kNumPorts];
   std::vector<HostSegment> host_segments;
+  // unacknowledged data handed to the host, in stream order
+  std::vector<gsk::HostRecord> unacked_records;
 
  private:
   void expect_session_queues();
