@@ -12,6 +12,8 @@
 
 using namespace tb;
 using gsk::Bytes;
+using gsk::seq_le;
+using gsk::seq_lt;
 
 namespace {
 
@@ -314,6 +316,93 @@ void check_peer_impairments(Random& random) {
   check.expect(!peer->errors.empty(), "segment after a gap caught");
 }
 
+// a sender that keeps the rules, against every impairment at once: the peer
+// must reassemble the stream and find no fault
+void check_impaired_sender(Random& random) {
+  gsk::BlockConfig config = make_config();
+  config.sessions[3].snd_wnd_raw = 3000;
+  const gsk::SessionConfig& session = config.sessions[3];
+  XgmiiSource line("impaired acks");
+  ExchangePeer peer(0, config, line, random);
+  peer.start_session(3);
+  peer.faults.drop_data = 0.05;
+  peer.faults.duplicate_data = 0.05;
+  peer.faults.delay_data = 0.05;
+  peer.faults.drop_ack = 0.05;
+  peer.faults.duplicate_ack = 0.05;
+  peer.faults.reorder = 0.05;
+  peer.faults.delay_ack = 0.05;
+
+  uint32_t una = session.snd_una;
+  uint32_t nxt = session.snd_nxt;
+  uint32_t edge = una + session.snd_wnd_raw;
+  int duplicates = 0;
+  // the sender sees an acknowledgment one cycle after its last byte
+  std::vector<gsk::ParsedFrame> arrived;
+  line.on_frame_done = [&](const ScheduledFrame& frame) {
+    peer.line_done(frame);
+    arrived.push_back(gsk::parse_frame(frame.bytes));
+  };
+  auto take_acks = [&] {
+    for (const gsk::ParsedFrame& parsed : arrived) {
+      const gsk::TcpFields& tcp = parsed.packet.tcp;
+      if (seq_lt(nxt, tcp.ack) || seq_lt(tcp.ack, una)) continue;
+      duplicates = tcp.ack == una && parsed.packet.payload.empty() ? duplicates + 1 : 0;
+      una = tcp.ack;
+      uint32_t offered = tcp.ack + tcp.window;
+      if (seq_lt(edge, offered)) edge = offered;
+    }
+    arrived.clear();
+  };
+
+  Bytes stream = random_bytes(random, 40000);
+  uint32_t base = session.snd_nxt;
+  uint64_t cycle = 0;
+  uint64_t busy_until = 0;
+  uint64_t timer = 0;
+  auto send = [&](uint32_t seq, size_t length) {
+    gsk::OrderFields fields;
+    fields.session = 3;
+    fields.seq = seq;
+    fields.ack = session.rcv_nxt;
+    fields.window = 4096;
+    fields.payload.assign(stream.begin() + (seq - base), stream.begin() + (seq - base) + length);
+    ReceivedFrame frame;
+    frame.bytes = gsk::build_order_frame(config, fields);
+    frame.start_cycle = cycle;
+    frame.end_cycle = cycle + (frame.bytes.size() + 12) / 4;
+    busy_until = frame.end_cycle + 3;
+    peer.on_frame(frame);
+  };
+  const uint32_t end = base + static_cast<uint32_t>(stream.size());
+  for (; cycle < 3000000 && una != end; cycle++) {
+    take_acks();
+    peer.step(cycle);
+    line.word(cycle);
+    if (cycle < busy_until) continue;
+    if (una != nxt && (cycle >= timer || duplicates == 3)) {
+      // resend the first unacknowledged segment, as the timer or a third duplicate asks
+      send(una, std::min<size_t>(500, nxt - una));
+      duplicates = duplicates == 3 ? 4 : duplicates;
+      timer = cycle + 4000;
+      continue;
+    }
+    size_t length = std::min<size_t>(500, end - nxt);
+    if (length > 0 && seq_le(nxt + static_cast<uint32_t>(length), edge)) {
+      if (una == nxt) timer = cycle + 4000;
+      send(nxt, length);
+      nxt += static_cast<uint32_t>(length);
+    }
+  }
+  const PeerSession& state = peer.sessions[3];
+  check.expect(una == end && state.delivered == stream, "impaired stream delivered whole and in order");
+  check.expect(peer.errors.empty(), "no fault found in a sender that keeps the rules");
+  for (const std::string& text : peer.errors) std::printf("  %s\n", text.c_str());
+  check.expect(state.window_checks > 80 && state.dropped_segments > 0 && state.delayed_segments > 0 &&
+                   state.duplicated_segments > 0 && state.dropped_acks > 0 && state.delayed_acks > 0,
+               "every impairment applied");
+}
+
 // the scoreboard passes ideal traffic and fails damaged traffic
 void check_scoreboard(Random& random) {
   gsk::BlockConfig config = make_config();
@@ -436,6 +525,7 @@ int main() {
   check_xgmii(random);
   check_peer(random);
   check_peer_impairments(random);
+  check_impaired_sender(random);
   check_scoreboard(random);
   check_records();
   std::printf("harness self-check: %llu checks, %zu failed\n",

@@ -94,7 +94,10 @@ struct PeerSession {
   std::vector<ProbeSeen> probes;
   std::vector<ResendSeen> resends;
 
-  // send state of the block as the wire shows it
+  // send state of the block as the wire shows it: wire_nxt is the end of the
+  // highest good data frame, wire_una the highest acknowledgment at or below
+  // it that has reached the block, and the edge history the largest ack plus
+  // scaled window among those, which bounds the block's own snd_una + snd_wnd
   uint32_t wire_nxt = 0;
   uint32_t wire_una = 0;
   std::vector<std::pair<uint64_t, uint32_t>> edge_history;
