@@ -234,6 +234,8 @@ void Scoreboard::peer_frame(int port, const ScheduledFrame& frame) {
     return;
   }
   int session = addressed && parsed.is_tcp ? gsk::find_session(config_, port, packet) : -1;
+  auto removed = removed_at.find(session);
+  if (removed != removed_at.end() && frame.start_cycle > removed->second) session = -1;
   if (session < 0) {
     raw_to_host[port].push_back(frame.bytes);
     return;
@@ -250,6 +252,9 @@ void Scoreboard::peer_frame(int port, const ScheduledFrame& frame) {
   ack_ahead += action.ack_ahead;
   if (action.event != gsk::SessionEvent::kNone) {
     events.push_back({session, static_cast<int>(action.event)});
+  }
+  if (action.event == gsk::SessionEvent::kFin) {
+    state.rcv_history.push_back({frame.end_cycle, state.model.rcv_nxt});
   }
   if (action.event == gsk::SessionEvent::kSyn || action.event == gsk::SessionEvent::kRst) {
     state.control_seen = true;

@@ -72,6 +72,8 @@ class Scoreboard {
   // peer sends it again
   uint64_t data_ack_bound = 20000;
   bool allow_aborts = false;
+  // frames of a removed session after this cycle go to no session
+  std::map<int, uint64_t> removed_at;
 
   uint64_t orders_compared = 0;
   uint64_t frames_compared = 0;

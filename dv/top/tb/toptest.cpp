@@ -558,6 +558,7 @@ bool TopTest::finish() {
   }
   scoreboard = std::make_unique<Scoreboard>(env.config, env.check);
   scoreboard->allow_aborts = allow_aborts;
+  scoreboard->removed_at = removed_at;
   expect_session_queues();
   for (int p = 0; p < gsk::kNumPorts; p++) {
     for (const Bytes& frame : raw_from_host[p]) scoreboard->expect_raw_frame(p, frame);

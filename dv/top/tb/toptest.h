@@ -80,6 +80,7 @@ class TopTest {
   std::vector<HostSegment> host_segments;
   // unacknowledged data handed to the host, in stream order
   std::vector<gsk::HostRecord> unacked_records;
+  std::map<int, uint64_t> removed_at;
 
  private:
   void expect_session_queues();
