@@ -281,6 +281,8 @@ void expect_removed_state(Bench& bench, int session, uint32_t una, uint32_t nxt)
     env.check.fail(where + "no SEV_REMOVED");
     return;
   }
+  // later peer frames of the session are forwarded raw
+  bench.test.removed_at[session] = removed->cycle - 64;
   env.check.expect(removed->seq == una && removed->ack == nxt,
                    where + "SEV_REMOVED carries " + text(removed->seq) + " and " + text(removed->ack) +
                        ", expected snd_una " + text(una) + " and snd_nxt " + text(nxt));
@@ -432,11 +434,16 @@ bool tc_retx_rto_timing(Env& env) {
   for (const WireFrame& frame : bench.resends(victim)) {
     if (frame.seq == second_seq) tail.push_back(frame);
   }
+  // the ACK of the first segment's resend, which leaves the second outstanding
+  uint64_t first_resent = 0;
+  for (const WireFrame& frame : bench.resends(victim)) {
+    if (frame.seq == first_seq && first_resent == 0) first_resent = frame.start;
+  }
   uint64_t advance = 0;
   for (const ScheduledFrame& frame : env.peer_frames[bench.config(victim).port]) {
     gsk::ParsedFrame parsed = gsk::parse_frame(frame.bytes);
-    if (parsed.is_tcp && parsed.packet.tcp.ack == second_seq && tail.size() == 2 &&
-        frame.end_cycle > tail[0].start && advance == 0) {
+    if (parsed.is_tcp && parsed.packet.tcp.ack == second_seq && first_resent != 0 &&
+        frame.start_cycle > first_resent && advance == 0) {
       advance = frame.end_cycle;
     }
   }
@@ -708,6 +715,7 @@ bool tc_model_close_drain(Env& env) {
   env.check.expect(bench.unacked(drained).empty(), "data handed to the host though the peer acknowledged it");
   env.check.expect(bench.find_event(drained, kEventRtoHalt) == nullptr, "SEV_RTO_HALT while draining");
   expect_removed_state(bench, drained, stream_end(sent), stream_end(sent));
+  bench.forget(drained);
 
   // FIN with both orders lost once: resent and acknowledged, then a remove
   bench.send_order(finished, 2, 4);
@@ -731,6 +739,7 @@ bool tc_model_close_drain(Env& env) {
   bench.wait_event(finished, kEventRemoved, 20000);
   env.check.expect(bench.unacked(finished).empty(), "data handed to the host after FIN though acknowledged");
   expect_removed_state(bench, finished, stream_end(sent), stream_end(sent));
+  bench.forget(finished);
 
   // remove with the peer silent: retry limit, handoff, removed
   bench.send_order(silent, 1, 4);
