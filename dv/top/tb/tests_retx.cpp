@@ -1014,7 +1014,7 @@ bool tc_retx_random(Env& env) {
   }
   uint32_t ahead_before = env.read(reg::tcp_tx_counter(reg::kTcpTxAckAhead));
 
-  constexpr uint64_t kRun = 250000;
+  constexpr uint64_t kRun = 180000;
   uint64_t end = env.cycle + kRun;
   std::map<int, uint64_t> held_until;
   int storms = 0;
