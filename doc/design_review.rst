@@ -57,7 +57,8 @@ does not exist yet is marked "not yet covered".
      - Persist runs whenever nothing is outstanding and the head does not fit
        the usable window.
      - tx_session, tx_session_zero_window_persist.
-       tc_model_short_window_persist, not yet covered.
+       tc_model_short_window_persist and tc_persist_zero_window at the top
+       level (known to fail, see the known issues).
    * - DR-5
      - Exchange messages with data and an unchanged acknowledgment counted as
        duplicate ACKs and caused fast retransmits. The ACK event had no
@@ -67,8 +68,8 @@ does not exist yet is marked "not yet covered".
        window, and a duplicate ACK is as RFC 5681 defines it.
      - tx_session (duplicate ACK rule). tcp_tx_seed1 and tcp_tx_seed2
        (data-bearing ACK with an unchanged acknowledgment, reordered old
-       segment with a larger window), tc_data_ack_not_duplicate and
-       tc_window_reorder at the top level.
+       segment with a larger window), tc_data_ack_not_duplicate,
+       tc_window_reorder and tc_retx_fast at the top level.
    * - DR-6
      - Data arrived while an order was on the wire, and the order's commit
        cleared a shared ACK-pending flag, and the data was never acknowledged.
@@ -128,7 +129,8 @@ does not exist yet is marked "not yet covered".
      - data corruption
      - A segment is pinned from selection until its last read. An ACK that
        covers it advances ``snd_una`` but its blocks are freed after the read.
-     - tx_session, tx_session_no_pin. tc_model_retx_pin, not yet covered.
+     - tx_session, tx_session_no_pin. tc_model_retx_pin at the top level
+       (known to fail, see the known issues).
    * - DR-13
      - The host removes a session, or the peer sends FIN, while committed data
        is unacknowledged. The segments are freed, and the data is neither
@@ -137,8 +139,9 @@ does not exist yet is marked "not yet covered".
      - New issues stop, but ACK processing and retransmission go on until
        ``snd_una = snd_nxt``. At the retry limit the unacknowledged segments
        go to the host.
-     - tx_session_close, tx_session_no_drain. tc_model_close_drain, not yet
-       covered.
+     - tx_session_close, tx_session_no_drain. tc_model_close_drain and
+       tc_retx_rto_halt at the top level (known to fail, see the known
+       issues).
    * - DR-14
      - An aborted order's header carried a new acknowledgment. ``ack_sent``
        took ``rcv_nxt`` and no ACK was due, but none had left.
@@ -154,7 +157,8 @@ does not exist yet is marked "not yet covered".
      - hang
      - None beyond the DR-4 rule, which the session model confirms.
      - tx_session, tx_session_zero_window_persist.
-       tc_model_short_window_persist, not yet covered.
+       tc_model_short_window_persist at the top level (known to fail, see
+       the known issues).
    * - DR-16
      - The first copy's session byte is corrupted, and the entry is queued on
        the wrong session. The good copy takes over and the order leaves on
@@ -191,5 +195,5 @@ does not exist yet is marked "not yet covered".
      - The model passes when the right edge ``snd_una + snd_wnd`` never moves
        back. The RTL still follows RFC 9293 and counts the shrink, so the
        sender only sends less. Listed in the known issues.
-     - tx_session, tx_session_rfc_window. tc_model_window_reorder, not yet
-       covered.
+     - tx_session, tx_session_rfc_window. tc_window_reorder at the top
+       level.

@@ -28,6 +28,48 @@ Failing tests
        exported block counts, so the retransmit manager never sees a segment
        wait. The session itself stops at its cap and the other sessions keep
        sending, as the test checks.
+   * - ``xfail: tc_retx_rto_halt``
+     - No segment is resent on RTO, so the session never halts and no
+       ``SEV_RTO_HALT`` is reported. The remove that follows completes
+       without ``REC_UNACKED`` records, and its ``SEV_REMOVED`` carries zero
+       in the ``ACK`` word instead of ``snd_nxt``.
+   * - ``xfail: tc_retx_rto_timing``
+     - No segment is resent on RTO, so neither the backoff nor its return to
+       ``RTO_INIT`` can be measured, and the lost segments never reach the
+       peer.
+   * - ``xfail: tc_retx_fast``
+     - Three duplicate ACKs resend nothing, neither after a burst whose first
+       segment was lost nor after a storm of ten duplicates. The parts that
+       expect no resend on window updates and data-bearing ACKs, and the
+       drop and count of an ACK ahead of ``snd_nxt``, pass.
+   * - ``xfail: tc_persist_zero_window``
+     - No persist probe leaves while the peer's window is zero. The head
+       segment leaves only when the window update arrives.
+   * - ``xfail: tc_model_short_window_persist``
+     - No persist probe leaves while the window is smaller than the head
+       segment, so after the lost update the session never sends again
+       (DR-4).
+   * - ``xfail: tc_model_close_drain``
+     - A remove with unacknowledged data completes at once, without a resend
+       or a handoff to the host, and its ``SEV_REMOVED`` carries the old
+       ``snd_una`` and zero as ``ACK``. After a FIN the lost orders are never
+       resent.
+   * - ``xfail: tc_retx_seq_wrap``
+     - The segments lost around the 2^32 wrap are never resent.
+   * - ``xfail: tc_model_retx_pin``
+     - No segment is resent, so an ACK never meets a resend that waits for
+       the port. Every speculative order that is cancelled before its start
+       character still gives a ``REC_ABORT`` report (8 reports for no aborted
+       frame).
+   * - ``xfail: tm_throughput_loss``
+     - Segments lost on the port are never resent, so the sessions' streams
+       stop at their first loss and the figures are not meaningful.
+   * - ``xfail: tm_throughput_retx``
+     - Segments lost on the port are never resent. Both ports stay at line
+       rate (``make test``), but without a resend in the window.
+   * - ``xfail: tc_retx_random``
+     - Segments lost on the port are never resent, so every session's stream
+       stops at its first loss.
 
 Features not built
 ------------------
@@ -138,3 +180,15 @@ Weaknesses
    * - Arrival cycle
      - The dedup front stamps ``arrival_cyc`` from its own cycle counter,
        started by the same reset as the host interface's counter.
+   * - Unacknowledged data record
+     - The specification passes a removed session's unacknowledged bytes to
+       the host but its record-type table has no type for them. The tests
+       take ``REC_UNACKED`` as type 8, one record per segment, with the
+       segment's sequence number as the first body word and its bytes after
+       it.
+   * - Top-level window check
+     - The peer bounds every data segment by the largest ``snd_una +
+       snd_wnd`` that the acknowledgments reaching the block have offered,
+       not by the window the block holds. A block that keeps an older,
+       smaller window is seen only in the register readback at the end of a
+       test.
