@@ -688,12 +688,14 @@ bool tc_model_close_drain(Env& env) {
   bench.retry_settings(silent, 2, 4, 2);
   if (!test.bring_up()) return false;
   bench.watch();
-  for (int session : {drained, finished}) {
-    bench.peer(session).drop_segment_if = [session](const SegmentSeen& seen) {
-      return seen.session == session && !seen.resent;
+  // one rule for both ports: the first copies of two sessions are lost, the
+  // third session loses everything
+  for (auto& peer : env.peers) {
+    peer->drop_segment_if = [=](const SegmentSeen& seen) {
+      return ((seen.session == drained || seen.session == finished) && !seen.resent) ||
+             seen.session == silent;
     };
   }
-  bench.peer(silent).drop_segment_if = [silent](const SegmentSeen& seen) { return seen.session == silent; };
 
   // remove with both orders lost once: resent until acknowledged, then removed
   bench.send_order(drained, 1, 4);
