@@ -901,6 +901,7 @@ LoadResult loaded_ports(Bench& bench, const std::function<void(ExchangePeer&)>& 
   TopTest& test = bench.test;
   LoadResult result;
   test.default_config(8);
+  env.config.speculation = true;
   env.watchdog_cycles = 4000000;
   for (int session : test.sessions) bench.retry_settings(session, 4, 16, 15);
   if (!test.bring_up()) return result;
