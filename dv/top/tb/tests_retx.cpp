@@ -32,13 +32,21 @@ constexpr int kPortRxAckAhead = 16;
 constexpr int kIrqCommandDone = 1 << 1;
 
 const std::vector<std::string> kLossFlags = {
-    "tcp.analysis.retransmission",     "tcp.analysis.fast_retransmission",
-    "tcp.analysis.spurious_retransmission", "tcp.analysis.out_of_order",
-    "tcp.analysis.lost_segment",       "tcp.analysis.ack_lost_segment",
-    "tcp.analysis.duplicate_ack",      "tcp.analysis.window_update",
-    "tcp.analysis.window_full",        "tcp.analysis.zero_window",
-    "tcp.analysis.zero_window_probe",  "tcp.analysis.zero_window_probe_ack",
-    "tcp.analysis.keep_alive",         "tcp.analysis.keep_alive_ack"};
+    "tcp.analysis.retransmission",
+    "tcp.analysis.fast_retransmission",
+    "tcp.analysis.spurious_retransmission",
+    "tcp.analysis.out_of_order",
+    "tcp.analysis.lost_segment",
+    "tcp.analysis.ack_lost_segment",
+    "tcp.analysis.duplicate_ack",
+    "tcp.analysis.window_update",
+    "tcp.analysis.window_full",
+    "tcp.analysis.zero_window",
+    "tcp.analysis.zero_window_probe",
+    "tcp.analysis.zero_window_probe_ack",
+    "tcp.analysis.keep_alive",
+    "tcp.analysis.keep_alive_ack",
+};
 
 struct WireFrame {
   uint64_t start = 0;
@@ -172,8 +180,8 @@ class Bench {
                          text(high));
   }
 
-  // sessions whose data left the peer's view are checked here and dropped
-  // from the common peer stream check
+  // what the peer reassembled, then what the host was handed, against the
+  // model's committed orders
   void expect_stream(int session, const Bytes& handed = {}) {
     Bytes want;
     for (const gsk::Commit& commit : test.dedup->commits()) {
