@@ -813,6 +813,30 @@ bool tc_retx_seq_wrap(Env& env) {
   }
   env.check.expect(state.wire_una == 0xFFFFFF80u + 500u, "acknowledged up to " + text(state.wire_una));
 
+  // the last segment of a burst lost gives no duplicate, so the timer resends it
+  size_t before = sent.size();
+  bench.peer(victim).drop_segment_if = [victim, before](const SegmentSeen& seen) {
+    return seen.session == victim && !seen.resent && seen.index == before + 3;
+  };
+  for (int i = 0; i < 4; i++) bench.send_order(victim, 1, 4);
+  if (!bench.wait_new_segments(victim, before + 4, 30000)) return false;
+  uint32_t last_seq = bench.originals(victim)[before + 3].seq;
+  env.run_until([&] { return state.rcv_nxt == state.wire_nxt; }, 10 * kTick, "resend of a lost last segment");
+  uint64_t advanced = 0;
+  for (const ScheduledFrame& frame : env.peer_frames[bench.config(victim).port]) {
+    gsk::ParsedFrame parsed = gsk::parse_frame(frame.bytes);
+    if (parsed.is_tcp && parsed.packet.tcp.ack == last_seq && advanced == 0) advanced = frame.end_cycle;
+  }
+  std::vector<WireFrame> last;
+  for (const WireFrame& again : bench.resends(victim)) {
+    if (again.seq == last_seq) last.push_back(again);
+  }
+  env.check.expect(last.size() == 1, text(last.size()) + " resends of the lost last segment");
+  if (!last.empty() && advanced != 0) {
+    bench.expect_between("resend of the last segment", last[0].start - advanced, 2 * kTick,
+                         3 * kTick + kResendSlack);
+  }
+
   test.min_orders = bench.orders;
   bool ok = test.finish();
   bench.expect_stream(victim);
