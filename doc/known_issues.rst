@@ -55,7 +55,8 @@ Failing tests
        ``snd_una`` and zero as ``ACK``. After a FIN the lost orders are never
        resent.
    * - ``xfail: tc_retx_seq_wrap``
-     - The segments lost around the 2^32 wrap are never resent.
+     - The segments lost around the 2^32 wrap, and the lost last segment of
+       a later burst, are never resent.
    * - ``xfail: tc_model_retx_pin``
      - No segment is resent, so an ACK never meets a resend that waits for
        the port. Every speculative order that is cancelled before its start
