@@ -895,11 +895,11 @@ bool tc_model_retx_pin(Env& env) {
     uint64_t acked = env.cycle;
     gsk::Trigger good = test.random_trigger(victim, 0);
     test.send_pair(good, 0, {}, {}, true, true, env.cycle + 1);
+    bench.orders++;
     gsk::Trigger bad = test.random_trigger(victim, 0);
     Bytes frame = test.trigger_frame(0, bad);
     frame[frame.size() - 2] ^= 0x10;
     test.send_one(0, frame, test.feeds_free() + 2);
-    bench.orders++;
     env.run(4 * kTick);
     rounds++;
 
@@ -910,7 +910,7 @@ bool tc_model_retx_pin(Env& env) {
   std::printf("acknowledged while the resend waited in %d of %d rounds\n", pinned, rounds);
   env.check.expect(pinned > 0, "no round acknowledged a segment between its selection and its resend");
 
-  test.min_orders = bench.orders - rounds;
+  test.min_orders = bench.orders;
   bool ok = test.finish();
   bench.expect_stream(victim);
   bench.expect_readback(victim);
