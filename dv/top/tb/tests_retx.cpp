@@ -181,14 +181,21 @@ class Bench {
   }
 
   // what the peer reassembled, then what the host was handed, against the
-  // model's committed orders
+  // model's committed orders and the host segments in queue order
   void expect_stream(int session, const Bytes& handed = {}) {
-    Bytes want;
+    std::vector<std::pair<uint64_t, const Bytes*>> joined;
     for (const gsk::Commit& commit : test.dedup->commits()) {
       if (commit.session == session && commit.outcome == gsk::Outcome::kSent) {
-        want.insert(want.end(), commit.payload.begin(), commit.payload.end());
+        joined.push_back({commit.queue_cycle, &commit.payload});
       }
     }
+    for (const HostSegment& segment : test.host_segments) {
+      if (segment.session == session) joined.push_back({segment.accept_cycle, &segment.payload});
+    }
+    std::stable_sort(joined.begin(), joined.end(),
+                     [](const auto& a, const auto& b) { return a.first < b.first; });
+    Bytes want;
+    for (const auto& [cycle, payload] : joined) want.insert(want.end(), payload->begin(), payload->end());
     auto saved = forgotten.find(session);
     Bytes seen = saved != forgotten.end() ? saved->second : state(session).delivered;
     seen.insert(seen.end(), handed.begin(), handed.end());
@@ -1049,6 +1056,11 @@ bool tc_retx_random(Env& env) {
   }
   uint32_t ahead_before = env.read(reg::tcp_tx_counter(reg::kTcpTxAckAhead));
 
+  // the last session carries host segments only, so queue order is stream order
+  int host_only = test.sessions.back();
+  std::vector<int> ordered(test.sessions.begin(), test.sessions.end() - 1);
+  std::vector<Bytes> host_payloads;
+
   constexpr uint64_t kRun = 180000;
   uint64_t end = env.cycle + kRun;
   std::map<int, uint64_t> held_until;
@@ -1056,8 +1068,14 @@ bool tc_retx_random(Env& env) {
   int ahead = 0;
   int holds = 0;
   while (env.cycle < end) {
+    if (env.cycle % 2500 == 0) {
+      Bytes payload(1 + env.random() % 1460);
+      for (uint8_t& byte : payload) byte = static_cast<uint8_t>(env.random());
+      env.host_tx->send(gsk::encode_record(gsk::RecordType::kPayload, host_only, payload));
+      host_payloads.push_back(payload);
+    }
     if (test.feeds_free() <= env.cycle + 20) {
-      int session = test.sessions[env.random() % test.sessions.size()];
+      int session = ordered[env.random() % ordered.size()];
       test.send_pair(test.random_trigger(session), static_cast<int>(env.random() % 9) - 4, {}, {}, true,
                      true, env.cycle + 20 + env.random() % 200);
       bench.orders++;
@@ -1108,7 +1126,12 @@ bool tc_retx_random(Env& env) {
     bench.state(session).hold_edge = false;
   }
   for (auto& peer : env.peers) peer->faults = PeerFaults{};
-  std::printf("storms %d, ACKs ahead %d, held windows %d\n", storms, ahead, holds);
+  env.run_until([&] { return env.host_tx->idle(); }, 20000, "host segments accepted");
+  for (size_t i = 0; i < host_payloads.size() && i < env.host_tx->accept_cycles.size(); i++) {
+    test.host_segments.push_back({host_only, host_payloads[i], env.host_tx->accept_cycles[i]});
+  }
+  std::printf("storms %d, ACKs ahead %d, held windows %d, host segments %zu\n", storms, ahead, holds,
+              host_payloads.size());
 
   test.min_orders = static_cast<uint64_t>(bench.orders) * 9 / 10;
   bool ok = test.finish();
