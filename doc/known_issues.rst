@@ -70,7 +70,9 @@ Failing tests
        rate (``make test``), but without a resend in the window.
    * - ``xfail: tc_retx_random``
      - Segments lost on the port are never resent, so every session's stream
-       stops at its first loss.
+       stops at its first loss. An ACK ahead of ``snd_nxt`` that arrives while
+       the session has data segments to send is answered in those segments,
+       not with the pure ACK that the specification asks for.
 
 Features not built
 ------------------
