@@ -393,7 +393,8 @@ bool tc_retx_rto_timing(Env& env) {
   test.default_config(2);
   env.config.speculation = true;
   int victim = test.sessions[0];
-  bench.retry_settings(victim, 3, 10, 8);
+  // the first segment uses every retry, so a count that is not reset halts later
+  bench.retry_settings(victim, 3, 10, 4);
   if (!test.bring_up()) return false;
   bench.watch();
   std::map<uint32_t, int> losses;
@@ -469,6 +470,9 @@ bool tc_retx_rto_timing(Env& env) {
     env.check.fail("the second segment was resent " + text(tail.size()) +
                    " times, or the first was never acknowledged alone");
   }
+
+  env.check.expect(bench.find_event(victim, kEventRtoHalt) == nullptr,
+                   "SEV_RTO_HALT although every advance returns the retry count to zero");
 
   test.min_orders = bench.orders;
   bool ok = test.finish();
