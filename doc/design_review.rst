@@ -61,8 +61,7 @@ does not exist yet is marked "not yet covered".
      - Persist runs whenever nothing is outstanding and the head does not fit
        the usable window.
      - tx_session, tx_session_zero_window_persist. retx_persist (probes
-       while the window is blocked). tc_model_short_window_persist, not yet
-       covered.
+       while the window is blocked). tc_model_short_window_persist and tc_persist_zero_window at the top level.
    * - DR-5
      - Exchange messages with data and an unchanged acknowledgment counted as
        duplicate ACKs and caused fast retransmits. The ACK event had no
@@ -72,8 +71,8 @@ does not exist yet is marked "not yet covered".
        window, and a duplicate ACK is as RFC 5681 defines it.
      - tx_session (duplicate ACK rule). tcp_tx_seed1 and tcp_tx_seed2
        (data-bearing ACK with an unchanged acknowledgment, reordered old
-       segment with a larger window), tc_data_ack_not_duplicate and
-       tc_window_reorder at the top level.
+       segment with a larger window), tc_data_ack_not_duplicate,
+       tc_window_reorder and tc_retx_fast at the top level.
    * - DR-6
      - Data arrived while an order was on the wire, and the order's commit
        cleared a shared ACK-pending flag, and the data was never acknowledged.
@@ -134,8 +133,7 @@ does not exist yet is marked "not yet covered".
      - A segment is pinned from selection until its last read. An ACK that
        covers it advances ``snd_una`` but its blocks are freed after the read.
      - tx_session, tx_session_no_pin. retx_pin (segments acknowledged
-       after their selection are resent intact). tc_model_retx_pin, not yet
-       covered.
+       after their selection are resent intact). tc_model_retx_pin at the top level (known to fail, see the known issues).
    * - DR-13
      - The host removes a session, or the peer sends FIN, while committed data
        is unacknowledged. The segments are freed, and the data is neither
@@ -146,7 +144,7 @@ does not exist yet is marked "not yet covered".
        go to the host.
      - tx_session_close, tx_session_no_drain. retx_drain (remove waits for
        the acknowledgments, handoff after RST and the retry limit).
-       tc_model_close_drain, not yet covered.
+      . tc_model_close_drain and tc_retx_rto_halt at the top level (known to fail, see the known issues).
    * - DR-14
      - An aborted order's header carried a new acknowledgment. ``ack_sent``
        took ``rcv_nxt`` and no ACK was due, but none had left.
@@ -161,8 +159,7 @@ does not exist yet is marked "not yet covered".
      - hang
      - None beyond the DR-4 rule, which the session model confirms.
      - tx_session, tx_session_zero_window_persist. retx_persist (probes
-       while the window is blocked). tc_model_short_window_persist, not yet
-       covered.
+       while the window is blocked). tc_model_short_window_persist and tc_persist_zero_window at the top level.
    * - DR-16
      - The first copy's session byte is corrupted, and the entry is queued on
        the wrong session. The good copy takes over and the order leaves on
@@ -201,8 +198,7 @@ does not exist yet is marked "not yet covered".
        would move the edge back, and keeps the edge when ``snd_una``
        advances without a window update.
      - tx_session, tx_session_rfc_window. The TCP transmit unit testbench
-       (overtaken update, kept edge). tc_model_window_reorder, not yet
-       covered.
+       (overtaken update, kept edge). tc_model_window_reorder and tc_window_reorder at the top level.
    * - LB-1
      - A trigger without a patch is granted in cycle 9, but the MAC starts a
        frame only once its header beat and its first payload beat are valid.

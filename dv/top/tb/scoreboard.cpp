@@ -143,7 +143,10 @@ void Scoreboard::block_frame(int port, const ReceivedFrame& frame) {
   if (parsed.packet.payload.empty()) {
     state.pure_acks++;
     pure_acks++;
-    check_.expect(seq_le(state.previous_end, tcp.seq) && seq_le(tcp.seq, state.stream_end),
+    // a persist probe carries snd_una - 1
+    bool probe = tcp.seq + 1 == state.model.snd_una;
+    probes += probe;
+    check_.expect(probe || (seq_le(state.previous_end, tcp.seq) && seq_le(tcp.seq, state.stream_end)),
                   where + " pure ACK sequence " + std::to_string(tcp.seq) +
                       " is outside the segment last sent");
     fields.flags = gsk::kTcpAck;
@@ -311,6 +314,8 @@ void Scoreboard::peer_frame(int port, const ScheduledFrame& frame) {
     return;
   }
   int session = addressed && parsed.is_tcp ? gsk::find_session(config_, port, packet) : -1;
+  auto removed = removed_at.find(session);
+  if (removed != removed_at.end() && frame.start_cycle > removed->second) session = -1;
   if (session < 0) {
     raw_to_host[port].push_back(frame.bytes);
     return;
@@ -327,6 +332,9 @@ void Scoreboard::peer_frame(int port, const ScheduledFrame& frame) {
   ack_ahead += action.ack_ahead;
   if (action.event != gsk::SessionEvent::kNone) {
     events.push_back({session, static_cast<int>(action.event)});
+  }
+  if (action.event == gsk::SessionEvent::kFin) {
+    state.rcv_history.push_back({frame.end_cycle, state.model.rcv_nxt});
   }
   if (action.event == gsk::SessionEvent::kSyn || action.event == gsk::SessionEvent::kRst) {
     state.control_seen = true;

@@ -89,11 +89,14 @@ class Scoreboard {
   std::vector<AbortSeen> aborts_seen;
   // every order by trigger ID, for IDs that commit again in a later window
   std::map<uint64_t, std::vector<SentOrder>> orders_by_id;
+  // frames of a removed session after this cycle go to no session
+  std::map<int, uint64_t> removed_at;
 
   uint64_t orders_compared = 0;
   uint64_t frames_compared = 0;
   uint64_t retransmits = 0;
   uint64_t pure_acks = 0;
+  uint64_t probes = 0;
   uint64_t aborted = 0;
   uint64_t out_of_order = 0;
   uint64_t trimmed = 0;

@@ -303,6 +303,9 @@ void TopTest::check_host_records() {
         aborts++;
         if (!allow_aborts) check.fail(where + ": abort report with no abort expected");
         break;
+      case gsk::RecordType::kUnacked:
+        unacked_records.push_back(record);
+        break;
       case gsk::RecordType::kSessionEvent:
         if (record.length != 12) {
           check.fail(where + ": session event of length " + std::to_string(record.length));
@@ -574,6 +577,7 @@ bool TopTest::finish() {
   scoreboard = std::make_unique<Scoreboard>(env.config, env.check);
   scoreboard->allow_aborts = allow_aborts;
   scoreboard->check_abort_frames = check_abort_frames;
+  scoreboard->removed_at = removed_at;
   expect_session_queues();
   for (int p = 0; p < gsk::kNumPorts; p++) {
     for (const Bytes& frame : raw_from_host[p]) scoreboard->expect_raw_frame(p, frame);
