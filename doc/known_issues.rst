@@ -15,13 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``xfail: retx_unit_macros``
-     - The retransmit manager's testbench reads the data RAM and the link
-       RAM through the hierarchical path of the flop array
-       (``g_flops.mem``), which does not exist when the wrappers map to
-       macros, so the testbench does not elaborate with ``GSK_MACROS``.
-   * - ``xfail: retx_withheld_macros``
-     - Same cause as ``retx_unit_macros``.
    * - ``xfail: tc_withheld_ack``
      - The retransmit counter ``BST_CAP_HIT`` stays at zero while a session
        waits at its block cap. The scheduler enforces the cap from the

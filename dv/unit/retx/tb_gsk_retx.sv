@@ -925,16 +925,32 @@ module tb_gsk_retx;
     end
   endfunction
 
+  // The buffer RAMs are read from copies kept at their wrapper ports, because
+  // the wrappers hold no array that the testbench can reach when they map to macros.
+  logic   [ROW_BITS-1:0] row_copy [NUM_PORTS][  NUM_ROWS];
+  block_t                link_copy[NUM_PORTS][NUM_BLOCKS];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ram_copy
+    always @(posedge clk) begin
+      if (dut.g_port[p].u_port.u_data_ram.i_en && dut.g_port[p].u_port.u_data_ram.i_we) begin
+        row_copy[p][dut.g_port[p].u_port.u_data_ram.i_addr] <=
+            dut.g_port[p].u_port.u_data_ram.i_wdata;
+      end
+      if (dut.g_port[p].u_port.u_list.u_link_ram.i_wr_en) begin
+        link_copy[p][dut.g_port[p].u_port.u_list.u_link_ram.i_wr_addr] <=
+            dut.g_port[p].u_port.u_list.u_link_ram.i_wr_data;
+      end
+    end
+  end
+
   function automatic logic [ROW_BITS-1:0] read_row(int port, block_t block, int row);
     logic [ROW_ADDR_W-1:0] addr;
     addr = {block, 1'(row)};
-    if (port == 0) return dut.g_port[0].u_port.u_data_ram.g_flops.mem[addr];
-    return dut.g_port[1].u_port.u_data_ram.g_flops.mem[addr];
+    return row_copy[port][addr];
   endfunction
 
   function automatic block_t read_link(int port, block_t block);
-    if (port == 0) return dut.g_port[0].u_port.u_list.u_link_ram.g_flops.mem[block];
-    return dut.g_port[1].u_port.u_list.u_link_ram.g_flops.mem[block];
+    return link_copy[port][block];
   endfunction
 
   function automatic logic list_live(int port, int session);
