@@ -105,6 +105,8 @@ module gsk_retx
   logic        [NUM_SESSIONS-1:0]                   fast_pend_r;
   logic        [NUM_SESSIONS-1:0]                   halt_evt_pend_r;
   logic        [NUM_SESSIONS-1:0]                   active;
+  logic        [NUM_SESSIONS-1:0]                   halting;
+  logic        [NUM_SESSIONS-1:0]                   sendable;
   logic        [NUM_SESSIONS-1:0]                   hoff_req;
   logic        [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_sessions;
   logic        [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_busy;
@@ -132,6 +134,8 @@ module gsk_retx
   logic                                             halt_valid;
   sess_t                                            halt_session;
   logic                                             rx_halt;
+  logic                                             dupack_valid_r;
+  sess_t                                            dupack_r;
   logic                                             dupack_live;
 
   logic                                             halt_pick_valid;
@@ -203,7 +207,19 @@ module gsk_retx
     end
   end
 
-  assign active   = installed_r & ~halted_r;
+  assign active = installed_r & ~halted_r;
+
+  // A halt reaches the readers in its own cycle, so no offer goes up for a
+  // session in the cycle its halt is registered. The rx halt is compared in
+  // the readers rather than decoded here, to keep the input path short.
+  always_comb begin
+    halting = '0;
+    if (halt_valid) begin
+      halting[halt_session] = 1'b1;
+    end
+  end
+
+  assign sendable = active & ~halting;
   assign hoff_req = installed_r & halted_r & remove_pend_r & ~flush_r;
 
   // send state copies
@@ -266,8 +282,25 @@ module gsk_retx
   assign o_halt_valid = halt_valid;
   assign o_halt = halt_session;
 
+  // The duplicate ACK is registered before its count is looked up, to keep
+  // the lookup off the input. One that meets an advance or an install of its
+  // own session in the same cycle is dropped, because that clears the count.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dupack_valid_r <= 1'b0;
+    end else begin
+      dupack_valid_r <= i_dupack_valid
+          && !(i_wnd_upd_valid && i_wnd_upd.una_moved && i_wnd_upd.session == i_dupack)
+          && !(i_sess_cmd_valid && i_sess_cmd.op == SCMD_INSTALL && i_sess_cmd.session == i_dupack);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    dupack_r <= i_dupack;
+  end
+
   // resend requests and duplicate acknowledgments
-  assign dupack_live = i_dupack_valid && active[i_dupack];
+  assign dupack_live = dupack_valid_r && active[dupack_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -286,10 +319,10 @@ module gsk_retx
       if (expire_valid) begin
         rto_pend_r[expire_session] <= 1'b1;
       end
-      if (dupack_live && dupack_count_r[i_dupack] != 2'd3) begin
-        dupack_count_r[i_dupack] <= dupack_count_r[i_dupack] + 1'b1;
-        if (dupack_count_r[i_dupack] == 2'd2) begin
-          fast_pend_r[i_dupack] <= 1'b1;
+      if (dupack_live && dupack_count_r[dupack_r] != 2'd3) begin
+        dupack_count_r[dupack_r] <= dupack_count_r[dupack_r] + 1'b1;
+        if (dupack_count_r[dupack_r] == 2'd2) begin
+          fast_pend_r[dupack_r] <= 1'b1;
         end
       end
       if (i_wnd_upd_valid && i_wnd_upd.una_moved) begin
@@ -353,6 +386,9 @@ module gsk_retx
         .i_rto_req          (rto_pend_r & port_sessions[port]),
         .i_fast_req         (fast_pend_r & port_sessions[port]),
         .i_hoff_req         (hoff_req & port_sessions[port]),
+        .i_sendable         (sendable),
+        .i_rx_halt_valid    (rx_halt),
+        .i_rx_halt          (i_rx_evt.session),
         .o_job_take         (job_take[port]),
         .o_job_session      (job_session[port]),
         .o_job_kind         (job_kind[port]),

@@ -9,6 +9,9 @@ module gsk_retx_rd
     input  logic     [NUM_SESSIONS-1:0] i_rto_req,
     input  logic     [NUM_SESSIONS-1:0] i_fast_req,
     input  logic     [NUM_SESSIONS-1:0] i_hoff_req,
+    input  logic     [NUM_SESSIONS-1:0] i_sendable,
+    input  logic                        i_rx_halt_valid,
+    input  sess_t                       i_rx_halt,
     output logic                        o_job_take,
     output sess_t                       o_job_session,
     output rd_kind_e                    o_job_kind,
@@ -63,8 +66,12 @@ module gsk_retx_rd
     SEL_LINK_WAIT
   } sel_state_e;
 
+  localparam int FRAME_W = 3;
+  typedef logic [FRAME_W-1:0] frame_t;
+
   typedef struct packed {
     logic     hoff;
+    frame_t   frame;
     sess_t    session;
     seq_t     seq;
     seg_len_t len;
@@ -79,6 +86,7 @@ module gsk_retx_rd
     logic seg_last;
     logic [3:0] keep;
     logic hoff;
+    frame_t frame;
     sess_t session;
     seq_t seq;
     seg_len_t len;
@@ -116,6 +124,7 @@ module gsk_retx_rd
   logic job_live;
   seg_desc_t desc_in;
   logic rec_room;
+  logic sel_sendable;
   logic rec_push;
   logic sel_walk_done;
   logic sel_desc_rd;
@@ -126,10 +135,16 @@ module gsk_retx_rd
   logic [REC_W-1:0] rec_wr_ptr_r;
   logic [REC_W-1:0] rec_rd_ptr_r;
   logic rec_pop;
+  frame_t frame_r;
 
   // offers and frames on the wire
   rtx_req_t [NUM_OFFERS-1:0] offer_r;
+  frame_t newest_frame_r;
   logic [1:0] offer_count_r;
+  logic offer_drop;
+  logic [2**FRAME_W-1:0] drop_r;
+  logic head_drop;
+  logic drop_pop;
   sess_t [NUM_ON_WIRE-1:0] wire_session_r;
   logic [1:0] wire_count_r;
   logic [1:0] wire_count_after_done;
@@ -214,7 +229,9 @@ module gsk_retx_rd
   assign o_query_session = sel_session_r;
   assign desc_in = seg_desc_t'(i_row_rdata[DESC_BITS-1:0]);
   assign rec_room = !rec_valid_r[rec_wr_ptr_r] && (sel_hoff_r || offer_count_r < 2'(NUM_OFFERS));
-  assign rec_push = sel_state_r == SEL_PUSH && !sel_acked_r && rec_room;
+  assign sel_sendable = sel_hoff_r || (i_sendable[sel_session_r]
+      && !(i_rx_halt_valid && i_rx_halt == sel_session_r));
+  assign rec_push = sel_state_r == SEL_PUSH && !sel_acked_r && sel_sendable && rec_room;
   assign sel_desc_rd = sel_state_r == SEL_DESC;
   assign sel_walk_done = sel_fast_r || seq_le(
       sel_walk_end_r, sel_desc_r.seq + seq_t'(sel_desc_r.len)
@@ -268,6 +285,9 @@ module gsk_retx_rd
         SEL_PUSH: begin
           if (sel_acked_r) begin
             sel_state_r <= SEL_HEAD;
+            sel_pin_r   <= 1'b0;
+          end else if (!sel_sendable) begin
+            sel_state_r <= SEL_IDLE;
             sel_pin_r   <= 1'b0;
           end else if (rec_room) begin
             sel_state_r <= SEL_LINK;
@@ -349,10 +369,12 @@ module gsk_retx_rd
       rec_valid_r  <= '0;
       rec_wr_ptr_r <= '0;
       rec_rd_ptr_r <= '0;
+      frame_r      <= '0;
     end else begin
       if (rec_push) begin
         rec_valid_r[rec_wr_ptr_r] <= 1'b1;
         rec_wr_ptr_r <= rec_wr_ptr_r + 1'b1;
+        frame_r <= frame_r + 1'b1;
       end
       if (rec_pop) begin
         rec_valid_r[rec_rd_ptr_r] <= 1'b0;
@@ -364,6 +386,7 @@ module gsk_retx_rd
   always_ff @(posedge i_clk) begin
     if (rec_push) begin
       rec_r[rec_wr_ptr_r].hoff        <= sel_hoff_r;
+      rec_r[rec_wr_ptr_r].frame       <= frame_r;
       rec_r[rec_wr_ptr_r].session     <= sel_session_r;
       rec_r[rec_wr_ptr_r].seq         <= sel_desc_r.seq;
       rec_r[rec_wr_ptr_r].len         <= sel_desc_r.len;
@@ -381,18 +404,27 @@ module gsk_retx_rd
     end
   end
 
+  // Only the second offer can be dropped for a halted session. The first is
+  // up at the mac and must stay until granted, so it can still leave.
+  assign offer_drop = offer_count_r == 2'(NUM_OFFERS) && (!i_sendable[offer_r[1].session]
+      || (i_rx_halt_valid && i_rx_halt == offer_r[1].session));
+
   // offers, held until granted
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       offer_count_r <= '0;
     end else begin
-      offer_count_r <= offer_count_r + 2'(rec_push && !sel_hoff_r) - 2'(i_rtx_grant);
+      offer_count_r <= offer_count_r + 2'(rec_push && !sel_hoff_r) - 2'(i_rtx_grant)
+          - 2'(offer_drop);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_rtx_grant) begin
       offer_r[0] <= offer_r[1];
+    end
+    if (rec_push && !sel_hoff_r) begin
+      newest_frame_r <= frame_r;
     end
     if (rec_push && !sel_hoff_r) begin
       offer_r[int'(offer_count_r)-int'(i_rtx_grant)].session <= sel_session_r;
@@ -425,6 +457,20 @@ module gsk_retx_rd
     end
   end
 
+  // rows of dropped frames are read as usual and discarded at the fifo head
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_r <= '0;
+    end else begin
+      if (drop_pop && row_head.seg_last) begin
+        drop_r[row_head.frame] <= 1'b0;
+      end
+      if (offer_drop) begin
+        drop_r[newest_frame_r] <= 1'b1;
+      end
+    end
+  end
+
   // row reads of the oldest record
   assign rd_rec = rec_r[rec_rd_ptr_r];
   assign rd_words = (SEG_LEN_W + 1)'(DESC_WORDS) + (({1'b0, rd_rec.len} + (SEG_LEN_W + 1)'(3)) >> 2);
@@ -447,6 +493,7 @@ module gsk_retx_rd
     rd_item.seg_last = rd_row_last;
     rd_item.keep = rd_rec.len[1:0] == 2'd0 ? 4'hf : 4'((1 << rd_rec.len[1:0]) - 1);
     rd_item.hoff = rd_rec.hoff;
+    rd_item.frame = rd_rec.frame;
     rd_item.session = rd_rec.session;
     rd_item.seq = rd_rec.seq;
     rd_item.len = rd_rec.len;
@@ -494,7 +541,10 @@ module gsk_retx_rd
   assign beat.keep = beat_last ? row_head.keep : 4'hf;
   assign beat.last = beat_last;
 
-  assign o_rtx_pay_valid = row_valid && !row_head.hoff;
+  assign head_drop = drop_r[row_head.frame];
+  assign drop_pop = row_valid && head_drop;
+
+  assign o_rtx_pay_valid = row_valid && !row_head.hoff && !head_drop;
   assign o_rtx_pay = beat;
   assign o_hoff_valid = row_valid && row_head.hoff;
   assign o_hoff.session = row_head.session;
@@ -502,8 +552,8 @@ module gsk_retx_rd
   assign o_hoff.len = row_head.len;
   assign o_hoff.beat = beat;
 
-  assign beat_take = row_valid && (row_head.hoff ? i_hoff_ready : i_rtx_pay_ready);
-  assign row_pop = beat_take && word == row_head.last_word;
+  assign beat_take = row_valid && !head_drop && (row_head.hoff ? i_hoff_ready : i_rtx_pay_ready);
+  assign row_pop = drop_pop || (beat_take && word == row_head.last_word);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -611,6 +661,17 @@ module gsk_retx_rd
   pinned_record_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rec_push |-> sel_desc_r.first_block == sel_pin_block_r && sel_desc_r.session == sel_session_r);
+
+  no_offer_for_halted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_push && !sel_hoff_r |-> i_sendable[sel_session_r] && !(i_rx_halt_valid
+        && i_rx_halt == sel_session_r));
+
+  frame_not_reused_while_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_push |-> !drop_r[frame_r]);
+
+  dropped_rows_not_handoff :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_pop |-> !row_head.hoff);
 
   resend_not_mixed_behind_handoff :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
