@@ -1575,6 +1575,70 @@ module tb_gsk_retx;
     checkpoint(1);
   endtask
 
+  // A halt drops the resend queued behind the offer at the mac. The offer
+  // itself stays up until granted and may still leave.
+  task automatic test_halt();
+    resend_t list[$];
+    segment_t first_list[$];
+    longint halt_cycle;
+    rtx_allowed = 1;
+    rtx_hold = 1;
+    install_timed(2, 32'h1000_0000, NUM_BLOCKS, 1, 8, 3);
+    install_timed(4, 32'hffff_fc00, NUM_BLOCKS, 1, 8, 3);
+    install_timed(6, 32'h3000_0000, NUM_BLOCKS, 1, 8, 3);
+    while (cmd_queue.size() > 0) @(posedge clk);
+    wait_cycles(2);
+
+    // own offer up, own second resend queued
+    send_segments(2, '{1460, 700, 300});
+    first_list = seg_list[2];
+    `WAIT_UNTIL(rtx_req_valid[0], 3 * 1024, "a resend offer of session 2")
+    wait_cycles(100);
+    if (dut.g_port[0].u_port.u_rd.offer_count_r != 2'd2) fail("session 2 has no queued resend");
+    rst_queue.push_back(2);
+    while (rst_queue.size() > 0) @(posedge clk);
+    halt_cycle = cycle;
+    if (!rtx_req_valid[0] || rtx_req[0].session != 2) fail("session 2 lost its offer at the halt");
+    rtx_hold = 0;
+    wait_cycles(3000);
+    resent_of(2, list);
+    if (list.size() != 1)
+      fail($sformatf("session 2 resent %0d segments after its halt", list.size()));
+    else if (list[0].seq != first_list[0].seq || list[0].offer_cycle >= halt_cycle) begin
+      fail("session 2 resent a segment that was not up at its halt");
+    end
+    checks++;
+
+    // offer of another session up, the halted session queued behind it
+    rtx_hold = 1;
+    send_segments(6, '{200});
+    wait_cycles(600);
+    send_segments(4, '{400, 1460, 90});
+    `WAIT_UNTIL(dut.g_port[0].u_port.u_rd.offer_count_r == 2'd2, 3 * 1024,
+                "a resend of session 4 behind session 6")
+    if (rtx_req[0].session != 6) fail("session 6 is not the offer up");
+    rst_queue.push_back(4);
+    while (rst_queue.size() > 0) @(posedge clk);
+    rtx_hold = 0;
+    wait_cycles(3000);
+    if (count_resent(4) != 0) fail($sformatf("session 4 resent %0d segments", count_resent(4)));
+    if (count_resent(6) != 2) fail($sformatf("session 6 resent %0d times", count_resent(6)));
+    ack_session_to(6, snd_nxt[6]);
+    checks++;
+
+    // the halted sessions hand off every segment
+    hoff_expected[2] = seg_list[2];
+    hoff_expected[4] = seg_list[4];
+    remove(2);
+    remove(4);
+    `WAIT_UNTIL(
+        removed_expected.size() == 0 && hoff_expected[2].size() == 0 && hoff_expected[4].size() == 0,
+        20_000, "the handoffs of sessions 2 and 4")
+    install(2, 32'h0, NUM_BLOCKS);
+    install(4, 32'h0, NUM_BLOCKS);
+    checkpoint(1);
+  endtask
+
   // resends among random traffic, acknowledgments and frees in any order
   task automatic test_mixed();
     rtx_allowed   = 1;
@@ -1646,6 +1710,7 @@ module tb_gsk_retx;
       "drain": test_drain();
       "pin": test_pin();
       "mixed": test_mixed();
+      "halt": test_halt();
       default: fail({"unknown test ", test_name});
     endcase
 
