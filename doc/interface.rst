@@ -776,8 +776,8 @@ acknowledgment advances ``snd_una`` as usual, but the block never
 retransmits them, runs no timer for them and does not wait for them when the
 session is removed.
 
-A session halted by RST, SYN or the retry limit resends nothing and runs no
-timer. Its unacknowledged segments stay in the retransmit buffer until the
+A session halted by RST, SYN or the retry limit starts no retransmission and
+runs no timer. Its unacknowledged segments stay in the retransmit buffer until the
 session is removed, and then go to the host as ``REC_UNACKED`` records.
 
 Receiving
@@ -858,6 +858,12 @@ finishes first, with a commit or an abort, and only then is the queue
 retired. A copy that takes over after that abort is retired as well once its
 verdict is good. Host payload records waiting in the queue are discarded, and
 the final ``snd_nxt`` shows what was sent.
+
+After SYN, RST or the retry limit, one retransmission of the session can still
+be sent. It is the retransmission that was about to leave at the halt, whose
+frame the port's transmitter had already been asked for and must send once
+asked. Every other retransmission queued for the session at the halt is
+dropped, so at most one frame of the session follows the halt.
 
 Host streams
 ------------

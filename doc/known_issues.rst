@@ -141,8 +141,9 @@ Weaknesses
        ``park_never_overrun`` flags. That needs updates in every cycle
        between two installs.
    * - Resend after a halt
-     - A resend that is already offered to the MAC or queued in the reader
-       when its session halts still leaves, up to two frames per port.
+     - A resend that is already offered to the MAC when its session halts
+       cannot be withdrawn and still leaves, one frame of the session.
+       Resends queued behind it are dropped (``retx_halt``).
    * - One resend request at a time
      - Each port's reader serves one request at a time, so a long RTO
        round of one session delays the fast retransmit of another session
