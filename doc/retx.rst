@@ -164,6 +164,15 @@ learns of an RST or SYN from TCP receive's session events (``i_rx_evt``),
 taken in the cycle the host interface accepts them. A halted session has no
 timer and no resend.
 
+A halt reaches each port's reader in the cycle it is decided. Selection
+stops at the session's next segment and places no further offer. Of the two
+offers a reader can hold, only the first is presented to the MAC. It must
+stay until granted and can still leave. The second is dropped when its
+session halts. Its segment record stays, so the rows already read or still
+to be read are discarded at the head of the row FIFO instead of being sent.
+Each record carries a 3-bit frame number for this, and a dropped frame is
+marked until its last row has been discarded.
+
 A remove stops nothing in this unit. Acknowledgments free the segments and
 the timers run on. When the session is both removed and halted, the reader
 hands each of its unacknowledged segments to the host on ``o_hoff`` in list
@@ -300,7 +309,15 @@ the session lists.
    * - ``mixed``
      - resends among random traffic at a 1-tick timeout, random frees in any
        order
+   * - ``halt``
+     - RST with an offer up and a second resend queued, then with the
+       session queued behind another session's offer. Exactly the offer up
+       is resent, the queued resend and the rest of the round are not, and
+       a later resend on the port is intact.
 
-Each test also runs under Verilator (``_vl``). The ring invariant (no block
+Each test also runs under Verilator (``_vl``) and with the RAM wrappers
+mapped to macros (``_macros``). The testbench keeps its own copies of the
+data and link RAMs, written from the wrapper ports, so it reads the buffer
+the same way in both builds. The ring invariant (no block
 lost, none handed out twice) and the count invariant are concurrent
 assertions in the RTL and are checked in every test.
