@@ -154,12 +154,15 @@ synthesized alone by ``make synth-retx``.
 ==========  ===================  =======  ========  ======  ============
 Top         Cells                Area     Macros    TNS     Worst slack
 ==========  ===================  =======  ========  ======  ============
-gsk_retx    126,477              141,467  160       0       +346
+gsk_retx    126,127              141,501  160       0       +353
 ==========  ===================  =======  ========  ======  ============
 
 The data RAMs of both ports are now read, so all 32 ``fakeram7_256x256``
 macros stay, with 128 ``fakeregfile_128x64`` macros for the block links, the
-second link copies, the segment tables and the free-block rings. The worst
-path runs from the duplicate-ACK input into the fast-retransmit request bits,
-and the worst internal path from the retiring segment into the session tails
-(+424). The full design has not been synthesized again with this unit.
+second link copies, the segment tables and the free-block rings. The
+duplicate ACK is registered before its count is looked up, which takes the
+input off the worst path. The worst path now runs from the walker's session
+register into the pending walk bits, followed by the data RAM read into the
+acknowledged check of the selected segment (+357) and the retiring segment
+into the session tails (+423). The full design has not been synthesized
+again with this unit.
