@@ -15,13 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``xfail: retx_unit_macros``
-     - The retransmit manager's testbench reads the data RAM and the link
-       RAM through the hierarchical path of the flop array
-       (``g_flops.mem``), which does not exist when the wrappers map to
-       macros, so the testbench does not elaborate with ``GSK_MACROS``.
-   * - ``xfail: retx_withheld_macros``
-     - Same cause as ``retx_unit_macros``.
    * - ``xfail: tc_withheld_ack``
      - The retransmit counter ``BST_CAP_HIT`` stays at zero while a session
        waits at its block cap. The scheduler enforces the cap from the
@@ -233,8 +226,9 @@ Weaknesses
        ``park_never_overrun`` flags. That needs updates in every cycle
        between two installs.
    * - Resend after a halt
-     - A resend that is already offered to the MAC or queued in the reader
-       when its session halts still leaves, up to two frames per port.
+     - A resend that is already offered to the MAC when its session halts
+       cannot be withdrawn and still leaves, one frame of the session.
+       Resends queued behind it are dropped (``retx_halt``).
    * - One resend request at a time
      - Each port's reader serves one request at a time, so a long RTO
        round of one session delays the fast retransmit of another session
