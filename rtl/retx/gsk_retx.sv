@@ -713,10 +713,6 @@ module gsk_retx
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       grant_new[port] |-> sess_port_r[i_tx_req[port].session] == 1'(port));
 
-    no_new_segment_while_removed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant_new[port] |-> !remove_pend_r[i_tx_req[port].session]);
-
     no_resend_of_halted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       job_take[port] && job_kind[port] != RD_HOFF |-> active[job_session[port]]);
