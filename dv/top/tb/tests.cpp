@@ -888,7 +888,6 @@ bool tc_axil_errors(Env& env) {
   check.expect((env.read(reg::kIrqStatus) & 0xFE) == 0, "IRQ_STATUS not cleared by W1C");
   int victim = test.sessions[0];
   int port = env.config.sessions[victim].port;
-  env.peers[port]->faults.drop_ack = 1.0;
   int busy_reply = -1;
   int second = -1;
   env.port_tx[port]->on_start = [&](uint64_t) {
