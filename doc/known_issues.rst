@@ -70,15 +70,6 @@ Failing tests
        ``SEV_RTO_HALT`` is reported. The remove that follows completes
        without ``REC_UNACKED`` records, and its ``SEV_REMOVED`` carries zero
        in the ``ACK`` word instead of ``snd_nxt``.
-   * - ``xfail: tc_retx_rto_timing``
-     - No segment is resent on RTO, so neither the backoff nor its return to
-       ``RTO_INIT`` can be measured, and the lost segments never reach the
-       peer.
-   * - ``xfail: tc_retx_fast``
-     - Three duplicate ACKs resend nothing, neither after a burst whose first
-       segment was lost nor after a storm of ten duplicates. The parts that
-       expect no resend on window updates and data-bearing ACKs, and the
-       drop and count of an ACK ahead of ``snd_nxt``, pass.
    * - ``xfail: tc_persist_zero_window``
      - No persist probe leaves while the peer's window is zero. The head
        segment leaves only when the window update arrives.
