@@ -28,6 +28,10 @@ Failing tests
        exported block counts, so the retransmit manager never sees a segment
        wait. The session itself stops at its cap and the other sessions keep
        sending, as the test checks.
+   * - ``xfail: tc_quantum_zero``
+     - A write that leaves a DWRR quantum of ``QUANTUM_0`` or ``QUANTUM_1`` at
+       0 answers OKAY and takes effect on both ports, where it must answer
+       SLVERR and change nothing. The class is then never served.
 
 Features not built
 ------------------

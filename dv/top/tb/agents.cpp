@@ -79,7 +79,10 @@ void AxilMaster::sample(uint64_t cycle) {
   // write channels
   if (!writes_.empty()) {
     Pending& front = writes_.front();
-    if (top_.i_axil_awvalid && top_.o_axil_awready) front.address_done = true;
+    if (top_.i_axil_awvalid && top_.o_axil_awready && !front.address_done) {
+      front.address_done = true;
+      address_cycles[front.id] = cycle;
+    }
     if (top_.i_axil_wvalid && top_.o_axil_wready) front.data_done = true;
     if (front.address_done && front.data_done) {
       issued_[front.id] = front;
@@ -105,6 +108,7 @@ void AxilMaster::sample(uint64_t cycle) {
 
   // read channels
   if (!reads_.empty() && top_.i_axil_arvalid && top_.o_axil_arready) {
+    address_cycles[reads_.front().id] = cycle;
     issued_[reads_.front().id] = reads_.front();
     read_responses_.push_back(reads_.front().id);
     reads_.pop_front();

@@ -37,6 +37,8 @@ class AxilMaster {
   int max_delay = 3;
   double ready_probability = 0.7;
   std::vector<std::string> errors;
+  // cycle in which each request's address was accepted
+  std::map<int, uint64_t> address_cycles;
 
  private:
   struct Pending {

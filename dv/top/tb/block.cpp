@@ -126,6 +126,32 @@ void BlockDriver::stage_session(const gsk::SessionConfig& session) {
             "S_LIMITS");
 }
 
+// the same staging writes posted without waiting for their responses
+std::vector<int> BlockDriver::post_stage_session(const gsk::SessionConfig& session) {
+  AxilMaster& axil = *env_.axil;
+  return {
+      axil.post_write(reg::kStagePorts,
+                      session.local_port | (static_cast<uint32_t>(session.remote_port) << 16)),
+      axil.post_write(reg::kStageRemoteIp, session.remote_ip),
+      axil.post_write(reg::kStageSndUna, session.snd_una),
+      axil.post_write(reg::kStageSndNxt, session.snd_nxt),
+      axil.post_write(reg::kStageSndWnd,
+                      session.snd_wnd_raw | (static_cast<uint32_t>(session.snd_wscale) << 16)),
+      axil.post_write(reg::kStageRcvNxt, session.rcv_nxt),
+      axil.post_write(reg::kStageRcvWnd,
+                      session.rcv_wnd_raw | (static_cast<uint32_t>(session.rcv_wscale) << 16)),
+      axil.post_write(reg::kStageMss, session.mss | (static_cast<uint32_t>(session.port) << 16)),
+      axil.post_write(reg::kStageToken,
+                      session.token_rate | (static_cast<uint32_t>(session.token_burst) << 8)),
+      axil.post_write(reg::kStageDeadline, session.deadline),
+      axil.post_write(reg::kStageRto,
+                      session.rto_init | (static_cast<uint32_t>(session.rto_max) << 16)),
+      axil.post_write(reg::kStageLimits, (session.retry_limit & 0xFu) |
+                                             ((session.entry_cap & 0x7Fu) << 8) |
+                                             ((session.block_cap & 0xFFFu) << 16)),
+  };
+}
+
 uint8_t BlockDriver::session_command(int session, int operation) {
   return env_.write(reg::kSessionCommand,
                     (session & 0x3F) | (static_cast<uint32_t>(operation & 3) << 8));

@@ -2,6 +2,7 @@
 
 #include <cstdint>
 #include <string>
+#include <vector>
 
 #include "env.h"
 #include "../model/gsk_model.h"
@@ -19,6 +20,7 @@ class BlockDriver {
   bool install_session(int session);
   uint8_t session_command(int session, int operation);
   void stage_session(const gsk::SessionConfig& session);
+  std::vector<int> post_stage_session(const gsk::SessionConfig& session);
   uint32_t ctrl_value() const;
   uint32_t counter(uint32_t address) { return env_.read(address); }
   bool expect_ok(uint8_t response, const std::string& what);

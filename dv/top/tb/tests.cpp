@@ -1354,6 +1354,12 @@ bool tc_withheld_ack(Env& env) {
   return ok && env.check.failures.empty();
 }
 
+// top-level tests of throttles, host features and statistics, in tests_host.cpp
+bool tc_timestamps(Env& env);
+bool tc_reset_access(Env& env);
+bool tc_quantum_zero(Env& env);
+bool tc_template_in_use(Env& env);
+
 const std::map<std::string, TestFunction>& test_table() {
   static const std::map<std::string, TestFunction> table = {
       {"tc_basic_sf", tc_basic_sf},
@@ -1374,6 +1380,10 @@ const std::map<std::string, TestFunction>& test_table() {
       {"tm_bloom_fp", tm_bloom_fp},
       {"tm_throughput", tm_throughput},
       {"tm_latency", tm_latency},
+      {"tc_timestamps", tc_timestamps},
+      {"tc_reset_access", tc_reset_access},
+      {"tc_quantum_zero", tc_quantum_zero},
+      {"tc_template_in_use", tc_template_in_use},
   };
   return table;
 }
