@@ -28,6 +28,23 @@ Failing tests
        exported block counts, so the retransmit manager never sees a segment
        wait. The session itself stops at its cap and the other sessions keep
        sending, as the test checks.
+   * - ``xfail: tc_token_rate``
+     - At ``TOKEN_RATE`` 1 and ``TOKEN_BURST`` 1 a backlogged session issues
+       146 orders in 131,072 cycles where the bucket allows 33, because the
+       scheduler adds whole tokens at each 64-cycle visit. With speculation
+       on, an order undone by its bad first copy gets its token back, so 137
+       bad-first pairs issue 274 times where the bucket allows 162. The
+       fastest rate (255, burst 2) is within one token. Each undone order
+       that never reached the wire still gives an abort report and a
+       ``TST_ABORTS`` count.
+   * - ``xfail: tc_stale``
+     - An order offered to its port keeps waiting for the grant past its
+       deadline and is sent up to 105 cycles late behind another session's
+       long orders. A takeover copy whose first copy was issued
+       speculatively is sent after its deadline instead of being retired as
+       ``OUT_STALE``. A ``TOKEN_RATE`` of 0 turns the throttle off, so
+       triggers behind a spent one-token bucket are sent instead of going
+       stale.
    * - ``xfail: tc_quantum_zero``
      - A write that leaves a DWRR quantum of ``QUANTUM_0`` or ``QUANTUM_1`` at
        0 answers OKAY and takes effect on both ports, where it must answer

@@ -1359,6 +1359,8 @@ bool tc_timestamps(Env& env);
 bool tc_reset_access(Env& env);
 bool tc_quantum_zero(Env& env);
 bool tc_template_in_use(Env& env);
+bool tc_token_rate(Env& env);
+bool tc_stale(Env& env);
 
 const std::map<std::string, TestFunction>& test_table() {
   static const std::map<std::string, TestFunction> table = {
@@ -1384,6 +1386,8 @@ const std::map<std::string, TestFunction>& test_table() {
       {"tc_reset_access", tc_reset_access},
       {"tc_quantum_zero", tc_quantum_zero},
       {"tc_template_in_use", tc_template_in_use},
+      {"tc_token_rate", tc_token_rate},
+      {"tc_stale", tc_stale},
   };
   return table;
 }

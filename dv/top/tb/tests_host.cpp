@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cstdint>
 #include <cstdio>
 #include <functional>
 #include <map>
@@ -223,6 +224,68 @@ bool settle(TopTest& test, uint64_t extra = 200000) {
   return env.drain(busy - std::min(busy, env.cycle) + extra);
 }
 
+
+// the design's outcome stands in for the model's OUT_SENT where the test
+// allows it, and the test checks those outcomes itself
+struct Outcomes {
+  HostView view;
+  std::map<uint64_t, gsk::Outcome> outcome;
+  std::map<gsk::Outcome, size_t> count;
+};
+
+Outcomes finish_with(TopTest& test, const std::vector<gsk::Outcome>& allowed,
+                     const NsClock* clock = nullptr) {
+  Env& env = test.env;
+  Outcomes result;
+  settle(test);
+  test.model();
+  for (const std::string& problem : test.dedup->stimulus_errors()) {
+    env.check.fail("stimulus: " + problem);
+  }
+  result.view = collect_records(env, test.host_records_from);
+  std::vector<gsk::Commit> sent;
+  for (const gsk::Commit& commit : test.dedup->commits()) {
+    gsk::Outcome outcome = commit.outcome;
+    auto found = result.view.reports.find(commit.id);
+    if (found != result.view.reports.end() && !found->second.front().report.compact) {
+      gsk::Outcome seen = found->second.front().report.outcome;
+      bool may = std::find(allowed.begin(), allowed.end(), seen) != allowed.end();
+      if (outcome == gsk::Outcome::kSent && may) outcome = seen;
+    }
+    result.outcome[commit.id] = outcome;
+    result.count[outcome]++;
+    if (outcome == gsk::Outcome::kSent) sent.push_back(commit);
+  }
+  test.scoreboard = std::make_unique<Scoreboard>(env.config, env.check);
+  test.scoreboard->allow_aborts = test.allow_aborts;
+  test.scoreboard->expect_commits(sent);
+  for (int p = 0; p < gsk::kNumPorts; p++) {
+    std::vector<ReceivedFrame> block(env.block_frames[p].begin() + test.frames_from_index[p],
+                                     env.block_frames[p].end());
+    std::vector<ScheduledFrame> peer;
+    for (const ScheduledFrame& frame : env.peer_frames[p]) {
+      if (frame.start_cycle >= test.copies_from_cycle) peer.push_back(frame);
+    }
+    test.scoreboard->check_port(p, block, peer);
+  }
+  test.scoreboard->finish();
+  NsClock fallback(test.cycle0());
+  check_reports(test, result.view, clock ? *clock : fallback, result.outcome);
+  if (test.allow_aborts) {
+    env.check.expect(result.view.aborts.size() == test.scoreboard->aborted,
+                     text(result.view.aborts.size()) + " abort reports for " +
+                         text(test.scoreboard->aborted) + " aborted frames");
+  } else {
+    env.check.expect(result.view.aborts.empty(), "abort reports with no abort expected");
+  }
+  env.collect_agent_errors();
+  std::printf("model commits %zu, orders compared %llu, aborted %llu, reports %zu\n",
+              test.dedup->commits().size(),
+              static_cast<unsigned long long>(test.scoreboard->orders_compared),
+              static_cast<unsigned long long>(test.scoreboard->aborted),
+              result.view.full_reports + result.view.compact_reports);
+  return result;
+}
 }  // namespace
 
 bool tc_quantum_zero(Env& env) {
@@ -630,6 +693,363 @@ bool tc_timestamps(Env& env) {
                "full reports " + text(view.full_reports) + " for " +
                    text(test.dedup->commits().size()) + " commits");
   return ok && check.failures.empty();
+}
+
+
+namespace {
+
+// single good copies on alternate feeds, or pairs whose feed A copy turns
+// bad at its last bytes while its order can be on the wire
+uint64_t offer_trigger(TopTest& test, int session, int tpl, bool bad_first, int& feed) {
+  gsk::Trigger trigger = test.random_trigger(session, tpl);
+  trigger.trail.clear();
+  if (bad_first) {
+    LineFault fault;
+    fault.error_char_at = static_cast<int>(test.trigger_frame(0, trigger).size() - 7);
+    test.send_pair(trigger, 2, fault, {}, true, true, test.env.cycle + 1);
+  } else {
+    test.send_one(feed, test.trigger_frame(feed, trigger), test.env.cycle + 1);
+    feed ^= 1;
+  }
+  return trigger.id;
+}
+
+// triggers of one session must reach the cap before any is retired as
+// backlog; the queue is rebuilt from allocation cycles and order starts
+void check_cap_rule(TopTest& test, const Outcomes& result, int session, int cap) {
+  Env& env = test.env;
+  struct Entry {
+    uint64_t allocated;
+    uint64_t left;
+    gsk::Outcome outcome;
+  };
+  std::vector<Entry> entries;
+  std::vector<WireSegment> orders = session_orders(env, session, false);
+  for (const gsk::Commit& commit : test.dedup->commits()) {
+    if (commit.session != session) continue;
+    uint64_t allocated = UINT64_MAX;
+    for (size_t i = 0; i < test.dedup->copies().size(); i++) {
+      const gsk::CopyResult& copy = test.dedup->results()[i];
+      if (copy.copy_class.trigger.id == commit.id && copy.copy_class.is_trigger) {
+        allocated = std::min(allocated, test.dedup->copies()[i].header_cycle);
+      }
+    }
+    gsk::Outcome outcome = result.outcome.at(commit.id);
+    uint64_t left = allocated;
+    auto report = result.view.reports.find(commit.id);
+    if (report != result.view.reports.end()) left = report->second.front().cycle;
+    if (outcome == gsk::Outcome::kSent && report != result.view.reports.end()) {
+      for (const WireSegment& order : orders) {
+        if (order.seq == report->second.front().report.seq) left = order.start_cycle;
+      }
+    }
+    entries.push_back({allocated, left, outcome});
+  }
+  size_t backlog = 0;
+  for (const Entry& entry : entries) {
+    int queued = 0;
+    for (const Entry& other : entries) {
+      if (&other == &entry || other.outcome == gsk::Outcome::kBacklog) continue;
+      if (other.allocated < entry.allocated && other.left > entry.allocated) queued++;
+    }
+    if (entry.outcome == gsk::Outcome::kBacklog) {
+      backlog++;
+      env.check.expect(queued >= cap - 1, "session " + text(session) + ": backlog at cycle " +
+                                              text(entry.allocated) + " with " + text(queued) +
+                                              " entries queued, cap " + text(cap));
+    } else {
+      env.check.expect(queued <= cap + 1, "session " + text(session) + ": queued at cycle " +
+                                              text(entry.allocated) + " over the cap with " +
+                                              text(queued) + " entries queued, cap " + text(cap));
+    }
+  }
+  std::printf("session %d: %zu triggers, %zu retired as backlog, cap %d\n", session, entries.size(),
+              backlog, cap);
+}
+
+size_t trigger_reports(Env& env) {
+  size_t count = 0;
+  for (const StreamRecord& record : env.host_rx->records) {
+    int type = record.bytes.size() >= 4 ? record.bytes[3] >> 4 : 0;
+    count += type == 4 || type == 5;
+  }
+  return count;
+}
+
+}  // namespace
+
+bool tc_token_rate(Env& env) {
+  TopTest test(env);
+  test.default_config(4);
+  env.watchdog_cycles = 3000000;
+  struct Phase {
+    int session;
+    uint8_t rate;
+    uint8_t burst;
+    uint64_t cycles;
+    uint64_t gap;
+    bool bad_first;
+    int tpl;
+  };
+  const Phase phases[] = {
+      {test.sessions[0], 1, 1, 131072, 900, false, 0},
+      {test.sessions[1], 255, 2, 20480, 12, false, 0},
+      {test.sessions[2], 16, 1, 40960, 300, true, 3},
+  };
+  constexpr int kCap = 4;
+  for (const Phase& phase : phases) {
+    gsk::SessionConfig& session = env.config.sessions[phase.session];
+    session.token_rate = phase.rate;
+    session.token_burst = phase.burst;
+    session.entry_cap = kCap;
+  }
+  if (!test.bring_up()) return false;
+  test.allow_aborts = true;
+  test.check_pcaps = false;
+  Checker& check = env.check;
+
+  size_t offered = 0;
+  for (const Phase& phase : phases) {
+    if (phase.bad_first) {
+      env.config.speculation = true;
+      env.write(reg::kCtrl, test.driver.ctrl_value());
+    }
+    uint32_t issues_before = env.read(reg::sched_counter(1));
+    uint32_t rollbacks_before = env.read(reg::sched_counter(4));
+    uint64_t start = env.cycle;
+    uint64_t next = start;
+    int feed = 0;
+    while (env.cycle < start + phase.cycles) {
+      if (env.cycle >= next && test.feeds_free() <= env.cycle + 4) {
+        offer_trigger(test, phase.session, phase.tpl, phase.bad_first, feed);
+        offered++;
+        next += phase.gap;
+      }
+      env.step();
+    }
+    uint32_t issues = env.read(reg::sched_counter(1)) - issues_before;
+    uint32_t rollbacks = env.read(reg::sched_counter(4)) - rollbacks_before;
+
+    // tokens in sixty-fourths; a bucket emptied every period refills by the
+    // rate or up to the burst, whichever is less
+    double periods = static_cast<double>(phase.cycles) / 64.0;
+    double gain = std::min(phase.rate / 64.0, static_cast<double>(phase.burst));
+    double low = phase.burst + (periods - 2) * gain - 1;
+    double high = phase.burst + (periods + 1) * gain + 1;
+    std::printf("session %d rate %u burst %u: %u issues in %llu cycles, %u rolled back, bucket allows "
+                "%.1f to %.1f\n",
+                phase.session, phase.rate, phase.burst, issues,
+                static_cast<unsigned long long>(phase.cycles), rollbacks, low, high);
+    check.expect(issues <= high, "session " + text(phase.session) + " at rate " + text(phase.rate) +
+                                     " issued " + text(issues) + " orders, above the bucket");
+    if (!phase.bad_first) {
+      check.expect(issues >= low, "session " + text(phase.session) + " at rate " +
+                                      text(phase.rate) + " issued " + text(issues) +
+                                      " orders, below the bucket");
+    }
+    if (phase.bad_first) {
+      check.expect(rollbacks > 0, "no speculative order was undone");
+      env.config.speculation = false;
+      env.write(reg::kCtrl, test.driver.ctrl_value());
+    }
+    // the session's queue empties at its own rate before the next phase
+    env.run_until([&] { return trigger_reports(env) >= offered; }, 60000, "queue drained");
+  }
+
+  Outcomes result = finish_with(test, {gsk::Outcome::kBacklog});
+  for (const Phase& phase : phases) check_cap_rule(test, result, phase.session, kCap);
+  check_counter(env, reg::sched_counter(5), result.count[gsk::Outcome::kBacklog], "SST_BACKLOG");
+  check.expect(test.scoreboard->orders_compared > 100, "too few orders compared");
+  return check.failures.empty();
+}
+
+
+namespace {
+
+uint64_t arrival_cycle(TopTest& test, const gsk::Commit& commit) {
+  return test.dedup->copies()[commit.copy_index].start_cycle;
+}
+
+const gsk::Commit* find_commit(TopTest& test, uint64_t id) {
+  for (const gsk::Commit& commit : test.dedup->commits()) {
+    if (commit.id == id) return &commit;
+  }
+  return nullptr;
+}
+
+}  // namespace
+
+bool tc_stale(Env& env) {
+  TopTest test(env);
+  test.default_config(6);
+  int window_session = test.sessions[0];
+  int token_session = test.sessions[1];
+  int busy_session = test.sessions[2];
+  int spec_session = test.sessions[3];
+  int flood_session = test.sessions[4];
+  env.config.sessions[window_session].snd_wnd_raw = 0;
+  env.config.sessions[window_session].deadline = 3000;
+  // a rate of 0 never refills, so the bucket holds its install burst only
+  env.config.sessions[token_session].token_rate = 0;
+  env.config.sessions[token_session].token_burst = 1;
+  env.config.sessions[token_session].deadline = 2000;
+  if (!test.bring_up()) return false;
+  test.check_pcaps = false;
+  test.allow_aborts = true;
+  Checker& check = env.check;
+  int window_port = env.config.sessions[window_session].port;
+
+  auto single = [&](int session, int tpl, uint64_t earliest) {
+    gsk::Trigger trigger = test.random_trigger(session, tpl);
+    trigger.trail.clear();
+    test.send_one(0, test.trigger_frame(0, trigger), earliest);
+    return trigger.id;
+  };
+
+  // closed window and an empty bucket
+  std::vector<uint64_t> window_ids;
+  std::vector<uint64_t> token_ids;
+  for (int i = 0; i < 4; i++) {
+    window_ids.push_back(single(window_session, 1, test.feeds_free() + 150));
+    token_ids.push_back(single(token_session, 1, test.feeds_free() + 150));
+  }
+  env.run(8000);
+  env.peers[window_port]->set_window(window_session, 0xFFFF);
+  env.config.sessions[window_session].snd_wnd_raw = 0xFFFF;
+  env.run(400);
+  std::vector<uint64_t> reopened = {single(window_session, 1, test.feeds_free() + 50),
+                                    single(window_session, 2, test.feeds_free() + 50)};
+  env.run(test.feeds_free() - env.cycle + 600);
+
+  // time from a copy's start character to its order start on an idle port
+  uint64_t probe = single(spec_session, 0, test.feeds_free() + 50);
+  env.run(test.feeds_free() - env.cycle + 600);
+  std::vector<WireSegment> probe_orders = session_orders(env, spec_session, false);
+  uint64_t idle_latency = probe_orders.empty() || env.sent_copies.empty()
+                              ? 40
+                              : probe_orders.back().start_cycle - env.sent_copies.back().frame.start_cycle;
+
+  // a takeover copy after a speculative order was undone, calibrated on a
+  // session without deadline
+  env.config.speculation = true;
+  env.write(reg::kCtrl, test.driver.ctrl_value());
+  auto bad_first = [&](int session) {
+    gsk::Trigger trigger = test.random_trigger(session, 0);
+    trigger.trail.clear();
+    LineFault fault;
+    fault.error_char_at = static_cast<int>(test.trigger_frame(0, trigger).size() - 7);
+    PairTiming pair = test.send_pair(trigger, 2, fault, {}, true, true, test.feeds_free() + 300);
+    return std::make_pair(trigger.id, pair);
+  };
+  auto calibration = bad_first(spec_session);
+  env.run(test.feeds_free() - env.cycle + 800);
+  std::vector<WireSegment> calibrated = session_orders(env, spec_session, false);
+  uint64_t takeover_latency = 0;
+  if (!calibrated.empty()) {
+    uint64_t arrival = std::min(env.sent_copies[calibration.second.index_a].frame.start_cycle,
+                                env.sent_copies[calibration.second.index_b].frame.start_cycle);
+    takeover_latency = calibrated.back().start_cycle - arrival;
+  }
+  // the first copy issues before its start-to-order latency has passed
+  uint32_t deadline = static_cast<uint32_t>(idle_latency - 1);
+  std::printf("order start after arrival: idle %llu cycles, takeover %llu cycles, deadline %u\n",
+              static_cast<unsigned long long>(idle_latency),
+              static_cast<unsigned long long>(takeover_latency), deadline);
+  check.expect(takeover_latency > idle_latency + 4, "takeover not slower than a first copy");
+  int late_session = 43;
+  env.config.sessions[late_session] = test.session_defaults(late_session, 1);
+  env.config.sessions[late_session].deadline = deadline;
+  test.sessions.push_back(late_session);
+  if (!test.driver.install_session(late_session)) return false;
+  uint32_t rollbacks_before = env.read(reg::sched_counter(4));
+  std::vector<uint64_t> takeover_ids;
+  for (int i = 0; i < 6; i++) takeover_ids.push_back(bad_first(late_session).first);
+  env.run(test.feeds_free() - env.cycle + 800);
+  uint32_t rollbacks = env.read(reg::sched_counter(4)) - rollbacks_before;
+  check.expect(rollbacks >= takeover_ids.size(), "only " + text(rollbacks) +
+                                                     " speculative issues undone for " +
+                                                     text(takeover_ids.size()) + " bad first copies");
+  env.config.speculation = false;
+  env.write(reg::kCtrl, test.driver.ctrl_value());
+
+  // a busy port: long orders of another session, short deadline on the victim
+  env.config.sessions[busy_session].deadline = 0;
+  int busy_port = env.config.sessions[busy_session].port;
+  check.expect(env.config.sessions[flood_session].port == busy_port, "flood on the wrong port");
+  int victim = 50;
+  env.config.sessions[victim] = test.session_defaults(victim, busy_port);
+  env.config.sessions[victim].deadline = static_cast<uint32_t>(idle_latency + 12);
+  test.sessions.push_back(victim);
+  if (!test.driver.install_session(victim)) return false;
+  std::vector<uint64_t> victim_ids;
+  for (int i = 0; i < 40; i++) {
+    gsk::Trigger flood = test.random_trigger(flood_session, 3);
+    test.send_one(1, test.trigger_frame(1, flood), test.feeds_free());
+    if (i % 2 == 1) victim_ids.push_back(single(victim, 0, env.feeds[1]->next_free() - 10));
+  }
+  (void)probe;
+
+  Outcomes result = finish_with(test, {gsk::Outcome::kStale});
+
+  // every trigger of a session with a deadline is sent in time or retired late
+  size_t stale = 0;
+  uint64_t worst_margin = 0;
+  for (const gsk::Commit& commit : test.dedup->commits()) {
+    const gsk::SessionConfig& session = env.config.sessions[commit.session];
+    gsk::Outcome outcome = result.outcome[commit.id];
+    stale += outcome == gsk::Outcome::kStale;
+    if (session.deadline == 0) {
+      check.expect(outcome != gsk::Outcome::kStale, "stale outcome on a session without deadline");
+      continue;
+    }
+    uint64_t arrival = arrival_cycle(test, commit);
+    auto report = result.view.reports.find(commit.id);
+    if (report == result.view.reports.end()) continue;
+    const ReportSeen& seen = report->second.front();
+    if (outcome == gsk::Outcome::kSent) {
+      for (const WireSegment& order : session_orders(env, commit.session, false)) {
+        if (order.seq != seen.report.seq) continue;
+        uint64_t waited = order.start_cycle - arrival;
+        if (waited > session.deadline) worst_margin = std::max(worst_margin, waited - session.deadline);
+        check.expect(waited <= session.deadline + idle_latency,
+                     "session " + text(commit.session) + ": order started " + text(waited) +
+                         " cycles after its trigger, deadline " + text(session.deadline));
+      }
+    } else if (outcome == gsk::Outcome::kStale) {
+      check.expect(seen.cycle >= arrival + session.deadline,
+                   "session " + text(commit.session) + ": stale report " +
+                       text(seen.cycle - arrival) + " cycles after arrival, deadline " +
+                       text(session.deadline));
+      check.expect(seen.report.order_ns >=
+                       gsk::counter_ns(arrival - test.cycle0() + session.deadline),
+                   "session " + text(commit.session) + ": stale decision time before the deadline");
+    }
+  }
+  auto expect_outcome = [&](uint64_t id, gsk::Outcome wanted, const std::string& what) {
+    auto found = result.outcome.find(id);
+    check.expect(found != result.outcome.end() && found->second == wanted,
+                 what + ": outcome " +
+                     std::string(found == result.outcome.end() ? "none" : gsk::outcome_name(found->second)) +
+                     ", expected " + gsk::outcome_name(wanted));
+  };
+  for (uint64_t id : window_ids) expect_outcome(id, gsk::Outcome::kStale, "behind a closed window");
+  for (uint64_t id : reopened) expect_outcome(id, gsk::Outcome::kSent, "after the window opened");
+  expect_outcome(token_ids[0], gsk::Outcome::kSent, "first trigger of a full bucket");
+  for (size_t i = 1; i < token_ids.size(); i++) {
+    expect_outcome(token_ids[i], gsk::Outcome::kStale, "trigger behind an empty bucket");
+  }
+  for (uint64_t id : takeover_ids) expect_outcome(id, gsk::Outcome::kStale, "takeover past its deadline");
+  size_t victims_stale = 0;
+  size_t victims_sent = 0;
+  for (uint64_t id : victim_ids) {
+    victims_stale += result.outcome[id] == gsk::Outcome::kStale;
+    victims_sent += result.outcome[id] == gsk::Outcome::kSent;
+  }
+  std::printf("busy port: %zu victims sent, %zu stale; worst lateness past a deadline %llu cycles\n",
+              victims_sent, victims_stale, static_cast<unsigned long long>(worst_margin));
+  check.expect(victims_stale > 0, "no trigger went stale behind a busy port");
+  check_counter(env, reg::sched_counter(6), stale, "SST_STALE");
+  return check.failures.empty();
 }
 
 }  // namespace tb
