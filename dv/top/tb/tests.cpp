@@ -1361,6 +1361,7 @@ bool tc_quantum_zero(Env& env);
 bool tc_template_in_use(Env& env);
 bool tc_token_rate(Env& env);
 bool tc_stale(Env& env);
+bool tc_cap_throttled_session(Env& env);
 
 const std::map<std::string, TestFunction>& test_table() {
   static const std::map<std::string, TestFunction> table = {
@@ -1388,6 +1389,7 @@ const std::map<std::string, TestFunction>& test_table() {
       {"tc_template_in_use", tc_template_in_use},
       {"tc_token_rate", tc_token_rate},
       {"tc_stale", tc_stale},
+      {"tc_cap_throttled_session", tc_cap_throttled_session},
   };
   return table;
 }

@@ -1052,4 +1052,118 @@ bool tc_stale(Env& env) {
   return check.failures.empty();
 }
 
+
+bool tc_cap_throttled_session(Env& env) {
+  TopTest test(env);
+  test.default_config(6);
+  env.watchdog_cycles = 3000000;
+  constexpr int kCap = 4;
+  int closed[gsk::kNumPorts] = {test.sessions[0], test.sessions[1]};
+  int throttled = test.sessions[2];
+  int healthy[gsk::kNumPorts] = {test.sessions[4], test.sessions[5]};
+  for (int session : closed) {
+    env.config.sessions[session].snd_wnd_raw = 0;
+    env.config.sessions[session].entry_cap = kCap;
+  }
+  env.config.sessions[throttled].token_rate = 1;
+  env.config.sessions[throttled].token_burst = 1;
+  env.config.sessions[throttled].entry_cap = kCap;
+  if (!test.bring_up()) return false;
+  test.check_pcaps = false;
+  Checker& check = env.check;
+  env.write(reg::kIrqStatus, 0xFF);
+
+  // pairs at line rate, two of every three for the stuck sessions
+  std::map<int, std::vector<uint64_t>> ids;
+  const int pattern[] = {throttled, closed[0], throttled, closed[1], throttled, healthy[0],
+                         throttled, closed[1], throttled, closed[0], throttled, healthy[1]};
+  for (int i = 0; i < 900; i++) {
+    int session = pattern[i % 12];
+    gsk::Trigger trigger = test.random_trigger(session, 0);
+    trigger.trail.clear();
+    test.send_pair(trigger, static_cast<int>(env.random() % 3));
+    ids[session].push_back(trigger.id);
+  }
+  env.run(test.feeds_free() - env.cycle + 2000);
+  uint32_t overload_irq = env.read(reg::kIrqStatus) & (1u << 5);
+
+  // later copies of backlogged IDs are known to the block
+  std::vector<uint64_t> repeated(ids[closed[0]].begin() + kCap, ids[closed[0]].begin() + kCap + 5);
+  size_t copies_before = env.sent_copies.size();
+  for (uint64_t id : repeated) {
+    gsk::Trigger trigger = test.random_trigger(closed[0], 0);
+    trigger.id = id;
+    trigger.trail.clear();
+    trigger.patch_count = 0;
+    test.send_one(0, test.trigger_frame(0, trigger), test.feeds_free() + 100);
+  }
+  size_t queued_on_closed = 2 * kCap;
+  env.run_until([&] { return trigger_reports(env) + queued_on_closed >= 900; }, 40000,
+                "every trigger but the closed sessions' queues reported");
+  env.run(1000);
+  size_t reports_before_remove = trigger_reports(env);
+
+  // the closed sessions give their queued entries back on removal
+  for (int session : closed) {
+    check.expect(test.driver.session_command(session, 1) == reg::kOkay, "remove refused");
+    env.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusCommandBusy) == 0; }, 20000,
+                  "remove completing");
+  }
+  Outcomes result = finish_with(test, {gsk::Outcome::kBacklog, gsk::Outcome::kRemoved});
+
+  for (int session : closed) {
+    const std::vector<uint64_t>& list = ids[session];
+    for (size_t i = 0; i < list.size(); i++) {
+      gsk::Outcome wanted = i < kCap ? gsk::Outcome::kRemoved : gsk::Outcome::kBacklog;
+      gsk::Outcome seen = result.outcome[list[i]];
+      check.expect(seen == wanted, "closed session " + text(session) + " trigger " + text(i) +
+                                       ": " + gsk::outcome_name(seen) + ", expected " +
+                                       gsk::outcome_name(wanted));
+    }
+    size_t removed_events = 0;
+    for (const auto& [source, record] : result.view.events) {
+      removed_events += source == session &&
+                        (record.word(0) & 7) == static_cast<uint32_t>(gsk::SessionEvent::kRemoved);
+    }
+    check.expect(removed_events == 1, "session " + text(session) + ": " + text(removed_events) +
+                                          " SEV_REMOVED events");
+  }
+  check_cap_rule(test, result, throttled, kCap);
+  for (int session : healthy) {
+    uint64_t worst = 0;
+    for (uint64_t id : ids[session]) {
+      check.expect(result.outcome[id] == gsk::Outcome::kSent,
+                   "healthy session " + text(session) + ": outcome " +
+                       gsk::outcome_name(result.outcome[id]));
+      const gsk::Commit* commit = find_commit(test, id);
+      auto report = result.view.reports.find(id);
+      if (!commit || report == result.view.reports.end()) continue;
+      for (const WireSegment& order : session_orders(env, session, false)) {
+        if (order.seq == report->second.front().report.seq) {
+          worst = std::max(worst, order.start_cycle - arrival_cycle(test, *commit));
+        }
+      }
+    }
+    std::printf("healthy session %d: %zu orders, worst start %llu cycles after arrival\n", session,
+                ids[session].size(), static_cast<unsigned long long>(worst));
+    check.expect(worst < 400, "healthy session " + text(session) + " waited " + text(worst) +
+                                  " cycles for an order");
+  }
+  for (uint64_t id : repeated) {
+    check.expect(result.view.reports[id].size() == 1, "backlogged ID repeated gave " +
+                                                          text(result.view.reports[id].size()) +
+                                                          " reports");
+  }
+  check.expect(env.sent_copies.size() > copies_before, "no repeated copies sent");
+  check.expect(trigger_reports(env) > reports_before_remove, "removal retired nothing");
+  check.expect(result.count[gsk::Outcome::kOverload] == 0, "overload reports under caps");
+  check_counter(env, reg::dedup_counter(reg::kDedupOverload), 0, "DST_OVERLOAD");
+  check.expect(overload_irq == 0, "IRQ_STATUS.OVERLOAD set under caps");
+  check_counter(env, reg::sched_counter(5), result.count[gsk::Outcome::kBacklog], "SST_BACKLOG");
+  check_counter(env, reg::dedup_counter(10),
+                result.count[gsk::Outcome::kBacklog] + result.count[gsk::Outcome::kRemoved],
+                "DST_RETIRE");
+  return check.failures.empty();
+}
+
 }  // namespace tb
