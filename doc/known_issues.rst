@@ -45,6 +45,13 @@ Failing tests
        ``OUT_STALE``. A ``TOKEN_RATE`` of 0 turns the throttle off, so
        triggers behind a spent one-token bucket are sent instead of going
        stale.
+   * - ``xfail: tc_host_report_line_rate``
+     - While the host drains one beat in ten, no unsent report is lost and
+       sent reports are dropped and counted as specified. Once the host
+       stops, unsent reports are not dropped when their FIFO is full. They
+       keep their in-flight entries, copies then find no free entry, and the
+       dedup front's four-deep overload queue overflows, which stops the
+       simulation on the assertion ``overload_has_room``.
    * - ``xfail: tc_quantum_zero``
      - A write that leaves a DWRR quantum of ``QUANTUM_0`` or ``QUANTUM_1`` at
        0 answers OKAY and takes effect on both ports, where it must answer

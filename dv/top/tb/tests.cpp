@@ -1362,6 +1362,7 @@ bool tc_template_in_use(Env& env);
 bool tc_token_rate(Env& env);
 bool tc_stale(Env& env);
 bool tc_cap_throttled_session(Env& env);
+bool tc_host_report_line_rate(Env& env);
 
 const std::map<std::string, TestFunction>& test_table() {
   static const std::map<std::string, TestFunction> table = {
@@ -1390,6 +1391,7 @@ const std::map<std::string, TestFunction>& test_table() {
       {"tc_token_rate", tc_token_rate},
       {"tc_stale", tc_stale},
       {"tc_cap_throttled_session", tc_cap_throttled_session},
+      {"tc_host_report_line_rate", tc_host_report_line_rate},
   };
   return table;
 }

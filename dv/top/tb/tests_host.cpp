@@ -154,8 +154,14 @@ void check_counter(Env& env, uint32_t address, uint64_t expected, const std::str
 
 // every model commit has one report with the model's outcome, and its
 // timestamps follow the harness clock
+struct MissingReports {
+  size_t sent = 0;
+  size_t unsent = 0;
+};
+
 void check_reports(TopTest& test, const HostView& view, const NsClock& clock,
-                   const std::map<uint64_t, gsk::Outcome>& overrides = {}) {
+                   const std::map<uint64_t, gsk::Outcome>& overrides = {},
+                   MissingReports* missing = nullptr) {
   Env& env = test.env;
   for (const gsk::Commit& commit : test.dedup->commits()) {
     gsk::Outcome outcome = commit.outcome;
@@ -169,7 +175,11 @@ void check_reports(TopTest& test, const HostView& view, const NsClock& clock,
       continue;
     }
     if (found == view.reports.end()) {
-      env.check.fail(what + ": no report, expected " + gsk::outcome_name(outcome));
+      if (missing) {
+        (sent ? missing->sent : missing->unsent)++;
+      } else {
+        env.check.fail(what + ": no report, expected " + gsk::outcome_name(outcome));
+      }
       continue;
     }
     env.check.expect(found->second.size() == 1, what + ": " + text(found->second.size()) + " reports");
@@ -231,10 +241,11 @@ struct Outcomes {
   HostView view;
   std::map<uint64_t, gsk::Outcome> outcome;
   std::map<gsk::Outcome, size_t> count;
+  MissingReports missing;
 };
 
 Outcomes finish_with(TopTest& test, const std::vector<gsk::Outcome>& allowed,
-                     const NsClock* clock = nullptr) {
+                     const NsClock* clock = nullptr, bool reports_may_drop = false) {
   Env& env = test.env;
   Outcomes result;
   settle(test);
@@ -270,7 +281,8 @@ Outcomes finish_with(TopTest& test, const std::vector<gsk::Outcome>& allowed,
   }
   test.scoreboard->finish();
   NsClock fallback(test.cycle0());
-  check_reports(test, result.view, clock ? *clock : fallback, result.outcome);
+  check_reports(test, result.view, clock ? *clock : fallback, result.outcome,
+                reports_may_drop ? &result.missing : nullptr);
   if (test.allow_aborts) {
     env.check.expect(result.view.aborts.size() == test.scoreboard->aborted,
                      text(result.view.aborts.size()) + " abort reports for " +
@@ -1163,6 +1175,126 @@ bool tc_cap_throttled_session(Env& env) {
   check_counter(env, reg::dedup_counter(10),
                 result.count[gsk::Outcome::kBacklog] + result.count[gsk::Outcome::kRemoved],
                 "DST_RETIRE");
+  return check.failures.empty();
+}
+
+
+bool tc_host_report_line_rate(Env& env) {
+  TopTest test(env);
+  test.default_config(8);
+  env.config.sent_reports = true;
+  env.config.compact_reports = true;
+  env.watchdog_cycles = 3000000;
+  if (!test.bring_up()) return false;
+  test.check_pcaps = false;
+  Checker& check = env.check;
+  constexpr int kUnknownSession = 62;
+  std::vector<int> live(test.sessions.begin(), test.sessions.begin() + 6);
+  int removed[2] = {test.sessions[6], test.sessions[7]};
+
+  // both feeds at line rate, one trigger in ten for no session
+  size_t pairs = 0;
+  auto schedule = [&](int count, int extra_session) {
+    for (int i = 0; i < count; i++) {
+      int session = live[env.random() % live.size()];
+      if (extra_session >= 0 && i % 7 == 3) session = extra_session;
+      gsk::Trigger trigger = test.random_trigger(session, 0);
+      trigger.trail.clear();
+      trigger.patch_count = 0;
+      if (i % 10 == 9) trigger.session_byte = kUnknownSession;
+      test.send_pair(trigger, 0);
+      pairs++;
+    }
+  };
+  auto run_to_feeds_end = [&](uint64_t margin) {
+    uint64_t end = test.feeds_free() + margin;
+    env.run(end > env.cycle ? end - env.cycle : 0);
+  };
+  auto remove = [&](int session) {
+    check.expect(test.driver.session_command(session, 1) == reg::kOkay, "remove refused");
+  };
+
+  // a slow host
+  env.host_rx->ready_probability = 0.1;
+  schedule(600, removed[0]);
+  run_to_feeds_end(0);
+  schedule(900, -1);
+  env.run(2000);
+  remove(removed[0]);
+  run_to_feeds_end(3000);
+  uint32_t drop_prio_slow = env.read(reg::host_counter(1));
+  uint32_t drop_report_slow = env.read(reg::host_counter(2));
+  uint32_t irq_slow = env.read(reg::kIrqStatus);
+  uint64_t stop_cycle = env.cycle;
+  std::printf("slow host: %zu pairs, prio drops %u, sent-report drops %u, IRQ_STATUS 0x%x\n", pairs,
+              drop_prio_slow, drop_report_slow, irq_slow);
+  check.expect(drop_prio_slow == 0, "HST_RX_DROP_PRIO " + text(drop_prio_slow) +
+                                        " while the host drains slowly");
+  check.expect(drop_report_slow > 0, "a host at one beat in ten dropped no sent report");
+  check.expect(((irq_slow >> 3) & 1) == (drop_report_slow > 0 ? 1u : 0u),
+               "IRQ_STATUS.HRX_DROP does not follow the drops");
+
+  // the host stops for good; the block keeps sending and counts what it drops
+  env.host_rx->stalled = true;
+  size_t orders_before = env.block_frames[0].size() + env.block_frames[1].size();
+  schedule(600, removed[1]);
+  run_to_feeds_end(0);
+  schedule(900, -1);
+  env.run(2000);
+  remove(removed[1]);
+  run_to_feeds_end(3000);
+  size_t orders_stopped = env.block_frames[0].size() + env.block_frames[1].size() - orders_before;
+  uint32_t overload = env.read(reg::dedup_counter(reg::kDedupOverload));
+  uint32_t drop_prio_stopped = env.read(reg::host_counter(1));
+  std::printf("stopped host: %zu frames sent, %u overloads, prio drops %u\n", orders_stopped,
+              overload, drop_prio_stopped);
+  check.expect(overload == 0, "DST_OVERLOAD " + text(overload) +
+                                  ": a stopped host held in-flight entries");
+  check.expect(drop_prio_stopped > 0, "no unsent report dropped while the host was stopped");
+  check.expect(orders_stopped > 1000, "orders stopped with the host");
+
+  // the records left in the FIFOs, then the exact count
+  env.host_rx->stalled = false;
+  env.host_rx->ready_probability = 1.0;
+  Outcomes result = finish_with(test, {gsk::Outcome::kRemoved}, nullptr, true);
+  size_t unsent = 0;
+  size_t sent = 0;
+  for (const auto& [id, outcome] : result.outcome) {
+    (outcome == gsk::Outcome::kSent ? sent : unsent)++;
+    if (outcome == gsk::Outcome::kSent || result.view.reports.count(id)) continue;
+    const gsk::Commit* commit = find_commit(test, id);
+    if (commit && arrival_cycle(test, *commit) < stop_cycle) {
+      check.fail("unsent trigger before the host stopped has no report");
+    }
+  }
+  size_t events = 0;
+  for (const auto& [source, record] : result.view.events) {
+    events += (record.word(0) & 7) == static_cast<uint32_t>(gsk::SessionEvent::kRemoved);
+    check.expect(source == removed[0] || source == removed[1],
+                 "session event for session " + text(source));
+  }
+  uint32_t drop_prio = env.read(reg::host_counter(1));
+  uint32_t drop_report = env.read(reg::host_counter(2));
+  uint32_t drop_raw = env.read(reg::host_counter(3));
+  uint32_t records = env.read(reg::host_counter(0));
+  std::printf("unsent %zu (reports %zu, missing %zu), sent %zu (reports %zu, missing %zu), events "
+              "%zu, drops prio %u report %u raw %u\n",
+              unsent, result.view.full_reports, result.missing.unsent, sent,
+              result.view.compact_reports, result.missing.sent, events, drop_prio, drop_report,
+              drop_raw);
+  check.expect(result.view.full_reports + events + drop_prio == unsent + 2,
+               "full reports " + text(result.view.full_reports) + " and events " + text(events) +
+                   " and HST_RX_DROP_PRIO " + text(drop_prio) + " for " + text(unsent) +
+                   " unsent triggers and 2 removals");
+  check.expect(result.view.compact_reports + drop_report == sent,
+               "sent reports " + text(result.view.compact_reports) + " and HST_RX_DROP_REPORT " +
+                   text(drop_report) + " for " + text(sent) + " orders");
+  check.expect(result.missing.sent == drop_report && result.missing.unsent + 2 - events == drop_prio,
+               "missing reports differ from the drop counters");
+  check.expect(drop_raw == 0, "HST_RX_DROP_RAW " + text(drop_raw) + " with no raw source");
+  check.expect(records == env.host_rx->records.size(),
+               "HST_RX_RECORDS " + text(records) + ", host got " + text(env.host_rx->records.size()));
+  check.expect(result.count[gsk::Outcome::kOverload] == 0, "overload reports");
   return check.failures.empty();
 }
 
