@@ -1363,6 +1363,7 @@ bool tc_token_rate(Env& env);
 bool tc_stale(Env& env);
 bool tc_cap_throttled_session(Env& env);
 bool tc_host_report_line_rate(Env& env);
+bool tc_pure_ack_count(Env& env);
 
 const std::map<std::string, TestFunction>& test_table() {
   static const std::map<std::string, TestFunction> table = {
@@ -1392,6 +1393,7 @@ const std::map<std::string, TestFunction>& test_table() {
       {"tc_stale", tc_stale},
       {"tc_cap_throttled_session", tc_cap_throttled_session},
       {"tc_host_report_line_rate", tc_host_report_line_rate},
+      {"tc_pure_ack_count", tc_pure_ack_count},
   };
   return table;
 }

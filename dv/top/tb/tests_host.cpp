@@ -1298,4 +1298,65 @@ bool tc_host_report_line_rate(Env& env) {
   return check.failures.empty();
 }
 
+
+bool tc_pure_ack_count(Env& env) {
+  TopTest test(env);
+  test.default_config(4);
+  if (!test.bring_up()) return false;
+  test.allowed_flags = {"tcp.analysis.duplicate_ack"};
+  Checker& check = env.check;
+
+  // peer data lands around the moment an order of the same session issues,
+  // in every other round while a long order of another session holds the port
+  for (int round = 0; round < 240; round++) {
+    int index = round % static_cast<int>(test.sessions.size());
+    int session = test.sessions[index];
+    int other = test.sessions[(index + 2) % test.sessions.size()];
+    int port = env.config.sessions[session].port;
+    if (round % 2 == 1) {
+      test.send_one(0, test.trigger_frame(0, test.random_trigger(other, 3)), env.cycle + 1);
+      env.run(20 + env.random() % 20);
+    }
+    gsk::Trigger trigger = test.random_trigger(session, static_cast<int>(env.random() % 2));
+    test.send_pair(trigger, 0, {}, {}, true, true, env.cycle + 1);
+    env.run(env.random() % 64);
+    env.peers[port]->send_data(session, Bytes(16 + env.random() % 40, static_cast<uint8_t>(round)));
+    env.run(200 + env.random() % 100);
+  }
+  test.min_orders = 360;
+  bool ok = test.finish();
+
+  // a pure ACK repeats an acknowledgment when a data segment of its session
+  // carried the same value before it
+  size_t repeats = 0;
+  size_t pure_acks[gsk::kNumPorts] = {0, 0};
+  for (int p = 0; p < gsk::kNumPorts; p++) {
+    std::map<int, uint32_t> carried;
+    std::map<std::pair<int, uint32_t>, int> seen;
+    for (const WireSegment& segment : wire_segments(env, p)) {
+      if (segment.aborted || segment.session < 0) continue;
+      if (segment.payload > 0) {
+        carried[segment.session] = segment.ack;
+        continue;
+      }
+      if (segment.flags != gsk::kTcpAck) continue;
+      pure_acks[p]++;
+      auto last = carried.find(segment.session);
+      if (last == carried.end() || last->second != segment.ack) continue;
+      repeats++;
+      int& count = seen[{segment.session, segment.ack}];
+      count++;
+      check.expect(count <= 1, "session " + text(segment.session) + ": acknowledgment " +
+                                   text(segment.ack) + " repeated by " + text(count) +
+                                   " pure ACKs after a data segment carried it");
+    }
+    check_counter(env, reg::port_tx_counter(p, 4), pure_acks[p], "TST_ACKS of port " + text(p));
+  }
+  std::printf("pure ACKs %zu and %zu, %zu repeat an acknowledgment a data segment carried\n",
+              pure_acks[0], pure_acks[1], repeats);
+  check.expect(pure_acks[0] + pure_acks[1] > 20, "too few pure ACKs to judge");
+  check_counter(env, reg::tcp_tx_counter(6), pure_acks[0] + pure_acks[1], "CST_PURE_ACK");
+  return ok && check.failures.empty();
+}
+
 }  // namespace tb
