@@ -52,6 +52,14 @@ Failing tests
        keep their in-flight entries, copies then find no free entry, and the
        dedup front's four-deep overload queue overflows, which stops the
        simulation on the assertion ``overload_has_room``.
+   * - ``xfail: tc_counters``
+     - Of 141 counters checked against the model, four differ. ``TST_BYTES``
+       counts 32-bit words (the sum of each frame's bytes rounded up to a
+       multiple of four) instead of bytes. ``DST_COMMIT`` counts sent orders
+       only (51 of 64 recorded IDs), leaving out IDs recorded by a retirement.
+       ``DST_DROP`` reads 10 for 5 entries left without a good copy, and the
+       5 extra match the late copies that the exact table dropped as
+       duplicates.
    * - ``xfail: tc_quantum_zero``
      - A write that leaves a DWRR quantum of ``QUANTUM_0`` or ``QUANTUM_1`` at
        0 answers OKAY and takes effect on both ports, where it must answer

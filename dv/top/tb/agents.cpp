@@ -205,6 +205,7 @@ void HostRxSink::drive(uint64_t) {
 
 void HostTxSource::reset() {
   queue_.clear();
+  keeps_.clear();
   restart();
 }
 
@@ -221,6 +222,7 @@ void HostTxSource::sample(uint64_t cycle) {
   valid_ = false;
   if (offset_ >= queue_.front().size()) {
     queue_.pop_front();
+    keeps_.pop_front();
     offset_ = 0;
     accepted_records++;
     accept_cycles.push_back(cycle);
@@ -240,6 +242,7 @@ void HostTxSource::drive(uint64_t) {
     data |= static_cast<uint32_t>(record[offset_ + lane]) << (8 * lane);
     keep |= 1 << lane;
   }
+  if (keeps_.front().first == static_cast<int>(offset_ / 4)) keep = keeps_.front().second;
   top_.i_htx_tdata = data;
   top_.i_htx_tkeep = keep;
   top_.i_htx_tlast = offset_ + 4 >= record.size();

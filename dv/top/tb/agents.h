@@ -104,7 +104,15 @@ class HostTxSource {
  public:
   HostTxSource(Vgsk_toe& top, Random& random) : top_(top), random_(random) {}
 
-  void send(const std::vector<uint8_t>& record) { queue_.push_back(record); }
+  void send(const std::vector<uint8_t>& record) {
+    queue_.push_back(record);
+    keeps_.push_back({-1, 0});
+  }
+  // the same with the byte enables of one word forced
+  void send_with_keep(const std::vector<uint8_t>& record, int word, uint8_t keep) {
+    queue_.push_back(record);
+    keeps_.push_back({word, keep});
+  }
   void sample(uint64_t cycle);
   void drive(uint64_t cycle);
   bool idle() const { return queue_.empty() && !valid_; }
@@ -119,6 +127,7 @@ class HostTxSource {
   Vgsk_toe& top_;
   Random& random_;
   std::deque<std::vector<uint8_t>> queue_;
+  std::deque<std::pair<int, uint8_t>> keeps_;
   size_t offset_ = 0;
   bool valid_ = false;
 };

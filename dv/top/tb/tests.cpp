@@ -1364,6 +1364,7 @@ bool tc_stale(Env& env);
 bool tc_cap_throttled_session(Env& env);
 bool tc_host_report_line_rate(Env& env);
 bool tc_pure_ack_count(Env& env);
+bool tc_counters(Env& env);
 
 const std::map<std::string, TestFunction>& test_table() {
   static const std::map<std::string, TestFunction> table = {
@@ -1394,6 +1395,7 @@ const std::map<std::string, TestFunction>& test_table() {
       {"tc_cap_throttled_session", tc_cap_throttled_session},
       {"tc_host_report_line_rate", tc_host_report_line_rate},
       {"tc_pure_ack_count", tc_pure_ack_count},
+      {"tc_counters", tc_counters},
   };
   return table;
 }

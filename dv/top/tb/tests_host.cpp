@@ -1359,4 +1359,391 @@ bool tc_pure_ack_count(Env& env) {
   return ok && check.failures.empty();
 }
 
+
+namespace {
+
+Bytes refresh_fcs(Bytes frame) {
+  frame.resize(frame.size() - 4);
+  uint32_t fcs = gsk::crc32(frame);
+  for (int i = 0; i < 4; i++) frame.push_back(static_cast<uint8_t>(fcs >> (8 * i)));
+  return frame;
+}
+
+Bytes padded_wire(Bytes frame) {
+  if (frame.size() < 60) frame.resize(60, 0);
+  uint32_t crc = gsk::crc32(frame);
+  for (int i = 0; i < 4; i++) frame.push_back(static_cast<uint8_t>(crc >> (8 * i)));
+  return frame;
+}
+
+struct Expected {
+  std::string name;
+  uint32_t address;
+  uint64_t value;
+};
+
+}  // namespace
+
+bool tc_counters(Env& env) {
+  TopTest test(env);
+  test.default_config(4);
+  env.config.raw_forward[0] = true;
+  constexpr int kDisabledTemplate = 4;
+  constexpr int kUnknownSession = 62;
+  env.config.templates[kDisabledTemplate].enabled = false;
+  if (!test.bring_up()) return false;
+  test.check_pcaps = false;
+  Checker& check = env.check;
+
+  // refused template accesses
+  int enabled = test.templates[1];
+  uint32_t descriptor = reg::template_descriptor(enabled);
+  check.expect(env.write(reg::template_byte_word(enabled, 0), 0) == reg::kSlaveError, "template write");
+  check.expect(env.write(descriptor + reg::kTemplateLength, 9) == reg::kSlaveError, "TPL_LEN write");
+  check.expect(env.write(descriptor + reg::kTemplateControl, 1) == reg::kSlaveError, "second enable");
+  constexpr int kRefused = 3;
+
+  // trigger pairs of every outcome, bad copies, late copies
+  auto slot = [&] { return test.feeds_free() + 60; };
+  int pairs = 0;
+  for (int i = 0; i < 40; i++, pairs++) {
+    test.send_pair(test.random_trigger(-1, i % 4), static_cast<int>(env.random() % 3), {}, {}, true,
+                   true, slot());
+  }
+  for (int i = 0; i < 5; i++, pairs++) {
+    gsk::Trigger trigger = test.random_trigger();
+    trigger.session_byte = kUnknownSession;
+    test.send_pair(trigger, 1, {}, {}, true, true, slot());
+  }
+  for (int i = 0; i < 4; i++, pairs++) {
+    test.send_pair(test.random_trigger(-1, kDisabledTemplate), 1, {}, {}, true, true, slot());
+  }
+  for (int i = 0; i < 4; i++, pairs++) {
+    gsk::Trigger trigger = test.random_trigger(-1, 0);
+    trigger.reserved = 1;
+    test.send_pair(trigger, 1, {}, {}, true, true, slot());
+  }
+  int takeovers = 0;
+  for (int i = 0; i < 4; i++, pairs++, takeovers++) {
+    gsk::Trigger trigger = test.random_trigger(-1, 1);
+    Bytes frame_a = test.trigger_frame(0, trigger);
+    frame_a[frame_a.size() - 2] ^= 0x10;
+    uint64_t start = slot();
+    test.send_one(0, frame_a, start);
+    test.send_one(1, test.trigger_frame(1, trigger), start + 2);
+  }
+  // the standby copy takes over here too, and fails in turn
+  for (int i = 0; i < 3; i++, pairs++, takeovers++) {
+    gsk::Trigger trigger = test.random_trigger(-1, 1);
+    Bytes frame_a = test.trigger_frame(0, trigger);
+    frame_a[frame_a.size() - 2] ^= 0x10;
+    LineFault fault;
+    Bytes frame_b = test.trigger_frame(1, trigger);
+    fault.error_char_at = static_cast<int>(frame_b.size() - 7);
+    uint64_t start = slot();
+    test.send_one(0, frame_a, start);
+    test.send_one(1, frame_b, start + 2, fault);
+  }
+  for (int i = 0; i < 2; i++) {
+    gsk::Trigger trigger = test.random_trigger(-1, 2);
+    Bytes frame_a = test.trigger_frame(0, trigger);
+    size_t udp = gsk::parse_frame(frame_a).l4_offset;
+    frame_a[udp + 6] ^= 0x01;
+    if (frame_a[udp + 6] == 0 && frame_a[udp + 7] == 0) frame_a[udp + 7] = 1;
+    test.send_one(0, refresh_fcs(frame_a), slot());
+    test.send_one(1, test.trigger_frame(1, trigger), env.feeds[0]->next_free() + 700);
+  }
+  constexpr int kLate = 5;
+  for (int i = 0; i < kLate; i++) {
+    gsk::Trigger trigger = test.random_trigger(-1, 0);
+    test.send_one(0, test.trigger_frame(0, trigger), slot());
+    test.send_one(1, test.trigger_frame(1, trigger), env.feeds[0]->next_free() + 1500);
+  }
+
+  // frames that are not triggers: no group on both feeds, an untagged frame
+  // on feed B, a wrong IPv4 header checksum on feed B
+  std::map<size_t, std::string> kinds;
+  for (int f = 0; f < gsk::kNumFeeds; f++) {
+    for (int i = 0; i < 3 - f; i++) {
+      gsk::Packet packet;
+      uint32_t group = 0xEF0100F0u + static_cast<uint32_t>(i);
+      packet.eth.destination = gsk::multicast_mac(group);
+      packet.eth.source = gsk::mac_from_u64(0x0A0000F00000ull + f);
+      packet.eth.vlan = env.config.feed_vlan[f].tag_required;
+      packet.eth.tci = env.config.feed_vlan[f].vlan_id;
+      packet.ip.source = 0x0A090901u + f;
+      packet.ip.destination = group;
+      packet.ip.protocol = gsk::kProtocolUdp;
+      packet.ip.flags_fragment = 0;
+      packet.udp.source_port = 5000;
+      packet.udp.destination_port = 31000;
+      packet.payload = Bytes(40 + i, 0x61);
+      kinds[static_cast<size_t>(test.send_one(f, gsk::build_frame(packet), slot()))] = "no group";
+    }
+  }
+  for (int i = 0; i < 2; i++) {
+    kinds[static_cast<size_t>(test.send_one(1, test.trigger_frame(0, test.random_trigger()), slot()))] =
+        "vlan";
+    Bytes frame = test.trigger_frame(1, test.random_trigger());
+    size_t ip = gsk::parse_frame(frame).l4_offset - 20;
+    frame[ip + 10] ^= 0x5A;
+    kinds[static_cast<size_t>(test.send_one(1, refresh_fcs(frame), slot()))] = "ip checksum";
+  }
+  env.run(test.feeds_free() - env.cycle + 2000);
+
+  // order ports: peer data, then frames to drop or forward
+  size_t data_segments[gsk::kNumPorts] = {0, 0};
+  for (int session : test.sessions) {
+    int port = env.config.sessions[session].port;
+    for (int i = 0; i < 2; i++) {
+      env.peers[port]->send_data(session, Bytes(100 + 10 * i, static_cast<uint8_t>(session)));
+      data_segments[port]++;
+      env.run(300);
+    }
+  }
+  for (int p = 0; p < gsk::kNumPorts; p++) {
+    ExchangePeer& peer = *env.peers[p];
+    int session = -1;
+    for (int s : test.sessions) {
+      if (env.config.sessions[s].port == p && session < 0) session = s;
+    }
+    gsk::Packet base = peer.packet_for(session);
+    base.tcp.flags = gsk::kTcpAck;
+    base.tcp.ack = env.config.sessions[session].snd_nxt;
+    base.tcp.seq = env.config.sessions[session].rcv_nxt;
+    base.payload = Bytes(11, 0x3C);
+    gsk::Packet unknown = base;
+    unknown.tcp.destination_port ^= 0x0100;
+    peer.send_frame(gsk::build_frame(unknown));
+    gsk::Packet udp = base;
+    udp.ip.protocol = gsk::kProtocolUdp;
+    udp.udp.source_port = 1111;
+    udp.udp.destination_port = 2222;
+    peer.send_frame(gsk::build_frame(udp));
+    gsk::Packet foreign = base;
+    foreign.eth.destination[5] ^= 0x40;
+    peer.send_frame(gsk::build_frame(foreign));
+    Bytes bad_fcs = gsk::build_frame(unknown);
+    bad_fcs.back() ^= 0xFF;
+    peer.send_frame(bad_fcs);
+    Bytes bad_tcp = gsk::build_frame(unknown);
+    bad_tcp[gsk::parse_frame(bad_tcp).l4_offset + 16] ^= 0x01;
+    peer.send_frame(refresh_fcs(bad_tcp));
+    Bytes bad_ip = gsk::build_frame(unknown);
+    bad_ip[gsk::parse_frame(bad_ip).l4_offset - 10] ^= 0x01;
+    peer.send_frame(refresh_fcs(bad_ip));
+    env.run(2000);
+
+    // an acknowledgment below snd_una, and data beyond rcv_nxt
+    const PeerSession& state = peer.sessions[session];
+    gsk::TcpFields old_ack;
+    old_ack.seq = state.snd_nxt;
+    old_ack.ack = env.read(reg::session_word(session, 1)) - 100;
+    old_ack.window = state.window_raw;
+    peer.send_segment(session, old_ack, {});
+    gsk::TcpFields ahead = old_ack;
+    ahead.seq = state.snd_nxt + 1000;
+    ahead.ack = env.read(reg::session_word(session, 1));
+    peer.send_segment(session, ahead, Bytes(20, 0x2D));
+    env.run(2000);
+  }
+
+  // host transmit: good records and one refusal of each kind
+  for (int p = 0; p < gsk::kNumPorts; p++) {
+    Bytes raw(70 + p, static_cast<uint8_t>(0x70 + p));
+    env.host_tx->send(gsk::encode_record(gsk::RecordType::kRawPort, p, raw));
+    test.raw_from_host[p].push_back(padded_wire(raw));
+    env.run_until([&] { return env.host_tx->idle(); }, 5000, "raw record");
+  }
+  for (int i = 0; i < 3; i++) {
+    int session = test.sessions[i];
+    Bytes payload(30 + i, static_cast<uint8_t>(i));
+    env.host_tx->send(gsk::encode_record(gsk::RecordType::kPayload, session, payload));
+    env.run_until([&] { return env.host_tx->idle(); }, 5000, "payload record");
+    test.host_segments.push_back({session, payload, env.host_tx->accept_cycles.back()});
+    env.run(600);
+  }
+  Bytes body(20, 0x33);
+  Bytes bad_type = gsk::encode_record(gsk::RecordType::kAbort, 0, body);
+  Bytes bad_length = gsk::encode_record(gsk::RecordType::kRawPort, 0, body);
+  bad_length[0] = static_cast<uint8_t>(bad_length[0] + 4);
+  Bytes bad_keep = gsk::encode_record(gsk::RecordType::kRawPort, 1, body);
+  Bytes bad_session = gsk::encode_record(gsk::RecordType::kPayload, kUnknownSession, body);
+  env.host_tx->send(bad_type);
+  env.host_tx->send(bad_length);
+  env.host_tx->send_with_keep(bad_keep, 2, 0x7);
+  env.host_tx->send(bad_session);
+  env.run_until([&] { return env.host_tx->idle(); }, 5000, "refused records");
+
+  test.min_orders = 40;
+  bool ok = test.finish();
+  gsk::DedupModel& model = *test.dedup;
+  Scoreboard& board = *test.scoreboard;
+
+  // feed counters from the model's view of every copy
+  uint64_t feed[gsk::kNumFeeds][reg::kFeedCounters] = {};
+  uint64_t headers = 0;
+  for (size_t i = 0; i < model.copies().size(); i++) {
+    const gsk::FeedCopy& copy = model.copies()[i];
+    const gsk::CopyClass& cls = model.results()[i].copy_class;
+    uint64_t* count = feed[copy.feed];
+    count[0]++;
+    if (cls.is_trigger) {
+      headers++;
+      count[1]++;
+      if (cls.malformed) count[15]++;
+      if (!cls.good) count[19]++;
+      if (cls.reason == gsk::VerdictReason::kFcs) count[3]++;
+      if (cls.reason == gsk::VerdictReason::kErrorChar) count[4]++;
+      if (cls.reason == gsk::VerdictReason::kUdpChecksum) count[12]++;
+      continue;
+    }
+    const std::string& kind = kinds[i];
+    if (kind == "no group") count[14]++;
+    if (kind == "vlan") count[8]++;
+    if (kind == "ip checksum") count[10]++;
+    count[2]++;
+    if (kind == "no group" && env.config.raw_forward[copy.feed]) count[16]++;
+  }
+
+  size_t unsent = 0;
+  size_t sent = 0;
+  std::map<gsk::Outcome, size_t> outcomes;
+  for (const gsk::Commit& commit : model.commits()) {
+    outcomes[commit.outcome]++;
+    (commit.outcome == gsk::Outcome::kSent ? sent : unsent)++;
+  }
+  size_t entries = model.commits().size() + model.entries_without_outcome();
+  size_t hsegs = test.host_segments.size();
+
+  // frames on the order ports and from the peer
+  uint64_t tx[gsk::kNumPorts][reg::kPortTxCounters] = {};
+  uint64_t rx_frames[gsk::kNumPorts] = {0, 0};
+  uint64_t ack_events = 0;
+  for (int p = 0; p < gsk::kNumPorts; p++) {
+    for (const ReceivedFrame& frame : env.block_frames[p]) {
+      tx[p][0]++;
+      tx[p][1] += frame.bytes.size();
+      gsk::ParsedFrame parsed = gsk::parse_frame(frame.bytes);
+      int session = parsed.is_tcp ? parsed.packet.tcp.source_port - 40000 : -1;
+      bool ours = std::find(test.sessions.begin(), test.sessions.end(), session) != test.sessions.end();
+      if (!ours) {
+        tx[p][5]++;
+      } else if (!parsed.packet.payload.empty()) {
+        tx[p][2]++;
+      } else {
+        tx[p][4]++;
+      }
+    }
+    for (const ScheduledFrame& frame : env.peer_frames[p]) {
+      rx_frames[p]++;
+      gsk::ParsedFrame parsed = gsk::parse_frame(frame.bytes);
+      const gsk::PortConfig& port = env.config.ports[p];
+      bool ours = parsed.packet.eth.destination == port.local_mac;
+      if (parsed.fcs_ok && parsed.ip_checksum_ok && parsed.is_tcp && parsed.l4_checksum_ok && ours &&
+          (parsed.packet.tcp.flags & gsk::kTcpAck) &&
+          gsk::find_session(env.config, p, parsed.packet) >= 0) {
+        ack_events++;
+      }
+    }
+  }
+  uint64_t duplicate_acks = 0;
+  for (const auto& [session, track] : board.tracks) duplicate_acks += track.model.duplicate_acks;
+
+  std::vector<Expected> expected = {
+      {"DST_HEADERS", reg::dedup_counter(0), headers},
+      {"DST_NEW", reg::dedup_counter(1), entries + kLate},
+      {"DST_BLOOM_HIT", reg::dedup_counter(2), kLate},
+      {"DST_ATTACH", reg::dedup_counter(3), static_cast<uint64_t>(pairs)},
+      {"DST_SAME_FEED", reg::dedup_counter(4), 0},
+      {"DST_DUP_COMPARE", reg::dedup_counter(5), 0},
+      {"DST_DUP_EXACT", reg::dedup_counter(6), kLate},
+      {"DST_OVERLOAD", reg::dedup_counter(7), 0},
+      {"DST_TAKEOVER", reg::dedup_counter(8), static_cast<uint64_t>(takeovers)},
+      {"DST_COMMIT", reg::dedup_counter(9), model.commits().size()},
+      {"DST_RETIRE", reg::dedup_counter(10), unsent},
+      {"DST_DROP", reg::dedup_counter(11), model.entries_without_outcome()},
+      {"DST_SWAP", reg::dedup_counter(12), 0},
+      {"DST_EXACT_FULL", reg::dedup_counter(13), 0},
+      {"DST_POSSIBLE_DUP", reg::dedup_counter(14), 0},
+      {"XST_LOOKUP", reg::exact_counter(0), kLate},
+      {"XST_FOUND", reg::exact_counter(1), kLate},
+      {"XST_INSERT", reg::exact_counter(2), model.commits().size()},
+      {"XST_INSERT_FULL", reg::exact_counter(3), 0},
+      {"XST_SCRUB", reg::exact_counter(4), 0},
+      {"SST_ENQ", reg::sched_counter(0), entries + kLate},
+      {"SST_ISSUE", reg::sched_counter(1), sent},
+      {"SST_HSEG_ISSUE", reg::sched_counter(2), hsegs},
+      {"SST_COMMIT", reg::sched_counter(3), sent + hsegs},
+      {"SST_ROLLBACK", reg::sched_counter(4), 0},
+      {"SST_BACKLOG", reg::sched_counter(5), 0},
+      {"SST_STALE", reg::sched_counter(6), 0},
+      {"SST_MALFORMED", reg::sched_counter(7), outcomes[gsk::Outcome::kMalformed]},
+      {"SST_NO_SESSION", reg::sched_counter(8), outcomes[gsk::Outcome::kNoSession]},
+      {"SST_TPL_DISABLED", reg::sched_counter(9), outcomes[gsk::Outcome::kTemplateDisabled]},
+      {"SST_WND_BLOCK", reg::sched_counter(10), 0},
+      {"OST_ORDERS", reg::build_counter(0), sent},
+      {"OST_HSEGS", reg::build_counter(1), hsegs},
+      {"OST_TPL_REFUSED", reg::build_counter(2), kRefused},
+      {"CST_ACK_EVT", reg::tcp_tx_counter(0), ack_events},
+      {"CST_ACK_OLD", reg::tcp_tx_counter(1), gsk::kNumPorts},
+      {"CST_ACK_AHEAD", reg::tcp_tx_counter(2), 0},
+      {"CST_DUP_ACK", reg::tcp_tx_counter(3), duplicate_acks},
+      {"CST_WND_BACK", reg::tcp_tx_counter(5), 0},
+      {"CST_PURE_ACK", reg::tcp_tx_counter(6), tx[0][4] + tx[1][4]},
+      {"BST_SEGMENTS", reg::retx_counter(0), sent + hsegs},
+      {"BST_FREED", reg::retx_counter(1), sent + hsegs},
+      {"BST_ROLLBACK", reg::retx_counter(2), 0},
+      {"BST_CAP_HIT", reg::retx_counter(3), 0},
+      {"HST_RX_RECORDS", reg::host_counter(0), env.host_rx->records.size()},
+      {"HST_RX_DROP_PRIO", reg::host_counter(1), 0},
+      {"HST_RX_DROP_REPORT", reg::host_counter(2), 0},
+      {"HST_RX_DROP_RAW", reg::host_counter(3), 0},
+      {"HST_TX_RECORDS", reg::host_counter(4), hsegs + gsk::kNumPorts},
+      {"HST_TX_BAD_TYPE", reg::host_counter(5), 1},
+      {"HST_TX_BAD_LENGTH", reg::host_counter(6), 1},
+      {"HST_TX_BAD_KEEP", reg::host_counter(7), 1},
+      {"HST_TX_BAD_SESSION", reg::host_counter(8), 1},
+  };
+  const char* feed_names[reg::kFeedCounters] = {
+      "FST_FRAMES", "FST_TRIGGERS", "FST_NOT_TRIGGER", "FST_FCS_ERR", "FST_ERR_CHAR",
+      "FST_PREAMBLE_ERR", "FST_LONG", "FST_SHORT", "FST_VLAN_DROP", "FST_IP_HDR_ERR",
+      "FST_IP_CSUM_ERR", "FST_UDP_LEN_ERR", "FST_UDP_CSUM_ERR", "FST_MAC_MISMATCH", "FST_NO_GROUP",
+      "FST_MALFORMED", "FST_RAW_FWD", "FST_SEQ_OS", "FST_INIT_DROP", "FST_BAD_VERDICT"};
+  for (int f = 0; f < gsk::kNumFeeds; f++) {
+    for (int i = 0; i < reg::kFeedCounters; i++) {
+      expected.push_back({std::string(feed_names[i]) + (f ? " B" : " A"), reg::feed_counter(f, i),
+                          feed[f][i]});
+    }
+  }
+  for (int p = 0; p < gsk::kNumPorts; p++) {
+    std::string port = p ? " 1" : " 0";
+    const char* tx_names[reg::kPortTxCounters] = {"TST_FRAMES", "TST_BYTES", "TST_ORDERS", "TST_RETX",
+                                                  "TST_ACKS",   "TST_RAW",   "TST_ABORTS"};
+    for (int i = 0; i < reg::kPortTxCounters; i++) {
+      expected.push_back({std::string(tx_names[i]) + port, reg::port_tx_counter(p, i), tx[p][i]});
+    }
+    const uint64_t rx[reg::kPortRxCounters] = {rx_frames[p], 1, 1, 1, 1, 1, data_segments[p], 1, 0,
+                                               0,            0, 0, 0, 0, 1, 0, 0};
+    const char* rx_names[reg::kPortRxCounters] = {
+        "RST_FRAMES",   "RST_FCS_ERR",  "RST_IP_CSUM_ERR", "RST_TCP_CSUM_ERR", "RST_UNKNOWN",
+        "RST_NOT_TCP",  "RST_IN_ORDER", "RST_OUT_OF_ORDER", "RST_TRIMMED",     "RST_NO_ROOM",
+        "RST_SYN",      "RST_FIN",      "RST_RST",          "RST_INIT_DROP",   "RST_NOT_OURS",
+        "RST_BUF_FULL", "RST_ACK_AHEAD"};
+    for (int i = 0; i < reg::kPortRxCounters; i++) {
+      expected.push_back({std::string(rx_names[i]) + port, reg::port_rx_counter(p, i), rx[i]});
+    }
+  }
+  size_t wrong = 0;
+  for (const Expected& counter : expected) {
+    uint32_t value = env.read(counter.address);
+    if (value != static_cast<uint32_t>(counter.value)) wrong++;
+    check.expect(value == static_cast<uint32_t>(counter.value),
+                 counter.name + " reads " + text(value) + ", expected " + text(counter.value));
+  }
+  std::printf("%zu counters checked, %zu differ\n", expected.size(), wrong);
+  check.expect(((env.read(reg::kIrqStatus) >> 4) & 1) == 1, "IRQ_STATUS.HTX_BAD clear");
+  return ok && check.failures.empty();
+}
+
 }  // namespace tb
