@@ -85,7 +85,8 @@ does not exist yet is marked "not yet covered".
        is retired as session backlog with its ID recorded.
      - sched_unit (session and port caps with backlog retirement while a
        healthy session keeps sending). tc_cap_throttled_session at the top
-       level, not yet covered.
+       level (closed and throttled sessions with healthy sessions on both
+       ports).
    * - DR-8
      - The retransmit ring freed only at its tail. One unacknowledged
        segment stopped the whole port once other sessions wrapped the ring.
@@ -111,7 +112,8 @@ does not exist yet is marked "not yet covered".
      - lost outcome
      - Sent-order reports are compact and can be switched off. Unsent-trigger
        reports and session events have their own FIFO with strict priority.
-     - tc_host_report_line_rate, not yet covered.
+     - tc_host_report_line_rate (both feeds at line rate with a slow host,
+       then a host that stops, known to fail, see the known issues).
    * - DR-11
      - The scheduler's pick chained two 32-bit adds, a compare and a 64-way
        arbiter, about 3.3 ns against the 3.2 ns cycle.

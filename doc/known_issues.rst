@@ -48,10 +48,10 @@ Failing tests
    * - ``xfail: tc_host_report_line_rate``
      - While the host drains one beat in ten, no unsent report is lost and
        sent reports are dropped and counted as specified. Once the host
-       stops, unsent reports are not dropped when their FIFO is full. They
-       keep their in-flight entries, copies then find no free entry, and the
-       dedup front's four-deep overload queue overflows, which stops the
-       simulation on the assertion ``overload_has_room``.
+       stops, unsent reports keep their in-flight entries, copies then find
+       no free entry, and the dedup front's four-deep overload report queue
+       overflows, which stops the simulation on the assertion
+       ``overload_has_room`` (cycle 45,000 with seed 1).
    * - ``xfail: tc_counters``
      - Of 141 counters checked against the model, four differ. ``TST_BYTES``
        counts 32-bit words (the sum of each frame's bytes rounded up to a
@@ -171,6 +171,19 @@ Weaknesses
      - A template counts as in use from the grant of an order to its last
        payload read. An order that is offered but not yet granted does not
        hold it.
+   * - Counters without a test
+     - No top-level test drives these counters to a value it checks:
+       ``FST_PREAMBLE_ERR``, ``FST_LONG``, ``FST_SHORT``,
+       ``FST_IP_HDR_ERR``, ``FST_UDP_LEN_ERR``, ``FST_MAC_MISMATCH``,
+       ``FST_SEQ_OS``, ``DST_SAME_FEED``, ``DST_DUP_COMPARE``,
+       ``DST_OVERLOAD``, ``DST_SWAP``, ``DST_EXACT_FULL``,
+       ``DST_POSSIBLE_DUP``, ``XST_INSERT_FULL``, ``XST_SCRUB``,
+       ``SST_ROLLBACK``, ``SST_WND_BLOCK``, ``CST_WND_UPD``,
+       ``CST_WND_BACK``, ``BST_ROLLBACK``, ``RST_TRIMMED``,
+       ``RST_NO_ROOM``, ``RST_SYN``, ``RST_FIN``, ``RST_RST``,
+       ``RST_BUF_FULL``, ``RST_ACK_AHEAD``, ``TST_RETX``, ``TST_ABORTS``
+       and ``HST_RX_DROP_RAW``. ``tc_counters`` checks most of them at
+       zero, and ``CST_WND_UPD`` not at all.
    * - Arrival cycle
      - The dedup front stamps ``arrival_cyc`` from its own cycle counter,
        started by the same reset as the host interface's counter.

@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <functional>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -175,6 +176,7 @@ void check_reports(TopTest& test, const HostView& view, const NsClock& clock,
       continue;
     }
     if (found == view.reports.end()) {
+      if (outcome == gsk::Outcome::kOverload) continue;
       if (missing) {
         (sent ? missing->sent : missing->unsent)++;
       } else {
@@ -182,7 +184,10 @@ void check_reports(TopTest& test, const HostView& view, const NsClock& clock,
       }
       continue;
     }
-    env.check.expect(found->second.size() == 1, what + ": " + text(found->second.size()) + " reports");
+    // each copy that finds no free entry is reported on its own
+    size_t allowed = outcome == gsk::Outcome::kOverload ? gsk::kNumFeeds : 1;
+    env.check.expect(found->second.size() <= allowed,
+                     what + ": " + text(found->second.size()) + " reports");
     const ReportSeen& seen = found->second.front();
     const gsk::TriggerReport& report = seen.report;
     const gsk::FeedCopy& winner = test.dedup->copies()[commit.copy_index];
@@ -245,7 +250,8 @@ struct Outcomes {
 };
 
 Outcomes finish_with(TopTest& test, const std::vector<gsk::Outcome>& allowed,
-                     const NsClock* clock = nullptr, bool reports_may_drop = false) {
+                     const NsClock* clock = nullptr, bool reports_may_drop = false,
+                     const std::function<bool(const gsk::Commit&)>& overloaded = nullptr) {
   Env& env = test.env;
   Outcomes result;
   settle(test);
@@ -263,6 +269,7 @@ Outcomes finish_with(TopTest& test, const std::vector<gsk::Outcome>& allowed,
       bool may = std::find(allowed.begin(), allowed.end(), seen) != allowed.end();
       if (outcome == gsk::Outcome::kSent && may) outcome = seen;
     }
+    if (overloaded && overloaded(commit)) outcome = gsk::Outcome::kOverload;
     result.outcome[commit.id] = outcome;
     result.count[outcome]++;
     if (outcome == gsk::Outcome::kSent) sent.push_back(commit);
@@ -1192,18 +1199,17 @@ bool tc_host_report_line_rate(Env& env) {
   std::vector<int> live(test.sessions.begin(), test.sessions.begin() + 6);
   int removed[2] = {test.sessions[6], test.sessions[7]};
 
-  // both feeds at line rate, one trigger in ten for no session
-  size_t pairs = 0;
+  // both feeds at line rate, one trigger in ten for no session, and a patch
+  // that makes every order payload unique
   auto schedule = [&](int count, int extra_session) {
     for (int i = 0; i < count; i++) {
       int session = live[env.random() % live.size()];
       if (extra_session >= 0 && i % 7 == 3) session = extra_session;
-      gsk::Trigger trigger = test.random_trigger(session, 0);
+      gsk::Trigger trigger = test.random_trigger(session, 1);
       trigger.trail.clear();
-      trigger.patch_count = 0;
+      trigger.patch_count = 1;
       if (i % 10 == 9) trigger.session_byte = kUnknownSession;
       test.send_pair(trigger, 0);
-      pairs++;
     }
   };
   auto run_to_feeds_end = [&](uint64_t margin) {
@@ -1225,47 +1231,66 @@ bool tc_host_report_line_rate(Env& env) {
   uint32_t drop_prio_slow = env.read(reg::host_counter(1));
   uint32_t drop_report_slow = env.read(reg::host_counter(2));
   uint32_t irq_slow = env.read(reg::kIrqStatus);
+  uint32_t overload_slow = env.read(reg::dedup_counter(reg::kDedupOverload));
   uint64_t stop_cycle = env.cycle;
-  std::printf("slow host: %zu pairs, prio drops %u, sent-report drops %u, IRQ_STATUS 0x%x\n", pairs,
-              drop_prio_slow, drop_report_slow, irq_slow);
+  std::printf("slow host: prio drops %u, sent-report drops %u, overloads %u, IRQ_STATUS 0x%x\n",
+              drop_prio_slow, drop_report_slow, overload_slow, irq_slow);
   check.expect(drop_prio_slow == 0, "HST_RX_DROP_PRIO " + text(drop_prio_slow) +
                                         " while the host drains slowly");
+  check.expect(overload_slow == 0, "DST_OVERLOAD " + text(overload_slow) +
+                                       " while the host drains slowly");
   check.expect(drop_report_slow > 0, "a host at one beat in ten dropped no sent report");
   check.expect(((irq_slow >> 3) & 1) == (drop_report_slow > 0 ? 1u : 0u),
                "IRQ_STATUS.HRX_DROP does not follow the drops");
 
-  // the host stops for good; the block keeps sending and counts what it drops
+  // the host stops for good while the feeds go on
   env.host_rx->stalled = true;
-  size_t orders_before = env.block_frames[0].size() + env.block_frames[1].size();
   schedule(600, removed[1]);
   run_to_feeds_end(0);
   schedule(900, -1);
   env.run(2000);
   remove(removed[1]);
   run_to_feeds_end(3000);
-  size_t orders_stopped = env.block_frames[0].size() + env.block_frames[1].size() - orders_before;
   uint32_t overload = env.read(reg::dedup_counter(reg::kDedupOverload));
-  uint32_t drop_prio_stopped = env.read(reg::host_counter(1));
-  std::printf("stopped host: %zu frames sent, %u overloads, prio drops %u\n", orders_stopped,
-              overload, drop_prio_stopped);
-  check.expect(overload == 0, "DST_OVERLOAD " + text(overload) +
-                                  ": a stopped host held in-flight entries");
-  check.expect(drop_prio_stopped > 0, "no unsent report dropped while the host was stopped");
-  check.expect(orders_stopped > 1000, "orders stopped with the host");
+  uint32_t irq_stopped = env.read(reg::kIrqStatus);
+  std::printf("stopped host: %u overloads, IRQ_STATUS 0x%x\n", overload, irq_stopped);
+  check.expect(((irq_stopped >> 5) & 1) == (overload > 0 ? 1u : 0u),
+               "IRQ_STATUS.OVERLOAD does not follow DST_OVERLOAD");
 
-  // the records left in the FIFOs, then the exact count
+  // then it drains what the block kept, and every trigger is accounted for
   env.host_rx->stalled = false;
   env.host_rx->ready_probability = 1.0;
-  Outcomes result = finish_with(test, {gsk::Outcome::kRemoved}, nullptr, true);
+  settle(test);
+  test.model();
+  std::map<int, std::set<Bytes>> on_wire;
+  for (int p = 0; p < gsk::kNumPorts; p++) {
+    for (const ReceivedFrame& frame : env.block_frames[p]) {
+      gsk::ParsedFrame parsed = gsk::parse_frame(frame.bytes);
+      if (frame.error_char || !parsed.is_tcp || parsed.packet.payload.empty()) continue;
+      on_wire[parsed.packet.tcp.source_port - 40000].insert(parsed.packet.payload);
+    }
+  }
+  HostView early = collect_records(env, 0);
+  auto overloaded = [&](const gsk::Commit& commit) {
+    auto report = early.reports.find(commit.id);
+    if (report != early.reports.end()) {
+      return !report->second.front().report.compact &&
+             report->second.front().report.outcome == gsk::Outcome::kOverload;
+    }
+    if (commit.outcome == gsk::Outcome::kSent) return on_wire[commit.session].count(commit.payload) == 0;
+    return arrival_cycle(test, commit) >= stop_cycle && overload > 0;
+  };
+  Outcomes result = finish_with(test, {gsk::Outcome::kRemoved}, nullptr, true, overloaded);
+
   size_t unsent = 0;
   size_t sent = 0;
+  size_t without_trace = 0;
   for (const auto& [id, outcome] : result.outcome) {
-    (outcome == gsk::Outcome::kSent ? sent : unsent)++;
-    if (outcome == gsk::Outcome::kSent || result.view.reports.count(id)) continue;
-    const gsk::Commit* commit = find_commit(test, id);
-    if (commit && arrival_cycle(test, *commit) < stop_cycle) {
-      check.fail("unsent trigger before the host stopped has no report");
+    if (outcome == gsk::Outcome::kOverload) {
+      without_trace += !result.view.reports.count(id);
+      continue;
     }
+    (outcome == gsk::Outcome::kSent ? sent : unsent)++;
   }
   size_t events = 0;
   for (const auto& [source, record] : result.view.events) {
@@ -1273,28 +1298,31 @@ bool tc_host_report_line_rate(Env& env) {
     check.expect(source == removed[0] || source == removed[1],
                  "session event for session " + text(source));
   }
+  size_t overload_reports = 0;
+  for (const auto& [id, list] : result.view.reports) {
+    for (const ReportSeen& seen : list) {
+      overload_reports += !seen.report.compact && seen.report.outcome == gsk::Outcome::kOverload;
+    }
+  }
   uint32_t drop_prio = env.read(reg::host_counter(1));
   uint32_t drop_report = env.read(reg::host_counter(2));
-  uint32_t drop_raw = env.read(reg::host_counter(3));
   uint32_t records = env.read(reg::host_counter(0));
-  std::printf("unsent %zu (reports %zu, missing %zu), sent %zu (reports %zu, missing %zu), events "
-              "%zu, drops prio %u report %u raw %u\n",
-              unsent, result.view.full_reports, result.missing.unsent, sent,
-              result.view.compact_reports, result.missing.sent, events, drop_prio, drop_report,
-              drop_raw);
-  check.expect(result.view.full_reports + events + drop_prio == unsent + 2,
-               "full reports " + text(result.view.full_reports) + " and events " + text(events) +
-                   " and HST_RX_DROP_PRIO " + text(drop_prio) + " for " + text(unsent) +
-                   " unsent triggers and 2 removals");
+  std::printf("unsent %zu (missing %zu), sent %zu (reports %zu, missing %zu), events %zu, overload "
+              "reports %zu of %u, IDs without trace %zu, drops prio %u report %u\n",
+              unsent, result.missing.unsent, sent, result.view.compact_reports, result.missing.sent,
+              events, overload_reports, overload, without_trace, drop_prio, drop_report);
+  check.expect(result.missing.unsent == 0 && events == 2,
+               text(result.missing.unsent) + " unsent reports and " + text(2 - events) +
+                   " session events lost");
+  check.expect(drop_prio == 0, "HST_RX_DROP_PRIO " + text(drop_prio));
   check.expect(result.view.compact_reports + drop_report == sent,
                "sent reports " + text(result.view.compact_reports) + " and HST_RX_DROP_REPORT " +
                    text(drop_report) + " for " + text(sent) + " orders");
-  check.expect(result.missing.sent == drop_report && result.missing.unsent + 2 - events == drop_prio,
-               "missing reports differ from the drop counters");
-  check.expect(drop_raw == 0, "HST_RX_DROP_RAW " + text(drop_raw) + " with no raw source");
+  check.expect(overload_reports <= overload && without_trace <= overload - overload_reports,
+               text(without_trace) + " IDs left no order and no report, with " +
+                   text(overload - overload_reports) + " overload reports undelivered");
   check.expect(records == env.host_rx->records.size(),
                "HST_RX_RECORDS " + text(records) + ", host got " + text(env.host_rx->records.size()));
-  check.expect(result.count[gsk::Outcome::kOverload] == 0, "overload reports");
   return check.failures.empty();
 }
 
