@@ -172,7 +172,7 @@ Weaknesses
        payload read. An order that is offered but not yet granted does not
        hold it.
    * - Counters without a test
-     - No top-level test drives these counters to a value it checks:
+     - No top-level test checks an exact non-zero value of these counters:
        ``FST_PREAMBLE_ERR``, ``FST_LONG``, ``FST_SHORT``,
        ``FST_IP_HDR_ERR``, ``FST_UDP_LEN_ERR``, ``FST_MAC_MISMATCH``,
        ``FST_SEQ_OS``, ``DST_SAME_FEED``, ``DST_DUP_COMPARE``,
@@ -183,7 +183,10 @@ Weaknesses
        ``RST_NO_ROOM``, ``RST_SYN``, ``RST_FIN``, ``RST_RST``,
        ``RST_BUF_FULL``, ``RST_ACK_AHEAD``, ``TST_RETX``, ``TST_ABORTS``
        and ``HST_RX_DROP_RAW``. ``tc_counters`` checks most of them at
-       zero, and ``CST_WND_UPD`` not at all.
+       zero. ``tc_basic_sf``, ``tc_peer_data`` and ``tm_bloom_fp`` check
+       ``DST_SAME_FEED``, ``DST_DUP_COMPARE``, ``RST_TRIMMED``,
+       ``RST_NO_ROOM`` and ``DST_SWAP`` only within a sum or a bound, and no
+       test reads ``CST_WND_UPD``.
    * - Arrival cycle
      - The dedup front stamps ``arrival_cyc`` from its own cycle counter,
        started by the same reset as the host interface's counter.
