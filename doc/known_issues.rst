@@ -175,16 +175,15 @@ Weaknesses
      - No top-level test checks an exact non-zero value of these counters:
        ``FST_PREAMBLE_ERR``, ``FST_LONG``, ``FST_SHORT``,
        ``FST_IP_HDR_ERR``, ``FST_UDP_LEN_ERR``, ``FST_MAC_MISMATCH``,
-       ``FST_SEQ_OS``, ``DST_SAME_FEED``, ``DST_DUP_COMPARE``,
+       ``FST_SEQ_OS``, ``DST_DUP_COMPARE``,
        ``DST_OVERLOAD``, ``DST_SWAP``, ``DST_EXACT_FULL``,
        ``DST_POSSIBLE_DUP``, ``XST_INSERT_FULL``, ``XST_SCRUB``,
        ``SST_ROLLBACK``, ``SST_WND_BLOCK``, ``CST_WND_UPD``,
        ``CST_WND_BACK``, ``BST_ROLLBACK``, ``RST_TRIMMED``,
-       ``RST_NO_ROOM``, ``RST_SYN``, ``RST_FIN``, ``RST_RST``,
-       ``RST_BUF_FULL``, ``RST_ACK_AHEAD``, ``TST_RETX``, ``TST_ABORTS``
+       ``RST_NO_ROOM``, ``RST_BUF_FULL``, ``RST_ACK_AHEAD``, ``TST_RETX``, ``TST_ABORTS``
        and ``HST_RX_DROP_RAW``. ``tc_counters`` checks most of them at
        zero. ``tc_basic_sf``, ``tc_peer_data`` and ``tm_bloom_fp`` check
-       ``DST_SAME_FEED``, ``DST_DUP_COMPARE``, ``RST_TRIMMED``,
+       ``DST_DUP_COMPARE``, ``RST_TRIMMED``,
        ``RST_NO_ROOM`` and ``DST_SWAP`` only within a sum or a bound, and no
        test reads ``CST_WND_UPD``.
    * - Arrival cycle

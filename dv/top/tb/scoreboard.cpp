@@ -262,6 +262,10 @@ void Scoreboard::peer_frame(int port, const ScheduledFrame& frame) {
     state.rcv_history.push_back({frame.end_cycle, state.model.rcv_nxt});
     due.reason = "ACK of peer data";
     acks_due.push_back(due);
+  } else if (action.event == gsk::SessionEvent::kFin) {
+    state.rcv_history.push_back({frame.end_cycle, state.model.rcv_nxt});
+    due.reason = "ACK of a FIN";
+    acks_due.push_back(due);
   } else if (action.duplicate_ack || action.ack_ahead) {
     due.pure = true;
     due.reason = action.ack_ahead ? "ACK for an acknowledgment of unsent data"

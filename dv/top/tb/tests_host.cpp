@@ -1481,6 +1481,14 @@ bool tc_counters(Env& env) {
     test.send_one(0, refresh_fcs(frame_a), slot());
     test.send_one(1, test.trigger_frame(1, trigger), env.feeds[0]->next_free() + 700);
   }
+  constexpr int kSameFeed = 3;
+  for (int i = 0; i < kSameFeed; i++, pairs++) {
+    gsk::Trigger trigger = test.random_trigger(-1, 2);
+    uint64_t start = slot();
+    test.send_one(0, test.trigger_frame(0, trigger), start);
+    test.send_one(0, test.trigger_frame(0, trigger), start + 2);
+    test.send_one(1, test.trigger_frame(1, trigger), start + 3);
+  }
   constexpr int kLate = 5;
   for (int i = 0; i < kLate; i++) {
     gsk::Trigger trigger = test.random_trigger(-1, 0);
@@ -1576,6 +1584,30 @@ bool tc_counters(Env& env) {
     env.run(2000);
   }
 
+  // SYN, FIN and RST, each on a session of its own without triggers
+  const int closing[3] = {40, 41, 42};
+  const uint8_t closing_flags[3] = {gsk::kTcpSyn, gsk::kTcpAck | gsk::kTcpFin, gsk::kTcpRst};
+  const gsk::SessionEvent closing_events[3] = {gsk::SessionEvent::kSyn, gsk::SessionEvent::kFin,
+                                               gsk::SessionEvent::kRst};
+  uint64_t closing_on[gsk::kNumPorts][3] = {};
+  for (int i = 0; i < 3; i++) {
+    int session = closing[i];
+    int port = i % gsk::kNumPorts;
+    env.config.sessions[session] = test.session_defaults(session, port);
+    if (!test.driver.install_session(session)) return false;
+    PeerSession& state = env.peers[port]->sessions[session];
+    gsk::TcpFields tcp;
+    tcp.seq = state.snd_nxt;
+    tcp.ack = env.config.sessions[session].snd_nxt;
+    tcp.flags = closing_flags[i];
+    tcp.window = state.window_raw;
+    env.peers[port]->send_segment(session, tcp, {});
+    if (closing_flags[i] & gsk::kTcpFin) state.snd_nxt++;
+    test.expected_events[session].push_back({static_cast<int>(closing_events[i]), 0});
+    closing_on[port][i]++;
+    env.run(1500);
+  }
+
   // host transmit: good records and one refusal of each kind
   for (int p = 0; p < gsk::kNumPorts; p++) {
     Bytes raw(70 + p, static_cast<uint8_t>(0x70 + p));
@@ -1654,7 +1686,7 @@ bool tc_counters(Env& env) {
       tx[p][1] += frame.bytes.size();
       gsk::ParsedFrame parsed = gsk::parse_frame(frame.bytes);
       int session = parsed.is_tcp ? parsed.packet.tcp.source_port - 40000 : -1;
-      bool ours = std::find(test.sessions.begin(), test.sessions.end(), session) != test.sessions.end();
+      bool ours = session >= 0 && session < gsk::kNumSessions && env.config.sessions[session].installed;
       if (!ours) {
         tx[p][5]++;
       } else if (!parsed.packet.payload.empty()) {
@@ -1683,7 +1715,7 @@ bool tc_counters(Env& env) {
       {"DST_NEW", reg::dedup_counter(1), entries + kLate},
       {"DST_BLOOM_HIT", reg::dedup_counter(2), kLate},
       {"DST_ATTACH", reg::dedup_counter(3), static_cast<uint64_t>(pairs)},
-      {"DST_SAME_FEED", reg::dedup_counter(4), 0},
+      {"DST_SAME_FEED", reg::dedup_counter(4), kSameFeed},
       {"DST_DUP_COMPARE", reg::dedup_counter(5), 0},
       {"DST_DUP_EXACT", reg::dedup_counter(6), kLate},
       {"DST_OVERLOAD", reg::dedup_counter(7), 0},
@@ -1751,8 +1783,9 @@ bool tc_counters(Env& env) {
     for (int i = 0; i < reg::kPortTxCounters; i++) {
       expected.push_back({std::string(tx_names[i]) + port, reg::port_tx_counter(p, i), tx[p][i]});
     }
-    const uint64_t rx[reg::kPortRxCounters] = {rx_frames[p], 1, 1, 1, 1, 1, data_segments[p], 1, 0,
-                                               0,            0, 0, 0, 0, 1, 0, 0};
+    const uint64_t rx[reg::kPortRxCounters] = {
+        rx_frames[p], 1, 1, 1, 1, 1, data_segments[p], 1, 0, 0, closing_on[p][0], closing_on[p][1],
+        closing_on[p][2], 0, 1, 0, 0};
     const char* rx_names[reg::kPortRxCounters] = {
         "RST_FRAMES",   "RST_FCS_ERR",  "RST_IP_CSUM_ERR", "RST_TCP_CSUM_ERR", "RST_UNKNOWN",
         "RST_NOT_TCP",  "RST_IN_ORDER", "RST_OUT_OF_ORDER", "RST_TRIMMED",     "RST_NO_ROOM",
@@ -1770,7 +1803,9 @@ bool tc_counters(Env& env) {
                  counter.name + " reads " + text(value) + ", expected " + text(counter.value));
   }
   std::printf("%zu counters checked, %zu differ\n", expected.size(), wrong);
-  check.expect(((env.read(reg::kIrqStatus) >> 4) & 1) == 1, "IRQ_STATUS.HTX_BAD clear");
+  uint32_t irq = env.read(reg::kIrqStatus);
+  check.expect(((irq >> 4) & 1) == 1, "IRQ_STATUS.HTX_BAD clear");
+  check.expect(((irq >> 2) & 1) == 1, "IRQ_STATUS.SESSION_EVENT clear");
   return ok && check.failures.empty();
 }
 
