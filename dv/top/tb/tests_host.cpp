@@ -692,7 +692,11 @@ bool tc_timestamps(Env& env) {
   uint64_t rollover_cycle = loaded_at;
   while (clock.at(rollover_cycle) < 0x200000000ull) rollover_cycle++;
 
-  env.config.sessions[62] = gsk::SessionConfig{};
+  // compact reports carry the latency from the same two timestamps
+  env.config.compact_reports = true;
+  check.expect(env.write(reg::kCtrl, test.driver.ctrl_value()) == reg::kOkay, "CTRL write");
+  traffic(20, 60);
+
   bool ok = settle(test);
   test.model();
   HostView view = collect_records(env, 0);
@@ -708,9 +712,10 @@ bool tc_timestamps(Env& env) {
   std::printf("reports %zu, after the load %zu before and %zu after the rollover\n",
               view.full_reports, before_roll, after_roll);
   check.expect(before_roll > 5 && after_roll > 5, "triggers do not straddle the rollover");
-  check.expect(view.full_reports == test.dedup->commits().size(),
-               "full reports " + text(view.full_reports) + " for " +
+  check.expect(view.full_reports + view.compact_reports == test.dedup->commits().size(),
+               "reports " + text(view.full_reports + view.compact_reports) + " for " +
                    text(test.dedup->commits().size()) + " commits");
+  check.expect(view.compact_reports > 10, "too few compact reports");
   return ok && check.failures.empty();
 }
 
