@@ -946,12 +946,14 @@ bool tc_stale(Env& env) {
   env.run(test.feeds_free() - env.cycle + 600);
 
   // time from a copy's start character to its order start on an idle port
-  uint64_t probe = single(spec_session, 0, test.feeds_free() + 50);
+  single(spec_session, 0, test.feeds_free() + 50);
   env.run(test.feeds_free() - env.cycle + 600);
   std::vector<WireSegment> probe_orders = session_orders(env, spec_session, false);
-  uint64_t idle_latency = probe_orders.empty() || env.sent_copies.empty()
-                              ? 40
-                              : probe_orders.back().start_cycle - env.sent_copies.back().frame.start_cycle;
+  if (probe_orders.empty()) {
+    check.fail("no order for the latency probe");
+    return false;
+  }
+  uint64_t idle_latency = probe_orders.back().start_cycle - env.sent_copies.back().frame.start_cycle;
 
   // a takeover copy after a speculative order was undone, calibrated on a
   // session without deadline
@@ -1011,7 +1013,6 @@ bool tc_stale(Env& env) {
     test.send_one(1, test.trigger_frame(1, flood), test.feeds_free());
     if (i % 2 == 1) victim_ids.push_back(single(victim, 0, env.feeds[1]->next_free() - 10));
   }
-  (void)probe;
 
   Outcomes result = finish_with(test, {gsk::Outcome::kStale});
 
