@@ -56,7 +56,7 @@ Failing tests
      - Of 141 counters checked against the model, four differ. ``TST_BYTES``
        counts 32-bit words (the sum of each frame's bytes rounded up to a
        multiple of four) instead of bytes. ``DST_COMMIT`` counts sent orders
-       only (51 of 64 recorded IDs), leaving out IDs recorded by a retirement.
+       only (54 of 67 recorded IDs), leaving out IDs recorded by a retirement.
        ``DST_DROP`` reads 10 for 5 entries left without a good copy, and the
        5 extra match the late copies that the exact table dropped as
        duplicates.
@@ -173,19 +173,17 @@ Weaknesses
        hold it.
    * - Counters without a test
      - No top-level test checks an exact non-zero value of these counters:
-       ``FST_PREAMBLE_ERR``, ``FST_LONG``, ``FST_SHORT``,
-       ``FST_IP_HDR_ERR``, ``FST_UDP_LEN_ERR``, ``FST_MAC_MISMATCH``,
-       ``FST_SEQ_OS``, ``DST_DUP_COMPARE``,
-       ``DST_OVERLOAD``, ``DST_SWAP``, ``DST_EXACT_FULL``,
-       ``DST_POSSIBLE_DUP``, ``XST_INSERT_FULL``, ``XST_SCRUB``,
-       ``SST_ROLLBACK``, ``SST_WND_BLOCK``, ``CST_WND_UPD``,
-       ``CST_WND_BACK``, ``BST_ROLLBACK``, ``RST_TRIMMED``,
-       ``RST_NO_ROOM``, ``RST_BUF_FULL``, ``RST_ACK_AHEAD``, ``TST_RETX``, ``TST_ABORTS``
-       and ``HST_RX_DROP_RAW``. ``tc_counters`` checks most of them at
-       zero. ``tc_basic_sf``, ``tc_peer_data`` and ``tm_bloom_fp`` check
-       ``DST_DUP_COMPARE``, ``RST_TRIMMED``,
-       ``RST_NO_ROOM`` and ``DST_SWAP`` only within a sum or a bound, and no
-       test reads ``CST_WND_UPD``.
+       ``FST_PREAMBLE_ERR``, ``FST_LONG``, ``FST_SHORT``, ``FST_IP_HDR_ERR``,
+       ``FST_UDP_LEN_ERR``, ``FST_MAC_MISMATCH``, ``FST_SEQ_OS``,
+       ``DST_DUP_COMPARE``, ``DST_OVERLOAD``, ``DST_SWAP``,
+       ``DST_EXACT_FULL``, ``DST_POSSIBLE_DUP``, ``XST_INSERT_FULL``,
+       ``XST_SCRUB``, ``SST_ROLLBACK``, ``SST_WND_BLOCK``, ``CST_WND_UPD``,
+       ``CST_WND_BACK``, ``BST_ROLLBACK``, ``RST_TRIMMED``, ``RST_NO_ROOM``,
+       ``RST_BUF_FULL``, ``RST_ACK_AHEAD``, ``TST_RETX``, ``TST_ABORTS`` and
+       ``HST_RX_DROP_RAW``. ``tc_counters`` checks most of them at zero.
+       ``tc_basic_sf``, ``tc_peer_data`` and ``tm_bloom_fp`` check
+       ``DST_DUP_COMPARE``, ``RST_TRIMMED``, ``RST_NO_ROOM`` and ``DST_SWAP``
+       only within a sum or a bound, and no test reads ``CST_WND_UPD``.
    * - Arrival cycle
      - The dedup front stamps ``arrival_cyc`` from its own cycle counter,
        started by the same reset as the host interface's counter.
