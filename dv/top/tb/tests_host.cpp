@@ -1347,14 +1347,20 @@ bool tc_pure_ack_count(Env& env) {
     int session = test.sessions[index];
     int other = test.sessions[(index + 2) % test.sessions.size()];
     int port = env.config.sessions[session].port;
-    if (round % 2 == 1) {
-      test.send_one(0, test.trigger_frame(0, test.random_trigger(other, 3)), env.cycle + 1);
-      env.run(20 + env.random() % 20);
-    }
     gsk::Trigger trigger = test.random_trigger(session, static_cast<int>(env.random() % 2));
-    test.send_pair(trigger, 0, {}, {}, true, true, env.cycle + 1);
-    env.run(env.random() % 64);
-    env.peers[port]->send_data(session, Bytes(16 + env.random() % 40, static_cast<uint8_t>(round)));
+    Bytes data(16 + env.random() % 40, static_cast<uint8_t>(round));
+    if (round % 2 == 1) {
+      // the pure ACK is offered first, then the order, both behind the long frame
+      uint64_t start = test.feeds_free() + 10;
+      test.send_one(0, test.trigger_frame(0, test.random_trigger(other, 3)), start);
+      env.run(start + 30 + env.random() % 16 - env.cycle);
+      env.peers[port]->send_data(session, data);
+      test.send_pair(trigger, 0, {}, {}, true, true, env.cycle + env.random() % 24);
+    } else {
+      test.send_pair(trigger, 0, {}, {}, true, true, env.cycle + 1);
+      env.run(env.random() % 64);
+      env.peers[port]->send_data(session, data);
+    }
     env.run(200 + env.random() % 100);
   }
   test.min_orders = 360;
