@@ -450,7 +450,8 @@ void check_sweep(TopTest& test, const std::string& when) {
   int mask_read = axil.post_read(reg::kIrqMask);
   int ttl_write = axil.post_write(reg::kIpTtl, 0x2A);
 
-  // staging and descriptor writes valid enough that only the sweep refuses the commands
+  // staging and descriptor writes valid enough that only the sweep can
+  // refuse the commands
   int session = test.sessions[0];
   test.driver.post_stage_session(env.config.sessions[session]);
   int install = axil.post_write(reg::kSessionCommand, static_cast<uint32_t>(session));
@@ -532,9 +533,10 @@ void check_sweep(TopTest& test, const std::string& when) {
                  when + ": template " + text(tpl) + " enabled after reset");
   }
 
-  // counters are zero after reset; no frame arrives during this sweep
+  // counters read zero, as no frame arrives during this sweep
   std::vector<std::pair<uint32_t, int>> blocks = {
-      {reg::feed_counter(0, 0), reg::kFeedCounters},   {reg::feed_counter(1, 0), reg::kFeedCounters},
+      {reg::feed_counter(0, 0), reg::kFeedCounters},
+      {reg::feed_counter(1, 0), reg::kFeedCounters},
       {reg::dedup_counter(0), reg::kDedupCounters},    {reg::exact_counter(0), reg::kExactCounters},
       {reg::sched_counter(0), reg::kSchedCounters},    {reg::build_counter(0), reg::kBuildCounters},
       {reg::tcp_tx_counter(0), reg::kTcpTxCounters},   {reg::retx_counter(0), reg::kRetxCounters},
@@ -579,8 +581,9 @@ bool tc_reset_access(Env& env) {
   check_sweep(test, "initial sweep");
   check.expect(!watch.saw_ready && !watch.saw_stream && !watch.saw_irq,
                "initial reset: a ready, a stream or the interrupt was high");
-  check.expect(env.block_frames[0].size() == 1, "initial sweep: " + text(env.block_frames[0].size()) +
-                                                     " frames on port 0, the cycle-0 raw record expected");
+  check.expect(env.block_frames[0].size() == 1,
+               "initial sweep: " + text(env.block_frames[0].size()) +
+                   " frames on port 0, the cycle-0 raw record expected");
   if (!test.program_after_reset()) return false;
   test.copies_from_cycle = env.cycle;
 
@@ -723,7 +726,7 @@ bool tc_timestamps(Env& env) {
 namespace {
 
 // single good copies on alternate feeds, or pairs whose feed A copy turns
-// bad at its last bytes while its order can be on the wire
+// bad at its last bytes after its order may have been issued
 uint64_t offer_trigger(TopTest& test, int session, int tpl, bool bad_first, int& feed) {
   gsk::Trigger trigger = test.random_trigger(session, tpl);
   trigger.trail.clear();
@@ -738,8 +741,8 @@ uint64_t offer_trigger(TopTest& test, int session, int tpl, bool bad_first, int&
   return trigger.id;
 }
 
-// triggers of one session must reach the cap before any is retired as
-// backlog; the queue is rebuilt from allocation cycles and order starts
+// triggers of one session reach the cap before any is retired as backlog,
+// with the queue rebuilt from allocation cycles and order starts
 void check_cap_rule(TopTest& test, const Outcomes& result, int session, int cap) {
   Env& env = test.env;
   struct Entry {
@@ -854,13 +857,14 @@ bool tc_token_rate(Env& env) {
     uint32_t issues = env.read(reg::sched_counter(1)) - issues_before;
     uint32_t rollbacks = env.read(reg::sched_counter(4)) - rollbacks_before;
 
-    // tokens in sixty-fourths; a bucket emptied every period refills by the
-    // rate or up to the burst, whichever is less
+    // a bucket emptied every period gains the rate in sixty-fourths of a
+    // token or refills to the burst, whichever is less
     double periods = static_cast<double>(phase.cycles) / 64.0;
     double gain = std::min(phase.rate / 64.0, static_cast<double>(phase.burst));
     double low = phase.burst + (periods - 2) * gain - 1;
     double high = phase.burst + (periods + 1) * gain + 1;
-    std::printf("session %d rate %u burst %u: %u issues in %llu cycles, %u rolled back, bucket allows "
+    std::printf("session %d rate %u burst %u: %u issues in %llu cycles, %u rolled back, "
+                "bucket allows "
                 "%.1f to %.1f\n",
                 phase.session, phase.rate, phase.burst, issues,
                 static_cast<unsigned long long>(phase.cycles), rollbacks, low, high);
@@ -953,7 +957,8 @@ bool tc_stale(Env& env) {
     check.fail("no order for the latency probe");
     return false;
   }
-  uint64_t idle_latency = probe_orders.back().start_cycle - env.sent_copies.back().frame.start_cycle;
+  uint64_t idle_latency =
+      probe_orders.back().start_cycle - env.sent_copies.back().frame.start_cycle;
 
   // a takeover copy after a speculative order was undone, calibrated on a
   // session without deadline
@@ -992,9 +997,9 @@ bool tc_stale(Env& env) {
   for (int i = 0; i < 6; i++) takeover_ids.push_back(bad_first(late_session).first);
   env.run(test.feeds_free() - env.cycle + 800);
   uint32_t rollbacks = env.read(reg::sched_counter(4)) - rollbacks_before;
-  check.expect(rollbacks >= takeover_ids.size(), "only " + text(rollbacks) +
-                                                     " speculative issues undone for " +
-                                                     text(takeover_ids.size()) + " bad first copies");
+  check.expect(rollbacks >= takeover_ids.size(),
+               "only " + text(rollbacks) + " speculative issues undone for " +
+                   text(takeover_ids.size()) + " bad first copies");
   env.config.speculation = false;
   env.write(reg::kCtrl, test.driver.ctrl_value());
 
@@ -1035,7 +1040,9 @@ bool tc_stale(Env& env) {
       for (const WireSegment& order : session_orders(env, commit.session, false)) {
         if (order.seq != seen.report.seq) continue;
         uint64_t waited = order.start_cycle - arrival;
-        if (waited > session.deadline) worst_margin = std::max(worst_margin, waited - session.deadline);
+        if (waited > session.deadline) {
+          worst_margin = std::max(worst_margin, waited - session.deadline);
+        }
         check.expect(waited <= session.deadline + idle_latency,
                      "session " + text(commit.session) + ": order started " + text(waited) +
                          " cycles after its trigger, deadline " + text(session.deadline));
@@ -1054,7 +1061,8 @@ bool tc_stale(Env& env) {
     auto found = result.outcome.find(id);
     check.expect(found != result.outcome.end() && found->second == wanted,
                  what + ": outcome " +
-                     std::string(found == result.outcome.end() ? "none" : gsk::outcome_name(found->second)) +
+                     std::string(found == result.outcome.end() ? "none"
+                                                               : gsk::outcome_name(found->second)) +
                      ", expected " + gsk::outcome_name(wanted));
   };
   for (uint64_t id : window_ids) expect_outcome(id, gsk::Outcome::kStale, "behind a closed window");
@@ -1063,14 +1071,17 @@ bool tc_stale(Env& env) {
   for (size_t i = 1; i < token_ids.size(); i++) {
     expect_outcome(token_ids[i], gsk::Outcome::kStale, "trigger behind an empty bucket");
   }
-  for (uint64_t id : takeover_ids) expect_outcome(id, gsk::Outcome::kStale, "takeover past its deadline");
+  for (uint64_t id : takeover_ids) {
+    expect_outcome(id, gsk::Outcome::kStale, "takeover past its deadline");
+  }
   size_t victims_stale = 0;
   size_t victims_sent = 0;
   for (uint64_t id : victim_ids) {
     victims_stale += result.outcome[id] == gsk::Outcome::kStale;
     victims_sent += result.outcome[id] == gsk::Outcome::kSent;
   }
-  std::printf("busy port: %zu victims sent, %zu stale; worst lateness past a deadline %llu cycles\n",
+  std::printf("busy port: %zu victims sent, %zu stale, worst lateness past a deadline %llu "
+              "cycles\n",
               victims_sent, victims_stale, static_cast<unsigned long long>(worst_margin));
   check.expect(victims_stale > 0, "no trigger went stale behind a busy port");
   check_counter(env, reg::sched_counter(6), stale, "SST_STALE");
@@ -1098,7 +1109,7 @@ bool tc_cap_throttled_session(Env& env) {
   Checker& check = env.check;
   env.write(reg::kIrqStatus, 0xFF);
 
-  // pairs at line rate, two of every three for the stuck sessions
+  // pairs at line rate, five of every six for the stuck sessions
   std::map<int, std::vector<uint64_t>> ids;
   const int pattern[] = {throttled, closed[0], throttled, closed[1], throttled, healthy[0],
                          throttled, closed[1], throttled, closed[0], throttled, healthy[1]};
@@ -1283,7 +1294,9 @@ bool tc_host_report_line_rate(Env& env) {
       return !report->second.front().report.compact &&
              report->second.front().report.outcome == gsk::Outcome::kOverload;
     }
-    if (commit.outcome == gsk::Outcome::kSent) return on_wire[commit.session].count(commit.payload) == 0;
+    if (commit.outcome == gsk::Outcome::kSent) {
+      return on_wire[commit.session].count(commit.payload) == 0;
+    }
     return arrival_cycle(test, commit) >= stop_cycle && overload > 0;
   };
   Outcomes result = finish_with(test, {gsk::Outcome::kRemoved}, nullptr, true, overloaded);
@@ -1328,7 +1341,8 @@ bool tc_host_report_line_rate(Env& env) {
                text(without_trace) + " IDs left no order and no report, with " +
                    text(overload - overload_reports) + " overload reports undelivered");
   check.expect(records == env.host_rx->records.size(),
-               "HST_RX_RECORDS " + text(records) + ", host got " + text(env.host_rx->records.size()));
+               "HST_RX_RECORDS " + text(records) + ", host got " +
+                   text(env.host_rx->records.size()));
   return check.failures.empty();
 }
 
@@ -1438,9 +1452,12 @@ bool tc_counters(Env& env) {
   // refused template accesses
   int enabled = test.templates[1];
   uint32_t descriptor = reg::template_descriptor(enabled);
-  check.expect(env.write(reg::template_byte_word(enabled, 0), 0) == reg::kSlaveError, "template write");
-  check.expect(env.write(descriptor + reg::kTemplateLength, 9) == reg::kSlaveError, "TPL_LEN write");
-  check.expect(env.write(descriptor + reg::kTemplateControl, 1) == reg::kSlaveError, "second enable");
+  check.expect(env.write(reg::template_byte_word(enabled, 0), 0) == reg::kSlaveError,
+               "template write");
+  check.expect(env.write(descriptor + reg::kTemplateLength, 9) == reg::kSlaveError,
+               "TPL_LEN write");
+  check.expect(env.write(descriptor + reg::kTemplateControl, 1) == reg::kSlaveError,
+               "second enable");
   constexpr int kRefused = 3;
 
   // trigger pairs of every outcome, bad copies, late copies
@@ -1530,8 +1547,8 @@ bool tc_counters(Env& env) {
     }
   }
   for (int i = 0; i < 2; i++) {
-    kinds[static_cast<size_t>(test.send_one(1, test.trigger_frame(0, test.random_trigger()), slot()))] =
-        "vlan";
+    Bytes untagged = test.trigger_frame(0, test.random_trigger());
+    kinds[static_cast<size_t>(test.send_one(1, untagged, slot()))] = "vlan";
     Bytes frame = test.trigger_frame(1, test.random_trigger());
     size_t ip = gsk::parse_frame(frame).l4_offset - 20;
     frame[ip + 10] ^= 0x5A;
@@ -1698,7 +1715,8 @@ bool tc_counters(Env& env) {
       tx[p][1] += frame.bytes.size();
       gsk::ParsedFrame parsed = gsk::parse_frame(frame.bytes);
       int session = parsed.is_tcp ? parsed.packet.tcp.source_port - 40000 : -1;
-      bool ours = session >= 0 && session < gsk::kNumSessions && env.config.sessions[session].installed;
+      bool ours =
+          session >= 0 && session < gsk::kNumSessions && env.config.sessions[session].installed;
       if (!ours) {
         tx[p][5]++;
       } else if (!parsed.packet.payload.empty()) {
@@ -1712,8 +1730,8 @@ bool tc_counters(Env& env) {
       gsk::ParsedFrame parsed = gsk::parse_frame(frame.bytes);
       const gsk::PortConfig& port = env.config.ports[p];
       bool ours = parsed.packet.eth.destination == port.local_mac;
-      if (parsed.fcs_ok && parsed.ip_checksum_ok && parsed.is_tcp && parsed.l4_checksum_ok && ours &&
-          (parsed.packet.tcp.flags & gsk::kTcpAck) &&
+      if (parsed.fcs_ok && parsed.ip_checksum_ok && parsed.is_tcp && parsed.l4_checksum_ok &&
+          ours && (parsed.packet.tcp.flags & gsk::kTcpAck) &&
           gsk::find_session(env.config, p, parsed.packet) >= 0) {
         ack_events++;
       }
@@ -1790,8 +1808,9 @@ bool tc_counters(Env& env) {
   }
   for (int p = 0; p < gsk::kNumPorts; p++) {
     std::string port = p ? " 1" : " 0";
-    const char* tx_names[reg::kPortTxCounters] = {"TST_FRAMES", "TST_BYTES", "TST_ORDERS", "TST_RETX",
-                                                  "TST_ACKS",   "TST_RAW",   "TST_ABORTS"};
+    const char* tx_names[reg::kPortTxCounters] = {"TST_FRAMES", "TST_BYTES", "TST_ORDERS",
+                                                  "TST_RETX",   "TST_ACKS",  "TST_RAW",
+                                                  "TST_ABORTS"};
     for (int i = 0; i < reg::kPortTxCounters; i++) {
       expected.push_back({std::string(tx_names[i]) + port, reg::port_tx_counter(p, i), tx[p][i]});
     }
