@@ -101,6 +101,42 @@ Failing tests
        stops at its first loss. An ACK ahead of ``snd_nxt`` that arrives while
        the session has data segments to send is answered in those segments,
        not with the pure ACK that the specification asks for.
+   * - ``xfail: tc_token_rate``
+     - At ``TOKEN_RATE`` 1 and ``TOKEN_BURST`` 1 a backlogged session issues
+       146 orders in 131,072 cycles where the bucket allows 33, because the
+       scheduler adds whole tokens at each 64-cycle visit. With speculation
+       on, an order undone by its bad first copy gets its token back, so 137
+       bad-first pairs issue 274 times where the bucket allows 162. The
+       fastest rate (255, burst 2) is within one token. Each undone order
+       that never reached the wire still gives an abort report and a
+       ``TST_ABORTS`` count.
+   * - ``xfail: tc_stale``
+     - An order offered to its port keeps waiting for the grant past its
+       deadline and is sent up to 105 cycles late behind another session's
+       long orders. A takeover copy whose first copy was issued
+       speculatively is sent after its deadline instead of being retired as
+       ``OUT_STALE``. A ``TOKEN_RATE`` of 0 turns the throttle off, so
+       triggers behind a spent one-token bucket are sent instead of going
+       stale.
+   * - ``xfail: tc_host_report_line_rate``
+     - While the host drains one beat in ten, no unsent report is lost and
+       sent reports are dropped and counted as specified. Once the host
+       stops, unsent reports keep their in-flight entries, copies then find
+       no free entry, and the dedup front's four-deep overload report queue
+       overflows, which stops the simulation on the assertion
+       ``overload_has_room`` (cycle 45,000 with seed 1).
+   * - ``xfail: tc_counters``
+     - Of 141 counters checked against the model, four differ. ``TST_BYTES``
+       counts 32-bit words (the sum of each frame's bytes rounded up to a
+       multiple of four) instead of bytes. ``DST_COMMIT`` counts sent orders
+       only (54 of 67 recorded IDs), leaving out IDs recorded by a retirement.
+       ``DST_DROP`` reads 10 for 5 entries left without a good copy, and the
+       5 extra match the late copies that the exact table dropped as
+       duplicates.
+   * - ``xfail: tc_quantum_zero``
+     - A write that leaves a DWRR quantum of ``QUANTUM_0`` or ``QUANTUM_1`` at
+       0 answers OKAY and takes effect on both ports, where it must answer
+       SLVERR and change nothing. The class is then never served.
 
 Features not built
 ------------------
@@ -224,6 +260,21 @@ Weaknesses
      - Each port's reader serves one request at a time, so a long RTO
        round of one session delays the fast retransmit of another session
        on that port by up to the length of the round.
+       payload read. An order that is offered but not yet granted does not
+       hold it.
+   * - Counters without a test
+     - No top-level test checks an exact non-zero value of these counters:
+       ``FST_PREAMBLE_ERR``, ``FST_LONG``, ``FST_SHORT``, ``FST_IP_HDR_ERR``,
+       ``FST_UDP_LEN_ERR``, ``FST_MAC_MISMATCH``, ``FST_SEQ_OS``,
+       ``DST_DUP_COMPARE``, ``DST_OVERLOAD``, ``DST_SWAP``,
+       ``DST_EXACT_FULL``, ``DST_POSSIBLE_DUP``, ``XST_INSERT_FULL``,
+       ``XST_SCRUB``, ``SST_ROLLBACK``, ``SST_WND_BLOCK``, ``CST_WND_UPD``,
+       ``CST_WND_BACK``, ``BST_ROLLBACK``, ``RST_TRIMMED``, ``RST_NO_ROOM``,
+       ``RST_BUF_FULL``, ``RST_ACK_AHEAD``, ``TST_RETX``, ``TST_ABORTS`` and
+       ``HST_RX_DROP_RAW``. ``tc_counters`` checks most of them at zero.
+       ``tc_basic_sf``, ``tc_peer_data`` and ``tm_bloom_fp`` check
+       ``DST_DUP_COMPARE``, ``RST_TRIMMED``, ``RST_NO_ROOM`` and ``DST_SWAP``
+       only within a sum or a bound, and no test reads ``CST_WND_UPD``.
    * - Arrival cycle
      - The dedup front stamps ``arrival_cyc`` from its own cycle counter,
        started by the same reset as the host interface's counter.

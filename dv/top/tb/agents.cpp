@@ -79,7 +79,10 @@ void AxilMaster::sample(uint64_t cycle) {
   // write channels
   if (!writes_.empty()) {
     Pending& front = writes_.front();
-    if (top_.i_axil_awvalid && top_.o_axil_awready) front.address_done = true;
+    if (top_.i_axil_awvalid && top_.o_axil_awready && !front.address_done) {
+      front.address_done = true;
+      address_cycles[front.id] = cycle;
+    }
     if (top_.i_axil_wvalid && top_.o_axil_wready) front.data_done = true;
     if (front.address_done && front.data_done) {
       issued_[front.id] = front;
@@ -105,6 +108,7 @@ void AxilMaster::sample(uint64_t cycle) {
 
   // read channels
   if (!reads_.empty() && top_.i_axil_arvalid && top_.o_axil_arready) {
+    address_cycles[reads_.front().id] = cycle;
     issued_[reads_.front().id] = reads_.front();
     read_responses_.push_back(reads_.front().id);
     reads_.pop_front();
@@ -201,6 +205,7 @@ void HostRxSink::drive(uint64_t) {
 
 void HostTxSource::reset() {
   queue_.clear();
+  keeps_.clear();
   restart();
 }
 
@@ -217,6 +222,7 @@ void HostTxSource::sample(uint64_t cycle) {
   valid_ = false;
   if (offset_ >= queue_.front().size()) {
     queue_.pop_front();
+    keeps_.pop_front();
     offset_ = 0;
     accepted_records++;
     accept_cycles.push_back(cycle);
@@ -236,6 +242,7 @@ void HostTxSource::drive(uint64_t) {
     data |= static_cast<uint32_t>(record[offset_ + lane]) << (8 * lane);
     keep |= 1 << lane;
   }
+  if (keeps_.front().first == static_cast<int>(offset_ / 4)) keep = keeps_.front().second;
   top_.i_htx_tdata = data;
   top_.i_htx_tkeep = keep;
   top_.i_htx_tlast = offset_ + 4 >= record.size();

@@ -1358,6 +1358,18 @@ std::map<std::string, TestFunction>& added_tests() {
   return tests;
 }
 
+// top-level tests of throttles, host features and statistics, in tests_host.cpp
+bool tc_timestamps(Env& env);
+bool tc_reset_access(Env& env);
+bool tc_quantum_zero(Env& env);
+bool tc_template_in_use(Env& env);
+bool tc_token_rate(Env& env);
+bool tc_stale(Env& env);
+bool tc_cap_throttled_session(Env& env);
+bool tc_host_report_line_rate(Env& env);
+bool tc_pure_ack_count(Env& env);
+bool tc_counters(Env& env);
+
 const std::map<std::string, TestFunction>& test_table() {
   static std::map<std::string, TestFunction> table = {
       {"tc_basic_sf", tc_basic_sf},
@@ -1378,6 +1390,16 @@ const std::map<std::string, TestFunction>& test_table() {
       {"tm_bloom_fp", tm_bloom_fp},
       {"tm_throughput", tm_throughput},
       {"tm_latency", tm_latency},
+      {"tc_timestamps", tc_timestamps},
+      {"tc_reset_access", tc_reset_access},
+      {"tc_quantum_zero", tc_quantum_zero},
+      {"tc_template_in_use", tc_template_in_use},
+      {"tc_token_rate", tc_token_rate},
+      {"tc_stale", tc_stale},
+      {"tc_cap_throttled_session", tc_cap_throttled_session},
+      {"tc_host_report_line_rate", tc_host_report_line_rate},
+      {"tc_pure_ack_count", tc_pure_ack_count},
+      {"tc_counters", tc_counters},
   };
   static const bool merged = [] {
     for (const auto& entry : added_tests()) table.insert(entry);
