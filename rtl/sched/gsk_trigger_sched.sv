@@ -59,67 +59,37 @@ module gsk_trigger_sched
 
   localparam int DONE_COUNT_W = $clog2(DONE_FIFO_DEPTH + 1);
   localparam int NEW_COUNT_W = $clog2(ISSUE_SLOTS + 1);
-  localparam int ACTION_W = $clog2(NUM_QUEUES);
   localparam int DONE_ACTION = NUM_PORTS;
 
   // session table
   logic          [    NUM_SESSIONS-1:0]                   installed_r;
   logic          [    NUM_SESSIONS-1:0]                   closing_r;
-  qlen_t         [    NUM_SESSIONS-1:0]                   drain_r;
   logic          [    NUM_SESSIONS-1:0]                   draining;
   logic          [    NUM_SESSIONS-1:0]                   port_r;
   ent_cnt_t      [    NUM_SESSIONS-1:0]                   entry_cap_r;
   block_cnt_t    [    NUM_SESSIONS-1:0]                   block_cap_r;
   cyc_t          [    NUM_SESSIONS-1:0]                   deadline_r;
   logic                                                   install;
-  logic                                                   remove;
   logic                                                   cmd_r;
   sess_t                                                  cmd_session_r;
 
   // host segment slots
-  logic          [  NUM_HSEG_NODES-1:0]                   hseg_valid_r;
   seg_len_t      [  NUM_HSEG_NODES-1:0]                   hseg_len_r;
   csum_t         [  NUM_HSEG_NODES-1:0]                   hseg_psum_r;
-  logic          [  NUM_HSEG_NODES-1:0]                   hseg_release;
-  logic          [  NUM_HSEG_NODES-1:0]                   free_pend_r;
-  logic          [  NUM_HSEG_NODES-1:0]                   free_first;
+  logic          [       NUM_PORTS-1:0]                   hseg_sent;
+  logic          [       NUM_PORTS-1:0][ HSEG_SLOT_W-1:0] hseg_sent_slot;
   logic                                                   hseg_take;
   node_t                                                  hseg_in_node;
 
   // entry bookkeeping
-  cyc_t          [     NUM_ENTRIES-1:0]                   expiry_r;
-  logic          [     NUM_ENTRIES-1:0]                   expiry_en_r;
   logic          [     NUM_ENTRIES-1:0]                   stale_r;
-  logic          [     NUM_ENTRIES-1:0]                   node_port_r;
-  logic                                                   stamp_r;
-  logic                                                   stamp_counted_r;
-  entry_t                                                 stamp_entry_r;
-  sess_t                                                  stamp_session_r;
-  logic                                                   stamp_port_r;
-  cyc_t                                                   stamp_arrival_r;
-  cyc_t                                                   stamp_deadline_r;
   logic                                                   enq_r;
-  logic          [       NUM_PORTS-1:0]                   commit_r;
-  sess_t         [       NUM_PORTS-1:0]                   commit_session_r;
-  logic          [       NUM_PORTS-1:0]                   commit_port_r;
-  ent_cnt_t      [    NUM_SESSIONS-1:0]                   sess_ent_r;
-  ent_cnt_t      [    NUM_SESSIONS-1:0]                   sess_ent_nxt;
-  logic          [    NUM_SESSIONS-1:0]                   sess_room_r;
-  logic          [    NUM_SESSIONS-1:0]                   sess_room2_r;
-  logic                                                   sess_fits;
-  ent_cnt_t      [       NUM_PORTS-1:0]                   port_load;
-  ent_cnt_t                                               total_load;
-  ent_cnt_t      [       NUM_PORTS-1:0]                   port_ent_r;
-  ent_cnt_t      [       NUM_PORTS-1:0]                   port_ent_nxt;
-  ent_cnt_t                                               total_ent_r;
-  ent_cnt_t                                               total_ent_nxt;
+  logic          [       NUM_PORTS-1:0]                   sent_valid;
 
   // queues
   logic                                                   append_valid;
   node_t                                                  append_node;
   sess_t                                                  append_session;
-  logic                                                   append_capped;
-  logic                                                   append_fits;
   logic                                                   append_entry;
   logic          [        NUM_POPS-1:0]                   pop_valid;
   logic          [        NUM_POPS-1:0][  NUM_QUEUES-1:0] pop_select;
@@ -190,14 +160,15 @@ module gsk_trigger_sched
   seq_t          [       NUM_PORTS-1:0]                   offer_seq;
   seg_len_t      [       NUM_PORTS-1:0]                   offer_len;
   seq_t          [       NUM_PORTS-1:0]                   end_seq;
+  entry_t        [       NUM_PORTS-1:0]                   end_entry;
 
   // head actions, chosen in one cycle and carried out in the next
-  logic                                                   action_valid;
   logic          [      NUM_QUEUES-1:0]                   action_grant;
-  logic          [        ACTION_W-1:0]                   action_idx;
   logic                                                   action_take;
-  action_t                                                action_pick;
+  // verilator lint_off UNUSEDSIGNAL
+  // the session and port of an action are read inside its module
   action_t                                                action_r;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                                   action_fire;
   logic                                                   action_counted;
   logic                                                   move_fire;
@@ -212,68 +183,31 @@ module gsk_trigger_sched
   logic          [       SST_COUNT-1:0][ STAT_PEND_W-1:0] stat_pend_r;
   logic          [       SST_COUNT-1:0][ STAT_PEND_W-1:0] stat_events;
 
-  // session commands
   assign install = i_sess_cmd_valid && i_sess_cmd.op == SCMD_INSTALL;
-  assign remove  = i_sess_cmd_valid && i_sess_cmd.op == SCMD_REMOVE;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cmd_r <= 1'b0;
-    end else begin
-      cmd_r <= i_sess_cmd_valid;
-    end
-    cmd_session_r <= i_sess_cmd.session;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      installed_r <= '0;
-      closing_r <= '0;
-      drain_r <= '0;
-      port_r <= '0;
-      entry_cap_r <= '0;
-      block_cap_r <= '0;
-      deadline_r <= '0;
-    end else begin
-      for (int s = 0; s < NUM_SESSIONS; s++) begin
-        qlen_t gone;
-        gone = '0;
-        if (pop_valid[POP_ACTION] && pop_select[POP_ACTION][s]) begin
-          gone = gone + 1'b1;
-        end
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          if (end_commit[p] && end_session[p] == sess_t'(s)) begin
-            gone = gone + 1'b1;
-          end
-        end
-        if (draining[s]) begin
-          drain_r[s] <= drain_r[s] - gone;
-        end
-        if (i_sess_close_valid && i_sess_close == sess_t'(s)) begin
-          closing_r[s] <= 1'b1;
-        end
-        if (i_sess_cmd_valid && i_sess_cmd.session == sess_t'(s)) begin
-          if (install) begin
-            installed_r[s] <= 1'b1;
-            closing_r[s] <= 1'b0;
-            port_r[s] <= i_sess_cmd.cfg.port;
-            entry_cap_r[s] <= i_sess_cmd.cfg.entry_cap;
-            block_cap_r[s] <= i_sess_cmd.cfg.block_cap;
-            deadline_r[s] <= i_sess_cmd.cfg.deadline;
-          end else if (remove) begin
-            installed_r[s] <= 1'b0;
-            drain_r[s] <= queue_len[s] + qlen_t'(flight_r[s]) - gone;
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < NUM_SESSIONS; s++) begin
-      draining[s] = drain_r[s] != '0;
-    end
-  end
+  gsk_sched_session u_session (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_sess_cmd_valid  (i_sess_cmd_valid),
+      .i_sess_cmd        (i_sess_cmd),
+      .i_sess_close_valid(i_sess_close_valid),
+      .i_sess_close      (i_sess_close),
+      .i_action_pop      (action_fire),
+      .i_action_queue    (action_r.queue_id),
+      .i_commit          (end_commit),
+      .i_commit_session  (end_session),
+      .i_queue_len       (queue_len[NUM_SESSIONS-1:0]),
+      .i_flight          (flight_r),
+      .o_installed       (installed_r),
+      .o_closing         (closing_r),
+      .o_draining        (draining),
+      .o_port            (port_r),
+      .o_entry_cap       (entry_cap_r),
+      .o_block_cap       (block_cap_r),
+      .o_deadline        (deadline_r),
+      .o_cmd             (cmd_r),
+      .o_cmd_session     (cmd_session_r)
+  );
 
   // appends in priority order
   assign move_fire = action_fire && action_r.kind == HEAD_MOVE;
@@ -303,136 +237,52 @@ module gsk_trigger_sched
     end
   end
 
-  // caps apply to sessions that can still send
-  assign append_capped = append_entry && installed_r[append_session]
-      && !closing_r[append_session] && !draining[append_session];
-
-  // The counts take an append one cycle late, so the append of the last cycle
-  // is added here.
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      port_load[p] = port_ent_r[p] + ent_cnt_t'(stamp_counted_r && stamp_port_r == 1'(p));
-    end
-    total_load = total_ent_r + ent_cnt_t'(stamp_counted_r);
-    sess_fits = (stamp_counted_r && stamp_session_r == append_session)
-        ? sess_room2_r[append_session] : sess_room_r[append_session];
-  end
-
-  assign append_fits = sess_fits
-      && port_load[port_r[append_session]] < i_port_entry_cap[port_r[append_session]]
-      && total_load < ent_cnt_t'(NUM_ENTRIES) - ent_cnt_t'(i_entry_reserve);
-  assign append_backlog = append_capped && !append_fits;
-
-  // The deadline is added a cycle after the append, and the entry is not
-  // stale in between.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stamp_r <= 1'b0;
-      stamp_counted_r <= 1'b0;
       enq_r <= 1'b0;
     end else begin
-      stamp_r <= append_valid && append_entry;
-      stamp_counted_r <= append_valid && append_entry && !append_backlog;
       enq_r <= i_enq_valid;
     end
-    stamp_entry_r   <= append_node[ENTRY_W-1:0];
-    stamp_session_r <= append_session;
-    stamp_port_r    <= port_r[append_session];
-    stamp_arrival_r <= i_ent_status[append_node[ENTRY_W-1:0]].arrival_cyc;
-    stamp_deadline_r <= deadline_r[append_session];
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      expiry_en_r <= '0;
-      stale_r <= '0;
-    end else begin
-      for (int e = 0; e < NUM_ENTRIES; e++) begin
-        stale_r[e] <= expiry_en_r[e] && cyc_before(expiry_r[e], i_cycle);
-      end
-      if (stamp_r) begin
-        expiry_en_r[stamp_entry_r] <= stamp_deadline_r != '0;
-      end
-      if (append_valid && append_entry) begin
-        expiry_en_r[append_node[ENTRY_W-1:0]] <= 1'b0;
-        stale_r[append_node[ENTRY_W-1:0]] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (stamp_r) begin
-      expiry_r[stamp_entry_r] <= stamp_arrival_r + stamp_deadline_r;
-    end
-    if (append_valid && append_entry) begin
-      node_port_r[append_node[ENTRY_W-1:0]] <= port_r[append_session];
-    end
-  end
-
-  // entry counts behind the caps; an entry counts until its order is sent or
-  // it leaves its session queue by a head action
+  // an entry counts until its order is sent or a head action takes it off
+  // its session queue
   assign action_counted = action_fire && action_r.queue_id != queue_t'(BACKLOG_QUEUE)
       && int'(action_r.node) < NUM_ENTRIES && action_r.kind != HEAD_DROP;
 
-  always_comb begin
-    sess_ent_nxt  = sess_ent_r;
-    port_ent_nxt  = port_ent_r;
-    total_ent_nxt = total_ent_r;
-    if (stamp_counted_r) begin
-      sess_ent_nxt[stamp_session_r] = sess_ent_nxt[stamp_session_r] + 1'b1;
-      port_ent_nxt[stamp_port_r] = port_ent_nxt[stamp_port_r] + 1'b1;
-      total_ent_nxt = total_ent_nxt + 1'b1;
-    end
-    if (action_counted) begin
-      sess_ent_nxt[action_r.queue_id[SESS_W-1:0]] = sess_ent_nxt[action_r.queue_id[SESS_W-1:0]] - 1'b1;
-      port_ent_nxt[node_port_r[action_r.node[ENTRY_W-1:0]]] =
-          port_ent_nxt[node_port_r[action_r.node[ENTRY_W-1:0]]] - 1'b1;
-      total_ent_nxt = total_ent_nxt - 1'b1;
-    end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (commit_r[p]) begin
-        sess_ent_nxt[commit_session_r[p]] = sess_ent_nxt[commit_session_r[p]] - 1'b1;
-        port_ent_nxt[commit_port_r[p]] = port_ent_nxt[commit_port_r[p]] - 1'b1;
-        total_ent_nxt = total_ent_nxt - 1'b1;
-      end
-    end
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_sent
+    assign sent_valid[p] = end_commit[p] && !end_slot[p].req.is_hseg;
   end
 
-  // a sent entry leaves the counts a cycle late, which only delays room
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      commit_r <= '0;
-    end else begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        commit_r[p] <= end_commit[p] && !end_slot[p].req.is_hseg;
-      end
-    end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      commit_session_r[p] <= end_session[p];
-      commit_port_r[p] <= node_port_r[end_slot[p].req.entry];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sess_ent_r   <= '0;
-      port_ent_r   <= '0;
-      total_ent_r  <= '0;
-      sess_room_r  <= '0;
-      sess_room2_r <= '0;
-    end else begin
-      sess_ent_r  <= sess_ent_nxt;
-      port_ent_r  <= port_ent_nxt;
-      total_ent_r <= total_ent_nxt;
-      for (int s = 0; s < NUM_SESSIONS; s++) begin
-        ent_cnt_t cap;
-        cap = (install && i_sess_cmd.session == sess_t'(s)) ? i_sess_cmd.cfg.entry_cap
-                                                             : entry_cap_r[s];
-        sess_room_r[s]  <= sess_ent_nxt[s] < cap;
-        sess_room2_r[s] <= sess_ent_nxt[s] + 1'b1 < cap;
-      end
-    end
-  end
+  gsk_sched_entries u_entries (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cycle          (i_cycle),
+      .i_port_entry_cap (i_port_entry_cap),
+      .i_entry_reserve  (i_entry_reserve),
+      .i_install_valid  (install),
+      .i_install_session(i_sess_cmd.session),
+      .i_install_cap    (i_sess_cmd.cfg.entry_cap),
+      .i_installed      (installed_r),
+      .i_closing        (closing_r),
+      .i_draining       (draining),
+      .i_port           (port_r),
+      .i_entry_cap      (entry_cap_r),
+      .i_deadline       (deadline_r),
+      .i_ent_status     (i_ent_status),
+      .i_append_valid   (append_valid),
+      .i_append_entry   (append_entry),
+      .i_append_slot    (append_node[ENTRY_W-1:0]),
+      .i_append_session (append_session),
+      .o_append_backlog (append_backlog),
+      .i_leave_valid    (action_counted),
+      .i_leave_session  (action_r.queue_id[SESS_W-1:0]),
+      .i_leave_entry    (action_r.node[ENTRY_W-1:0]),
+      .i_sent_valid     (sent_valid),
+      .i_sent_session   (end_session),
+      .i_sent_entry     (end_entry),
+      .o_stale          (stale_r)
+  );
 
   // pops and returns
   always_comb begin
@@ -745,6 +595,7 @@ module gsk_trigger_sched
     assign offer_len[p] = o_tx_req[p].len;
     assign end_session[p] = end_slot[p].req.session;
     assign end_seq[p] = end_slot[p].req.seq;
+    assign end_entry[p] = end_slot[p].req.entry;
     assign end_node[p] = end_slot[p].req.is_hseg ? hseg_node(
         1'(p), end_slot[p].req.hslot
     ) : node_t'(end_slot[p].req.entry);
@@ -767,84 +618,31 @@ module gsk_trigger_sched
     end
   end
 
-  // head action choice
-  gsk_rr_arb #(
-      .N(NUM_QUEUES)
-  ) u_action_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (act_r),
-      .i_accept   (action_take),
-      .o_valid    (action_valid),
-      .o_grant    (action_grant),
-      .o_grant_idx(action_idx)
+  gsk_sched_action u_action (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_request     (act_r),
+      .i_done_room   (done_room),
+      .i_ns_time     (i_ns_time),
+      .i_enq_valid   (i_enq_valid),
+      .i_head        (head),
+      .i_len         (queue_len),
+      .i_head_info   (head_info),
+      .i_backlog_kind(backlog_kind),
+      .i_why         (node_why),
+      .i_disturb     (disturb_r),
+      .i_ent_status  (i_ent_status),
+      .i_installed   (installed_r),
+      .i_closing     (closing_r),
+      .i_draining    (draining),
+      .i_port        (port_r),
+      .o_take        (action_take),
+      .o_grant       (action_grant),
+      .o_action      (action_r),
+      .o_fire        (action_fire),
+      .o_done_valid  (done_push[DONE_ACTION]),
+      .o_done        (done_data[DONE_ACTION])
   );
-
-  assign action_take = action_valid && done_room;
-
-  always_comb begin
-    // verilator lint_off UNUSEDSIGNAL
-    // only the session and the active copy are read
-    ent_status_t status;
-    // verilator lint_on UNUSEDSIGNAL
-    sess_t       session;
-    session = action_idx[SESS_W-1:0];
-    action_pick = '0;
-    action_pick.valid = action_take;
-    action_pick.queue_id = queue_t'(action_idx);
-    action_pick.node = head[action_idx];
-    status = i_ent_status[action_pick.node[ENTRY_W-1:0]];
-    action_pick.session = status.session;
-    action_pick.copy = status.active_copy;
-    action_pick.port = port_r[session];
-    if (action_grant[BACKLOG_QUEUE]) begin
-      action_pick.kind = backlog_kind;
-      action_pick.outcome = OUT_BACKLOG;
-    end else begin
-      action_pick.kind = head_info[session].kind;
-      if (draining[session]) begin
-        action_pick.outcome = OUT_REMOVED;
-      end else if (!installed_r[session]) begin
-        action_pick.outcome = OUT_NO_SESSION;
-      end else if (closing_r[session]) begin
-        action_pick.outcome = OUT_CLOSING;
-      end else begin
-        case (node_why[action_pick.node[ENTRY_W-1:0]])
-          WHY_MALFORMED: action_pick.outcome = OUT_MALFORMED;
-          WHY_TPL_OFF: action_pick.outcome = OUT_TPL_DISABLED;
-          default: action_pick.outcome = OUT_STALE;
-        endcase
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      action_r <= '0;
-    end else begin
-      action_r <= action_pick;
-    end
-  end
-
-  // A change to the queue or its session in the cycle of the choice, or an
-  // enqueue that takes the append of a move, drops the action. The queue is
-  // chosen again once its head has been evaluated anew.
-  assign action_fire = action_r.valid && head[action_r.queue_id] == action_r.node
-      && queue_len[action_r.queue_id] != '0
-      && !(action_r.queue_id != queue_t'(BACKLOG_QUEUE) && disturb_r[action_r.queue_id[SESS_W-1:0]])
-      && !(action_r.kind == HEAD_MOVE && i_enq_valid);
-
-  always_comb begin
-    done_push[DONE_ACTION] = action_fire
-        && (action_r.kind == HEAD_RETIRE || action_r.kind == HEAD_UNLINK);
-    done_data[DONE_ACTION] = '0;
-    done_data[DONE_ACTION].kind = action_r.kind == HEAD_RETIRE ? DONE_RETIRE : DONE_UNLINK;
-    done_data[DONE_ACTION].entry = action_r.node[ENTRY_W-1:0];
-    done_data[DONE_ACTION].copy = action_r.copy;
-    done_data[DONE_ACTION].outcome = action_r.outcome;
-    done_data[DONE_ACTION].port = action_r.port;
-    done_data[DONE_ACTION].ts_order = i_ns_time;
-  end
 
   gsk_sched_done_fifo u_done_fifo (
       .i_clk  (i_clk),
@@ -858,48 +656,25 @@ module gsk_trigger_sched
   );
 
   // host segment slots and their release
-  always_comb begin
-    hseg_release = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (end_commit[p] && end_slot[p].req.is_hseg) begin
-        hseg_release[p*HSEG_SLOTS+int'(end_slot[p].req.hslot)] = 1'b1;
-      end
-    end
-    if (action_fire && action_r.kind == HEAD_DROP) begin
-      hseg_release[action_r.node[HSEG_NODE_W-1:0]] = 1'b1;
-    end
-    free_first = free_pend_r & ~(free_pend_r - 1'b1);
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_hseg_end
+    assign hseg_sent[p] = end_commit[p] && end_slot[p].req.is_hseg;
+    assign hseg_sent_slot[p] = end_slot[p].req.hslot;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hseg_valid_r <= '0;
-      free_pend_r <= '0;
-      o_hseg_free_valid <= 1'b0;
-      o_hseg_free <= '0;
-    end else begin
-      hseg_valid_r <= hseg_valid_r & ~hseg_release;
-      if (hseg_take) begin
-        hseg_valid_r[hseg_in_node[HSEG_NODE_W-1:0]] <= 1'b1;
-      end
-      free_pend_r <= (free_pend_r & ~free_first) | hseg_release;
-      o_hseg_free_valid <= free_first != '0;
-      o_hseg_free <= '0;
-      for (int h = 0; h < NUM_HSEG_NODES; h++) begin
-        if (free_first[h]) begin
-          o_hseg_free.port <= (h / HSEG_SLOTS) != 0;
-          o_hseg_free.slot <= HSEG_SLOT_W'(h % HSEG_SLOTS);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (hseg_take) begin
-      hseg_len_r[hseg_in_node[HSEG_NODE_W-1:0]]  <= i_hseg.len;
-      hseg_psum_r[hseg_in_node[HSEG_NODE_W-1:0]] <= i_hseg.psum;
-    end
-  end
+  gsk_sched_hseg u_hseg (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_take      (hseg_take),
+      .i_hseg      (i_hseg),
+      .i_sent_valid(hseg_sent),
+      .i_sent_slot (hseg_sent_slot),
+      .i_drop_valid(action_fire && action_r.kind == HEAD_DROP),
+      .i_drop_node (action_r.node[HSEG_NODE_W-1:0]),
+      .o_len       (hseg_len_r),
+      .o_psum      (hseg_psum_r),
+      .o_free_valid(o_hseg_free_valid),
+      .o_free      (o_hseg_free)
+  );
 
   // statistics, spread over later cycles when several land at once
   always_comb begin
@@ -946,33 +721,9 @@ module gsk_trigger_sched
   end
 
 `ifndef SYNTHESIS
-  ent_cnt_t member_total;
-
-  always_comb begin
-    member_total = '0;
-    for (int s = 0; s < NUM_SESSIONS; s++) begin
-      member_total = member_total + sess_ent_r[s];
-    end
-  end
-
-  session_counts_add_up :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    member_total == total_ent_r && port_ent_r[0] + port_ent_r[1] == total_ent_r);
-
-  total_within_table :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(total_ent_r) <= NUM_ENTRIES);
-
-  hseg_slot_free_on_arrival :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hseg_take |-> !hseg_valid_r[hseg_in_node[HSEG_NODE_W-1:0]]);
-
   stat_pending_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stat_pend_r[SST_COMMIT] < '1 && stat_pend_r[SST_ISSUE] < '1);
-
-  move_changes_session :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    move_fire |-> queue_t'(action_r.session) != action_r.queue_id);
 
   action_without_frames :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,0 +1,138 @@
+module gsk_sched_action
+  import gsk_pkg::*;
+  import gsk_sched_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic [NUM_QUEUES-1:0] i_request,
+    input logic                  i_done_room,
+    input ts_t                   i_ns_time,
+    input logic                  i_enq_valid,
+
+    input node_t       [  NUM_QUEUES-1:0] i_head,
+    input qlen_t       [  NUM_QUEUES-1:0] i_len,
+    input head_info_t  [NUM_SESSIONS-1:0] i_head_info,
+    input head_kind_e                     i_backlog_kind,
+    input node_why_e   [ NUM_ENTRIES-1:0] i_why,
+    input logic        [NUM_SESSIONS-1:0] i_disturb,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the session and the active copy are read
+    input ent_status_t [ NUM_ENTRIES-1:0] i_ent_status,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input logic [NUM_SESSIONS-1:0] i_installed,
+    input logic [NUM_SESSIONS-1:0] i_closing,
+    input logic [NUM_SESSIONS-1:0] i_draining,
+    input logic [NUM_SESSIONS-1:0] i_port,
+
+    output logic                     o_take,
+    output logic    [NUM_QUEUES-1:0] o_grant,
+    output action_t                  o_action,
+    output logic                     o_fire,
+    output logic                     o_done_valid,
+    output done_t                    o_done
+);
+
+  localparam int ACTION_W = $clog2(NUM_QUEUES);
+
+  logic                   valid;
+  logic    [ACTION_W-1:0] index;
+  action_t                pick;
+  action_t                action_r;
+
+  gsk_rr_arb #(
+      .N(NUM_QUEUES)
+  ) u_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (i_request),
+      .i_accept   (o_take),
+      .o_valid    (valid),
+      .o_grant    (o_grant),
+      .o_grant_idx(index)
+  );
+
+  assign o_take = valid && i_done_room;
+
+  // kind and outcome of the chosen head
+  always_comb begin
+    // verilator lint_off UNUSEDSIGNAL
+    // the session and the active copy are read
+    ent_status_t status;
+    // verilator lint_on UNUSEDSIGNAL
+    sess_t       session;
+    session = index[SESS_W-1:0];
+    pick = '0;
+    pick.valid = o_take;
+    pick.queue_id = queue_t'(index);
+    pick.node = i_head[index];
+    status = i_ent_status[pick.node[ENTRY_W-1:0]];
+    pick.session = status.session;
+    pick.copy = status.active_copy;
+    pick.port = i_port[session];
+    if (o_grant[BACKLOG_QUEUE]) begin
+      pick.kind = i_backlog_kind;
+      pick.outcome = OUT_BACKLOG;
+    end else begin
+      pick.kind = i_head_info[session].kind;
+      if (i_draining[session]) begin
+        pick.outcome = OUT_REMOVED;
+      end else if (!i_installed[session]) begin
+        pick.outcome = OUT_NO_SESSION;
+      end else if (i_closing[session]) begin
+        pick.outcome = OUT_CLOSING;
+      end else begin
+        case (i_why[pick.node[ENTRY_W-1:0]])
+          WHY_MALFORMED: pick.outcome = OUT_MALFORMED;
+          WHY_TPL_OFF: pick.outcome = OUT_TPL_DISABLED;
+          default: pick.outcome = OUT_STALE;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      action_r <= '0;
+    end else begin
+      action_r <= pick;
+    end
+  end
+
+  assign o_action = action_r;
+
+  // A change to the queue or its session in the cycle of the choice, or an
+  // enqueue that takes the append of a move, drops the action. The queue is
+  // chosen again once its head has been evaluated anew.
+  assign o_fire = action_r.valid && i_head[action_r.queue_id] == action_r.node
+      && i_len[action_r.queue_id] != '0
+      && !(action_r.queue_id != queue_t'(BACKLOG_QUEUE) && i_disturb[action_r.queue_id[SESS_W-1:0]])
+      && !(action_r.kind == HEAD_MOVE && i_enq_valid);
+
+  always_comb begin
+    o_done_valid = o_fire && (action_r.kind == HEAD_RETIRE || action_r.kind == HEAD_UNLINK);
+    o_done = '0;
+    o_done.kind = action_r.kind == HEAD_RETIRE ? DONE_RETIRE : DONE_UNLINK;
+    o_done.entry = action_r.node[ENTRY_W-1:0];
+    o_done.copy = action_r.copy;
+    o_done.outcome = action_r.outcome;
+    o_done.port = action_r.port;
+    o_done.ts_order = i_ns_time;
+  end
+
+`ifndef SYNTHESIS
+  move_changes_session :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fire && action_r.kind == HEAD_MOVE |-> queue_t'(action_r.session) != action_r.queue_id);
+
+  chosen_action_was_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take |-> |(o_grant & i_request));
+
+  backlog_only_retires_or_unlinks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fire && action_r.queue_id == queue_t'(BACKLOG_QUEUE)
+      |-> action_r.kind == HEAD_RETIRE || action_r.kind == HEAD_UNLINK);
+`endif
+
+endmodule

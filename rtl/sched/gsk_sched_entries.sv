@@ -1,0 +1,220 @@
+module gsk_sched_entries
+  import gsk_pkg::*;
+  import gsk_sched_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input cyc_t                            i_cycle,
+    input logic [NUM_PORTS-1:0][ENTRY_W:0] i_port_entry_cap,
+    input logic [  ENTRY_W-1:0]            i_entry_reserve,
+
+    input logic     i_install_valid,
+    input sess_t    i_install_session,
+    input ent_cnt_t i_install_cap,
+
+    input logic     [NUM_SESSIONS-1:0] i_installed,
+    input logic     [NUM_SESSIONS-1:0] i_closing,
+    input logic     [NUM_SESSIONS-1:0] i_draining,
+    input logic     [NUM_SESSIONS-1:0] i_port,
+    input ent_cnt_t [NUM_SESSIONS-1:0] i_entry_cap,
+    input cyc_t     [NUM_SESSIONS-1:0] i_deadline,
+
+    // verilator lint_off UNUSEDSIGNAL
+    // only the arrival cycle is read
+    input ent_status_t [NUM_ENTRIES-1:0] i_ent_status,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input  logic   i_append_valid,
+    input  logic   i_append_entry,
+    input  entry_t i_append_slot,
+    input  sess_t  i_append_session,
+    output logic   o_append_backlog,
+
+    // entries that leave the counts
+    input logic                   i_leave_valid,
+    input sess_t                  i_leave_session,
+    input entry_t                 i_leave_entry,
+    input logic   [NUM_PORTS-1:0] i_sent_valid,
+    input sess_t  [NUM_PORTS-1:0] i_sent_session,
+    input entry_t [NUM_PORTS-1:0] i_sent_entry,
+
+    output logic [NUM_ENTRIES-1:0] o_stale
+);
+
+  cyc_t     [ NUM_ENTRIES-1:0] expiry_r;
+  logic     [ NUM_ENTRIES-1:0] expiry_en_r;
+  logic     [ NUM_ENTRIES-1:0] stale_r;
+  logic     [ NUM_ENTRIES-1:0] node_port_r;
+  logic                        stamp_r;
+  logic                        stamp_counted_r;
+  entry_t                      stamp_entry_r;
+  sess_t                       stamp_session_r;
+  logic                        stamp_port_r;
+  cyc_t                        stamp_arrival_r;
+  cyc_t                        stamp_deadline_r;
+  logic     [   NUM_PORTS-1:0] sent_r;
+  sess_t    [   NUM_PORTS-1:0] sent_session_r;
+  logic     [   NUM_PORTS-1:0] sent_port_r;
+  ent_cnt_t [NUM_SESSIONS-1:0] sess_ent_r;
+  ent_cnt_t [NUM_SESSIONS-1:0] sess_ent_nxt;
+  logic     [NUM_SESSIONS-1:0] sess_room_r;
+  logic     [NUM_SESSIONS-1:0] sess_room2_r;
+  logic                        sess_fits;
+  logic                        append_capped;
+  logic                        append_fits;
+  ent_cnt_t [   NUM_PORTS-1:0] port_load;
+  ent_cnt_t                    total_load;
+  ent_cnt_t [   NUM_PORTS-1:0] port_ent_r;
+  ent_cnt_t [   NUM_PORTS-1:0] port_ent_nxt;
+  ent_cnt_t                    total_ent_r;
+  ent_cnt_t                    total_ent_nxt;
+  entry_t                      append_slot;
+
+  assign append_slot = i_append_slot;
+  assign o_stale = stale_r;
+
+  // caps apply to sessions that can still send
+  assign append_capped = i_append_entry && i_installed[i_append_session]
+      && !i_closing[i_append_session] && !i_draining[i_append_session];
+
+  // The counts take an append one cycle late, so the append of the last cycle
+  // is added here.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_load[p] = port_ent_r[p] + ent_cnt_t'(stamp_counted_r && stamp_port_r == 1'(p));
+    end
+    total_load = total_ent_r + ent_cnt_t'(stamp_counted_r);
+    sess_fits = (stamp_counted_r && stamp_session_r == i_append_session)
+        ? sess_room2_r[i_append_session] : sess_room_r[i_append_session];
+  end
+
+  assign append_fits = sess_fits
+      && port_load[i_port[i_append_session]] < i_port_entry_cap[i_port[i_append_session]]
+      && total_load < ent_cnt_t'(NUM_ENTRIES) - ent_cnt_t'(i_entry_reserve);
+  assign o_append_backlog = append_capped && !append_fits;
+
+  // The deadline is added a cycle after the append, and the entry is not
+  // stale in between.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stamp_r <= 1'b0;
+      stamp_counted_r <= 1'b0;
+    end else begin
+      stamp_r <= i_append_valid && i_append_entry;
+      stamp_counted_r <= i_append_valid && i_append_entry && !o_append_backlog;
+    end
+    stamp_entry_r   <= append_slot;
+    stamp_session_r <= i_append_session;
+    stamp_port_r    <= i_port[i_append_session];
+    stamp_arrival_r <= i_ent_status[append_slot].arrival_cyc;
+    stamp_deadline_r <= i_deadline[i_append_session];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      expiry_en_r <= '0;
+      stale_r <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        stale_r[e] <= expiry_en_r[e] && cyc_before(expiry_r[e], i_cycle);
+      end
+      if (stamp_r) begin
+        expiry_en_r[stamp_entry_r] <= stamp_deadline_r != '0;
+      end
+      if (i_append_valid && i_append_entry) begin
+        expiry_en_r[append_slot] <= 1'b0;
+        stale_r[append_slot] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stamp_r) begin
+      expiry_r[stamp_entry_r] <= stamp_arrival_r + stamp_deadline_r;
+    end
+    if (i_append_valid && i_append_entry) begin
+      node_port_r[append_slot] <= i_port[i_append_session];
+    end
+  end
+
+  // entry counts behind the caps
+  always_comb begin
+    sess_ent_nxt  = sess_ent_r;
+    port_ent_nxt  = port_ent_r;
+    total_ent_nxt = total_ent_r;
+    if (stamp_counted_r) begin
+      sess_ent_nxt[stamp_session_r] = sess_ent_nxt[stamp_session_r] + 1'b1;
+      port_ent_nxt[stamp_port_r] = port_ent_nxt[stamp_port_r] + 1'b1;
+      total_ent_nxt = total_ent_nxt + 1'b1;
+    end
+    if (i_leave_valid) begin
+      sess_ent_nxt[i_leave_session] = sess_ent_nxt[i_leave_session] - 1'b1;
+      port_ent_nxt[node_port_r[i_leave_entry]] = port_ent_nxt[node_port_r[i_leave_entry]] - 1'b1;
+      total_ent_nxt = total_ent_nxt - 1'b1;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (sent_r[p]) begin
+        sess_ent_nxt[sent_session_r[p]] = sess_ent_nxt[sent_session_r[p]] - 1'b1;
+        port_ent_nxt[sent_port_r[p]] = port_ent_nxt[sent_port_r[p]] - 1'b1;
+        total_ent_nxt = total_ent_nxt - 1'b1;
+      end
+    end
+  end
+
+  // a sent entry leaves the counts a cycle late, which only delays room
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_r <= '0;
+    end else begin
+      sent_r <= i_sent_valid;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      sent_session_r[p] <= i_sent_session[p];
+      sent_port_r[p] <= node_port_r[i_sent_entry[p]];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sess_ent_r   <= '0;
+      port_ent_r   <= '0;
+      total_ent_r  <= '0;
+      sess_room_r  <= '0;
+      sess_room2_r <= '0;
+    end else begin
+      sess_ent_r  <= sess_ent_nxt;
+      port_ent_r  <= port_ent_nxt;
+      total_ent_r <= total_ent_nxt;
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        ent_cnt_t cap;
+        cap = (i_install_valid && i_install_session == sess_t'(s)) ? i_install_cap : i_entry_cap[s];
+        sess_room_r[s]  <= sess_ent_nxt[s] < cap;
+        sess_room2_r[s] <= sess_ent_nxt[s] + 1'b1 < cap;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  ent_cnt_t member_total;
+
+  always_comb begin
+    member_total = '0;
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      member_total = member_total + sess_ent_r[s];
+    end
+  end
+
+  session_counts_add_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    member_total == total_ent_r && port_ent_r[0] + port_ent_r[1] == total_ent_r);
+
+  total_within_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(total_ent_r) <= NUM_ENTRIES);
+
+  backlog_only_for_entries :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_append_valid && o_append_backlog |-> i_append_entry);
+`endif
+
+endmodule

@@ -1,0 +1,120 @@
+module gsk_sched_session
+  import gsk_pkg::*;
+  import gsk_sched_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic      i_sess_cmd_valid,
+    input sess_cmd_t i_sess_cmd,
+
+    input logic  i_sess_close_valid,
+    input sess_t i_sess_close,
+
+    // entries that leave a removed session: head actions and commits
+    input logic                       i_action_pop,
+    input queue_t                     i_action_queue,
+    input logic    [   NUM_PORTS-1:0] i_commit,
+    input sess_t   [   NUM_PORTS-1:0] i_commit_session,
+    input qlen_t   [NUM_SESSIONS-1:0] i_queue_len,
+    input flight_t [NUM_SESSIONS-1:0] i_flight,
+
+    output logic       [NUM_SESSIONS-1:0] o_installed,
+    output logic       [NUM_SESSIONS-1:0] o_closing,
+    output logic       [NUM_SESSIONS-1:0] o_draining,
+    output logic       [NUM_SESSIONS-1:0] o_port,
+    output ent_cnt_t   [NUM_SESSIONS-1:0] o_entry_cap,
+    output block_cnt_t [NUM_SESSIONS-1:0] o_block_cap,
+    output cyc_t       [NUM_SESSIONS-1:0] o_deadline,
+    output logic                          o_cmd,
+    output sess_t                         o_cmd_session
+);
+
+  logic       [NUM_SESSIONS-1:0] installed_r;
+  logic       [NUM_SESSIONS-1:0] closing_r;
+  qlen_t      [NUM_SESSIONS-1:0] drain_r;
+  logic       [NUM_SESSIONS-1:0] port_r;
+  ent_cnt_t   [NUM_SESSIONS-1:0] entry_cap_r;
+  block_cnt_t [NUM_SESSIONS-1:0] block_cap_r;
+  cyc_t       [NUM_SESSIONS-1:0] deadline_r;
+  qlen_t      [NUM_SESSIONS-1:0] gone;
+  logic                          install;
+  logic                          remove;
+  logic                          cmd_r;
+  sess_t                         cmd_session_r;
+
+  assign install = i_sess_cmd_valid && i_sess_cmd.op == SCMD_INSTALL;
+  assign remove = i_sess_cmd_valid && i_sess_cmd.op == SCMD_REMOVE;
+
+  assign o_installed = installed_r;
+  assign o_closing = closing_r;
+  assign o_port = port_r;
+  assign o_entry_cap = entry_cap_r;
+  assign o_block_cap = block_cap_r;
+  assign o_deadline = deadline_r;
+  assign o_cmd = cmd_r;
+  assign o_cmd_session = cmd_session_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_r <= 1'b0;
+    end else begin
+      cmd_r <= i_sess_cmd_valid;
+    end
+    cmd_session_r <= i_sess_cmd.session;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      installed_r <= '0;
+      closing_r <= '0;
+      drain_r <= '0;
+      port_r <= '0;
+      entry_cap_r <= '0;
+      block_cap_r <= '0;
+      deadline_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        if (o_draining[s]) begin
+          drain_r[s] <= drain_r[s] - gone[s];
+        end
+        if (i_sess_close_valid && i_sess_close == sess_t'(s)) begin
+          closing_r[s] <= 1'b1;
+        end
+        if (i_sess_cmd_valid && i_sess_cmd.session == sess_t'(s)) begin
+          if (install) begin
+            installed_r[s] <= 1'b1;
+            closing_r[s] <= 1'b0;
+            port_r[s] <= i_sess_cmd.cfg.port;
+            entry_cap_r[s] <= i_sess_cmd.cfg.entry_cap;
+            block_cap_r[s] <= i_sess_cmd.cfg.block_cap;
+            deadline_r[s] <= i_sess_cmd.cfg.deadline;
+          end else if (remove) begin
+            installed_r[s] <= 1'b0;
+            drain_r[s] <= i_queue_len[s] + qlen_t'(i_flight[s]) - gone[s];
+          end
+        end
+      end
+    end
+  end
+
+  // entries that leave each session this cycle
+  always_comb begin
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      gone[s] = qlen_t'(i_action_pop && i_action_queue == queue_t'(s));
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        gone[s] = gone[s] + qlen_t'(i_commit[p] && i_commit_session[p] == sess_t'(s));
+      end
+      o_draining[s] = drain_r[s] != '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session_check
+    drain_never_wraps :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_draining[s] |-> gone[s] <= drain_r[s]);
+  end
+`endif
+
+endmodule
