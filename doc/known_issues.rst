@@ -122,12 +122,6 @@ Weaknesses
      - A pure ACK already offered to the MAC cannot be withdrawn. If a data
        segment of the same session is granted ahead of it, the pure ACK
        still leaves and repeats the acknowledgment the segment carried.
-   * - Token bucket
-     - The scheduler adds ``TOKEN_RATE`` whole tokens to a session at each
-       visit of its 64-cycle sweep and gives a token back when an order
-       aborts, while the specification gives sixty-fourths of a token per
-       visit and no refund. The slowest throttle that can be programmed is
-       therefore about 4.9 million orders a second.
    * - DWRR quantum
      - A quantum of 0 is not refused, and a backlogged class with quantum 0 is
        never granted.

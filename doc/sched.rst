@@ -125,10 +125,12 @@ checked once more (not dead, same active copy, fields in, verdict not bad,
 session unchanged), and a pick that fails the check, or whose session has a
 frame failing in the same cycle, is dropped for that cycle.
 
-The token bucket of every session is refilled by a sweep, one session a
-cycle, with ``token_rate`` tokens up to ``token_burst``. An order takes one
-token when it is granted and gets it back if its frame is aborted or
-cancelled. A ``token_rate`` of zero turns the throttle off.
+The token bucket of every session holds its credit in sixty-fourths of a
+token. A sweep visits one session a cycle and adds ``token_rate`` to its
+credit, up to ``token_burst`` whole tokens, and the bucket is full at
+install. An order is ready only while one whole token is left, and it spends
+that token in the cycle after its grant. An aborted or cancelled order does
+not get it back. A ``token_rate`` of zero turns the throttle off.
 
 Head actions
 ------------
@@ -177,8 +179,7 @@ cancelled frame passes a start stamp taken for it to the next frame.
      - slot released on ``o_hseg_free``
    * - aborted or cancelled
      - ``issue_nxt`` back to the frame's sequence, node returned to the
-       front of its queue, token returned, ``DONE_ABORT`` with the copy for
-       an order
+       front of its queue, ``DONE_ABORT`` with the copy for an order
 
 A frame of the same session that is granted or offered behind a failed frame
 is marked failed as well, and its node goes back to the queue behind the

@@ -30,6 +30,9 @@ package gsk_sched_pkg;
 
   localparam int STAT_PEND_W = 3;
   localparam int TOKEN_W = 8;
+  localparam int TOKEN_FRAC_W = 6;
+  localparam int TOKEN_ONE = 1 << TOKEN_FRAC_W;
+  localparam int CREDIT_W = TOKEN_W + TOKEN_FRAC_W;
 
   // The speculation test samples i_cycle four register stages ahead of the
   // earliest pick, and a frame starts no sooner than SPEC_START_CYCLES after
@@ -48,6 +51,7 @@ package gsk_sched_pkg;
   typedef logic [ENT_CNT_W-1:0] ent_cnt_t;
   typedef logic [SEG_BLOCKS_W-1:0] seg_blocks_t;
   typedef logic [TOKEN_W-1:0] token_t;
+  typedef logic [CREDIT_W-1:0] credit_t;
   typedef logic [FLIGHT_W-1:0] flight_t;
   typedef logic [FCS_CYC_W-1:0] fcs_cyc_t;
 

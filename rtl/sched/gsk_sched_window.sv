@@ -25,9 +25,6 @@ module gsk_sched_window
     input sess_t [NUM_PORTS-1:0] i_rollback_session,
     input seq_t  [NUM_PORTS-1:0] i_rollback_seq,
 
-    input logic  [NUM_PORTS-1:0] i_refund_valid,
-    input sess_t [NUM_PORTS-1:0] i_refund_session,
-
     output logic                     o_upd_valid,
     output sess_t                    o_upd_session,
     output seq_t  [NUM_SESSIONS-1:0] o_issue_nxt,
@@ -35,31 +32,31 @@ module gsk_sched_window
     output logic  [NUM_SESSIONS-1:0] o_token_ok
 );
 
-  seq_t   [NUM_SESSIONS-1:0] edge_r;
-  seq_t   [NUM_SESSIONS-1:0] issue_nxt_r;
-  seq_t   [NUM_SESSIONS-1:0] usable_r;
-  token_t [NUM_SESSIONS-1:0] tokens_r;
-  token_t [NUM_SESSIONS-1:0] rate_r;
-  token_t [NUM_SESSIONS-1:0] burst_r;
-  sess_t                     sweep_r;
-  seq_t   [   NUM_PORTS-1:0] issue_end;
+  seq_t    [NUM_SESSIONS-1:0] edge_r;
+  seq_t    [NUM_SESSIONS-1:0] issue_nxt_r;
+  seq_t    [NUM_SESSIONS-1:0] usable_r;
+  credit_t [NUM_SESSIONS-1:0] credit_r;
+  token_t  [NUM_SESSIONS-1:0] rate_r;
+  credit_t [NUM_SESSIONS-1:0] full_r;
+  sess_t                      sweep_r;
+  seq_t    [   NUM_PORTS-1:0] issue_end;
 
   // install and window update, registered before they reach the sessions
-  logic                      install_r;
-  sess_t                     install_session_r;
-  seq_t                      install_una_r;
-  seq_t                      install_wnd_r;
-  seq_t                      install_nxt_r;
-  token_t                    install_rate_r;
-  token_t                    install_burst_r;
-  seq_t                      install_edge;
-  seq_t                      update_edge;
-  logic                      upd_r;
-  logic   [   NUM_PORTS-1:0] refund_r;
-  sess_t  [   NUM_PORTS-1:0] refund_session_r;
-  sess_t                     upd_session_r;
-  seq_t                      upd_una_r;
-  seq_t                      upd_wnd_r;
+  logic                       install_r;
+  sess_t                      install_session_r;
+  seq_t                       install_una_r;
+  seq_t                       install_wnd_r;
+  seq_t                       install_nxt_r;
+  token_t                     install_rate_r;
+  token_t                     install_burst_r;
+  seq_t                       install_edge;
+  seq_t                       update_edge;
+  logic                       upd_r;
+  logic    [   NUM_PORTS-1:0] spend_r;
+  sess_t   [   NUM_PORTS-1:0] spend_session_r;
+  sess_t                      upd_session_r;
+  seq_t                       upd_una_r;
+  seq_t                       upd_wnd_r;
 
   assign o_issue_nxt = issue_nxt_r;
   assign o_usable = usable_r;
@@ -70,11 +67,11 @@ module gsk_sched_window
     if (!i_rst_n) begin
       install_r <= 1'b0;
       upd_r <= 1'b0;
-      refund_r <= '0;
+      spend_r <= '0;
     end else begin
       install_r <= i_install_valid;
       upd_r <= i_wnd_upd_valid;
-      refund_r <= i_refund_valid;
+      spend_r <= i_issue_valid & i_issue_order;
     end
   end
 
@@ -86,7 +83,7 @@ module gsk_sched_window
     install_rate_r <= i_install_cfg.token_rate;
     install_burst_r <= i_install_cfg.token_burst;
     upd_session_r <= i_wnd_upd.session;
-    refund_session_r <= i_refund_session;
+    spend_session_r <= i_issue_session;
     upd_una_r <= i_wnd_upd.snd_una;
     upd_wnd_r <= i_wnd_upd.snd_wnd;
   end
@@ -138,45 +135,37 @@ module gsk_sched_window
     end
   end
 
-  // An order takes its token when it is granted, so that a session with a
-  // frame on the wire cannot spend the same token on the next one. An order
-  // that does not go out gets its token back a cycle after its end.
+  // Credit is kept in sixty-fourths of a token. The token of an order is
+  // taken a cycle after its grant, which is safe because the grant holds the
+  // session's ready bit low for two cycles. An aborted order keeps it spent.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sweep_r  <= '0;
-      tokens_r <= '0;
+      credit_r <= '0;
       rate_r   <= '0;
-      burst_r  <= '0;
+      full_r   <= '0;
     end else begin
       sweep_r <= sweep_r + 1'b1;
       for (int s = 0; s < NUM_SESSIONS; s++) begin
-        logic [TOKEN_W+1:0] filled;
-        logic [TOKEN_W+1:0] burst;
-        burst  = (TOKEN_W + 2)'(burst_r[s]);
-        filled = {2'b00, tokens_r[s]};
+        logic [CREDIT_W:0] filled;
+        filled = {1'b0, credit_r[s]};
         if (sweep_r == sess_t'(s)) begin
-          filled = filled + (TOKEN_W + 2)'(rate_r[s]);
+          filled = filled + (CREDIT_W + 1)'(rate_r[s]);
+        end
+        if (filled > {1'b0, full_r[s]}) begin
+          filled = {1'b0, full_r[s]};
         end
         for (int p = 0; p < NUM_PORTS; p++) begin
-          if (refund_r[p] && refund_session_r[p] == sess_t'(s)) begin
-            filled = filled + 1'b1;
-          end
-        end
-        if (filled > burst) begin
-          filled = burst;
-        end
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          if (i_issue_valid[p] && i_issue_order[p] && i_issue_session[p] == sess_t'(s)
-              && filled != '0) begin
-            filled = filled - 1'b1;
+          if (spend_r[p] && spend_session_r[p] == sess_t'(s) && filled >= (CREDIT_W + 1)'(TOKEN_ONE)) begin
+            filled = filled - (CREDIT_W + 1)'(TOKEN_ONE);
           end
         end
         if (install_r && install_session_r == sess_t'(s)) begin
-          tokens_r[s] <= install_burst_r;
+          credit_r[s] <= credit_t'(install_burst_r) << TOKEN_FRAC_W;
           rate_r[s]   <= install_rate_r;
-          burst_r[s]  <= install_burst_r;
+          full_r[s]   <= credit_t'(install_burst_r) << TOKEN_FRAC_W;
         end else begin
-          tokens_r[s] <= token_t'(filled);
+          credit_r[s] <= credit_t'(filled);
         end
       end
     end
@@ -185,7 +174,7 @@ module gsk_sched_window
   // a zero rate turns the throttle off
   always_comb begin
     for (int s = 0; s < NUM_SESSIONS; s++) begin
-      o_token_ok[s] = rate_r[s] == '0 || tokens_r[s] != '0;
+      o_token_ok[s] = rate_r[s] == '0 || credit_r[s][CREDIT_W-1:TOKEN_FRAC_W] != '0;
     end
   end
 
@@ -234,14 +223,20 @@ module gsk_sched_window
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       tracked_r[s] |-> issue_nxt_r[s] == snd_nxt_r[s] + uncommitted_r[s]);
 
-    tokens_within_burst :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) tokens_r[s] <= burst_r[s]);
+    credit_within_burst :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r[s] <= full_r[s]);
+
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
     issue_at_issue_nxt :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_issue_valid[p] |-> i_issue_seq[p] == issue_nxt_r[i_issue_session[p]]);
+
+    issued_order_had_token :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      spend_r[p] && rate_r[spend_session_r[p]] != '0 && !install_r
+        |-> credit_r[spend_session_r[p]] >= credit_t'(TOKEN_ONE));
 
     rollback_behind_issue_nxt :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rollback_valid[p] |-> seq_lt(

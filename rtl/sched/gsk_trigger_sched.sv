@@ -153,7 +153,6 @@ module gsk_trigger_sched
   tx_req_t       [       NUM_PORTS-1:0]                   end_second;
   logic          [       NUM_PORTS-1:0]                   end_commit;
   logic          [       NUM_PORTS-1:0]                   end_rollback;
-  logic          [       NUM_PORTS-1:0]                   end_refund;
   sess_t         [       NUM_PORTS-1:0]                   end_session;
   node_t         [       NUM_PORTS-1:0]                   end_node;
   sess_t         [       NUM_PORTS-1:0]                   issue_session;
@@ -360,8 +359,6 @@ module gsk_trigger_sched
       .i_rollback_valid  (return_valid),
       .i_rollback_session(end_session),
       .i_rollback_seq    (end_seq),
-      .i_refund_valid    (end_refund),
-      .i_refund_session  (end_session),
       .o_upd_valid       (upd_valid),
       .o_upd_session     (upd_session),
       .o_issue_nxt       (issue_nxt),
@@ -601,7 +598,6 @@ module gsk_trigger_sched
     ) : node_t'(end_slot[p].req.entry);
     assign end_commit[p] = end_valid[p] && !end_failed[p];
     assign end_rollback[p] = end_valid[p] && end_failed[p];
-    assign end_refund[p] = end_rollback[p] && end_slot[p].issued && !end_slot[p].req.is_hseg;
 
     // done event of the frame
     always_comb begin

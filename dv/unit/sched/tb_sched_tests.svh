@@ -14,6 +14,15 @@ task automatic set_defaults();
   meas_end = 0;
 endtask
 
+function automatic int ent_aborts_pending();
+  int count;
+  count = 0;
+  for (int e = 0; e < NUM_ENTRIES; e++) begin
+    count += ent_aborts[e];
+  end
+  return count;
+endfunction
+
 task automatic expect_fate(input int e, input fate_e fate, input outcome_e outcome);
   check(e >= 0, "no free entry");
   plan[e].fate = fate;
@@ -307,13 +316,13 @@ task automatic test_speculation();
   check_all_final();
 endtask
 
-// token bucket: rate 1 every 64 cycles after a burst of 2
+// token bucket: one token a visit after a burst of 2
 task automatic test_throttle();
   int e;
   int start;
   do_reset();
   set_defaults();
-  install(33, 1'b0, 30000, 64, 0, 1, 2);
+  install(33, 1'b0, 30000, 64, 0, 64, 2);
   window_bytes = 30000;
   start = cycle;
   for (int i = 0; i < 8; i++) begin
@@ -323,6 +332,50 @@ task automatic test_throttle();
   check(sent_count == 8, "throttle: all sent");
   check(grant_log.size() == 8, "throttle: grants");
   check(cycle - start >= (8 - 2 - 1) * NUM_SESSIONS, "throttle: faster than the token rate");
+  check_all_final();
+endtask
+
+// a quarter token a visit gives one order every 256 cycles after the first
+task automatic test_token_fraction();
+  int entries[$];
+  int spread;
+  do_reset();
+  set_defaults();
+  install(36, 1'b1, 30000, 64, 0, 16, 1);
+  window_bytes = 30000;
+  for (int i = 0; i < 5; i++) begin
+    entries.push_back(add_trigger(simple_plan(36, 2)));
+  end
+  repeat (1200) @(posedge clk);
+  wait_quiet(8000);
+  check(sent_count == 5, "token fraction: all sent");
+  spread = first_grant[entries[4]] - first_grant[entries[0]];
+  check(spread >= 4 * 256 - NUM_SESSIONS && spread <= 4 * 256 + NUM_SESSIONS + 8, $sformatf(
+        "token fraction: five orders spread over %0d cycles", spread));
+  check_all_final();
+endtask
+
+// an aborted order keeps its token spent
+task automatic test_token_abort();
+  int grants;
+  do_reset();
+  set_defaults();
+  install(35, 1'b0, 30000, 64, 0, 8, 2);
+  window_bytes = 30000;
+  abort_pct = 100;
+  for (int i = 0; i < 2; i++) begin
+    void'(add_trigger(simple_plan(35, 2)));
+  end
+  repeat (150) @(posedge clk);
+  grants = grant_log.size();
+  check(grants >= 2 && abort_count + ent_aborts_pending() >= 1, "token abort: no abort seen");
+  repeat (300) @(posedge clk);
+  check(grant_log.size() == grants, $sformatf(
+        "token abort: %0d grants after the tokens were spent", grant_log.size() - grants));
+  abort_pct = 0;
+  repeat (1200) @(posedge clk);
+  wait_quiet(8000);
+  check(sent_count == 2, "token abort: both sent once tokens came back");
   check_all_final();
 endtask
 
@@ -455,6 +508,8 @@ initial begin
   test_rollback();
   test_speculation();
   test_throttle();
+  test_token_fraction();
+  test_token_abort();
   test_deep_burst();
   test_throughput();
   test_random();
