@@ -548,6 +548,7 @@ package gsk_pkg;
     SST_NO_SESSION,
     SST_TPL_DISABLED,
     SST_WND_BLOCK,
+    SST_CAP_WAIT,
     SST_COUNT
   } sched_stat_e;
 

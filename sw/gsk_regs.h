@@ -185,7 +185,8 @@
 #define GSK_SST_NO_SESSION    8
 #define GSK_SST_TPL_DISABLED  9
 #define GSK_SST_WND_BLOCK     10
-#define GSK_SST_COUNT         11
+#define GSK_SST_CAP_WAIT      11
+#define GSK_SST_COUNT         12
 
 /* order builder counters */
 #define GSK_OST_ORDERS        0

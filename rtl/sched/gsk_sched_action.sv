@@ -36,10 +36,17 @@ module gsk_sched_action
 
   localparam int ACTION_W = $clog2(NUM_QUEUES);
 
-  logic                   valid;
-  logic    [ACTION_W-1:0] index;
-  action_t                pick;
-  action_t                action_r;
+  logic                    valid;
+  logic    [ ACTION_W-1:0] index;
+  action_t                 pick;
+  action_t                 action_r;
+
+  // queues are read through views padded to a power of two
+  node_t   [QUEUE_PAD-1:0] head_pad;
+  qlen_t   [QUEUE_PAD-1:0] len_pad;
+
+  assign head_pad = (QUEUE_PAD * NODE_W)'(i_head);
+  assign len_pad  = (QUEUE_PAD * QLEN_W)'(i_len);
 
   gsk_rr_arb #(
       .N(NUM_QUEUES)
@@ -66,7 +73,7 @@ module gsk_sched_action
     pick = '0;
     pick.valid = o_take;
     pick.queue_id = queue_t'(index);
-    pick.node = i_head[index];
+    pick.node = head_pad[index];
     status = i_ent_status[pick.node[ENTRY_W-1:0]];
     pick.session = status.session;
     pick.copy = status.active_copy;
@@ -105,8 +112,8 @@ module gsk_sched_action
   // A change to the queue or its session in the cycle of the choice, or an
   // enqueue that takes the append of a move, drops the action. The queue is
   // chosen again once its head has been evaluated anew.
-  assign o_fire = action_r.valid && i_head[action_r.queue_id] == action_r.node
-      && i_len[action_r.queue_id] != '0
+  assign o_fire = action_r.valid && head_pad[action_r.queue_id] == action_r.node
+      && len_pad[action_r.queue_id] != '0
       && !(action_r.queue_id != queue_t'(BACKLOG_QUEUE) && i_disturb[action_r.queue_id[SESS_W-1:0]])
       && !(action_r.kind == HEAD_MOVE && i_enq_valid);
 

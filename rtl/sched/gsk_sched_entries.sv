@@ -25,6 +25,10 @@ module gsk_sched_entries
     input ent_status_t [NUM_ENTRIES-1:0] i_ent_status,
     // verilator lint_on UNUSEDSIGNAL
 
+    input logic   i_enq_valid,
+    input entry_t i_enq_entry,
+    input sess_t  i_enq_session,
+
     input  logic   i_append_valid,
     input  logic   i_append_entry,
     input  entry_t i_append_slot,
@@ -39,37 +43,45 @@ module gsk_sched_entries
     input sess_t  [NUM_PORTS-1:0] i_sent_session,
     input entry_t [NUM_PORTS-1:0] i_sent_entry,
 
-    output logic [NUM_ENTRIES-1:0] o_stale
+    // entries that end here, retired, unlinked or sent
+    input logic   i_end_valid,
+    input entry_t i_end_entry,
+
+    output logic [  NUM_ENTRIES-1:0] o_stale,
+    output logic [NUM_TEMPLATES-1:0] o_tpl_held,
+    output logic                     o_enq_stale
 );
 
-  cyc_t     [ NUM_ENTRIES-1:0] expiry_r;
-  logic     [ NUM_ENTRIES-1:0] expiry_en_r;
-  logic     [ NUM_ENTRIES-1:0] stale_r;
-  logic     [ NUM_ENTRIES-1:0] node_port_r;
-  logic                        stamp_r;
-  logic                        stamp_counted_r;
-  entry_t                      stamp_entry_r;
-  sess_t                       stamp_session_r;
-  logic                        stamp_port_r;
-  cyc_t                        stamp_arrival_r;
-  cyc_t                        stamp_deadline_r;
-  logic     [   NUM_PORTS-1:0] sent_r;
-  sess_t    [   NUM_PORTS-1:0] sent_session_r;
-  logic     [   NUM_PORTS-1:0] sent_port_r;
-  ent_cnt_t [NUM_SESSIONS-1:0] sess_ent_r;
-  ent_cnt_t [NUM_SESSIONS-1:0] sess_ent_nxt;
-  logic     [NUM_SESSIONS-1:0] sess_room_r;
-  logic     [NUM_SESSIONS-1:0] sess_room2_r;
-  logic                        sess_fits;
-  logic                        append_capped;
-  logic                        append_fits;
-  ent_cnt_t [   NUM_PORTS-1:0] port_load;
-  ent_cnt_t                    total_load;
-  ent_cnt_t [   NUM_PORTS-1:0] port_ent_r;
-  ent_cnt_t [   NUM_PORTS-1:0] port_ent_nxt;
-  ent_cnt_t                    total_ent_r;
-  ent_cnt_t                    total_ent_nxt;
-  entry_t                      append_slot;
+  cyc_t     [  NUM_ENTRIES-1:0] expiry_r;
+  logic     [  NUM_ENTRIES-1:0] expiry_en_r;
+  logic     [  NUM_ENTRIES-1:0] stale_r;
+  logic     [  NUM_ENTRIES-1:0] node_port_r;
+  logic                         stamp_counted_r;
+  sess_t                        stamp_session_r;
+  logic                         stamp_port_r;
+  cyc_t                         expiry_in;
+  cyc_t                         enq_expiry;
+  cyc_t                         lead_r;
+  cyc_t                         enq_lead_r;
+  logic     [    NUM_PORTS-1:0] sent_r;
+  sess_t    [    NUM_PORTS-1:0] sent_session_r;
+  logic     [    NUM_PORTS-1:0] sent_port_r;
+  ent_cnt_t [ NUM_SESSIONS-1:0] sess_ent_r;
+  ent_cnt_t [ NUM_SESSIONS-1:0] sess_ent_nxt;
+  logic     [ NUM_SESSIONS-1:0] sess_room_r;
+  logic     [ NUM_SESSIONS-1:0] sess_room2_r;
+  logic                         sess_fits;
+  logic                         append_capped;
+  logic                         append_fits;
+  ent_cnt_t [    NUM_PORTS-1:0] port_load;
+  ent_cnt_t                     total_load;
+  ent_cnt_t [    NUM_PORTS-1:0] port_ent_r;
+  ent_cnt_t [    NUM_PORTS-1:0] port_ent_nxt;
+  ent_cnt_t                     total_ent_r;
+  ent_cnt_t                     total_ent_nxt;
+  entry_t                       append_slot;
+  logic     [  NUM_ENTRIES-1:0] member_r;
+  logic     [NUM_TEMPLATES-1:0] held_nxt;
 
   assign append_slot = i_append_slot;
   assign o_stale = stale_r;
@@ -94,22 +106,28 @@ module gsk_sched_entries
       && total_load < ent_cnt_t'(NUM_ENTRIES) - ent_cnt_t'(i_entry_reserve);
   assign o_append_backlog = append_capped && !append_fits;
 
-  // The deadline is added a cycle after the append, and the entry is not
-  // stale in between.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stamp_r <= 1'b0;
       stamp_counted_r <= 1'b0;
     end else begin
-      stamp_r <= i_append_valid && i_append_entry;
       stamp_counted_r <= i_append_valid && i_append_entry && !o_append_backlog;
     end
-    stamp_entry_r   <= append_slot;
     stamp_session_r <= i_append_session;
     stamp_port_r    <= i_port[i_append_session];
-    stamp_arrival_r <= i_ent_status[append_slot].arrival_cyc;
-    stamp_deadline_r <= i_deadline[i_append_session];
   end
+
+  // The stale bits look ahead to the cycle of the offer that they can stop,
+  // so no order leaves after its deadline.
+  always_ff @(posedge i_clk) begin
+    lead_r <= i_cycle + cyc_t'(STALE_LEAD_CYCLES);
+    enq_lead_r <= i_cycle + cyc_t'(STALE_ENQ_LEAD_CYCLES);
+  end
+
+  assign expiry_in = i_ent_status[append_slot].arrival_cyc + i_deadline[i_append_session];
+  assign enq_expiry = i_ent_status[i_enq_entry].arrival_cyc + i_deadline[i_enq_session];
+  assign o_enq_stale = i_enq_valid && i_deadline[i_enq_session] != '0 && cyc_before(
+      enq_expiry, enq_lead_r
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -117,23 +135,28 @@ module gsk_sched_entries
       stale_r <= '0;
     end else begin
       for (int e = 0; e < NUM_ENTRIES; e++) begin
-        stale_r[e] <= expiry_en_r[e] && cyc_before(expiry_r[e], i_cycle);
+        stale_r[e] <= expiry_en_r[e] && cyc_before(expiry_r[e], lead_r);
       end
-      if (stamp_r) begin
-        expiry_en_r[stamp_entry_r] <= stamp_deadline_r != '0;
+      if (i_end_valid) begin
+        expiry_en_r[i_end_entry] <= 1'b0;
+        stale_r[i_end_entry] <= 1'b0;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (i_sent_valid[p]) begin
+          expiry_en_r[i_sent_entry[p]] <= 1'b0;
+          stale_r[i_sent_entry[p]] <= 1'b0;
+        end
       end
       if (i_append_valid && i_append_entry) begin
-        expiry_en_r[append_slot] <= 1'b0;
+        expiry_en_r[append_slot] <= i_deadline[i_append_session] != '0;
         stale_r[append_slot] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (stamp_r) begin
-      expiry_r[stamp_entry_r] <= stamp_arrival_r + stamp_deadline_r;
-    end
     if (i_append_valid && i_append_entry) begin
+      expiry_r[append_slot] <= expiry_in;
       node_port_r[append_slot] <= i_port[i_append_session];
     end
   end
@@ -195,6 +218,43 @@ module gsk_sched_entries
     end
   end
 
+  // Templates named by the active copy of an entry on a session queue or on
+  // the wire are held, so the order builder refuses to rewrite them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      member_r <= '0;
+    end else begin
+      if (i_leave_valid) begin
+        member_r[i_leave_entry] <= 1'b0;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (i_sent_valid[p]) begin
+          member_r[i_sent_entry[p]] <= 1'b0;
+        end
+      end
+      if (i_append_valid && i_append_entry) begin
+        member_r[append_slot] <= !o_append_backlog;
+      end
+    end
+  end
+
+  always_comb begin
+    held_nxt = '0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      if (member_r[e]) begin
+        held_nxt[i_ent_status[e].tpl] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_tpl_held <= '0;
+    end else begin
+      o_tpl_held <= held_nxt;
+    end
+  end
+
 `ifndef SYNTHESIS
   ent_cnt_t member_total;
 
@@ -211,6 +271,18 @@ module gsk_sched_entries
 
   total_within_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(total_ent_r) <= NUM_ENTRIES);
+
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_entry_check
+    held_entry_is_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) member_r[e] |-> i_ent_status[e].busy);
+
+    held_template_is_reported :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) member_r[e] && $stable(
+        i_ent_status[e].tpl
+    ) |=> o_tpl_held[$past(
+        i_ent_status[e].tpl
+    )]);
+  end
 
   backlog_only_for_entries :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

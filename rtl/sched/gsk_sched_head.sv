@@ -11,6 +11,11 @@ module gsk_sched_head
     input ent_status_t [  NUM_ENTRIES-1:0] i_ent_status,
     input tpl_info_t   [NUM_TEMPLATES-1:0] i_tpl_info,
 
+    // an enqueue into an empty queue is evaluated in its own cycle
+    input logic   i_enq_valid,
+    input entry_t i_enq_entry,
+    input sess_t  i_enq_session,
+
     input node_t    [    NUM_QUEUES-1:0] i_head,
     input qlen_t    [    NUM_QUEUES-1:0] i_len,
     input queue_t   [     NUM_NODES-1:0] i_node_queue,
@@ -22,30 +27,34 @@ module gsk_sched_head
     input logic [NUM_SESSIONS-1:0] i_draining,
     input logic [NUM_SESSIONS-1:0] i_port,
 
-    output head_info_t  [NUM_SESSIONS-1:0] o_head_info,
-    output head_kind_e                     o_backlog_kind,
-    output node_why_e   [ NUM_ENTRIES-1:0] o_why,
-    output node_fresh_t [   NUM_NODES-1:0] o_fresh
+    output head_info_t [NUM_SESSIONS-1:0] o_head_info_nxt,
+    output head_info_t [NUM_SESSIONS-1:0] o_head_info,
+    output head_kind_e                    o_backlog_kind,
+    output node_why_e  [ NUM_ENTRIES-1:0] o_why
 );
 
   // template facts of each entry, one cycle behind the status
-  logic       [ NUM_ENTRIES-1:0]                  tpl_copy_r;
-  tpl_t       [ NUM_ENTRIES-1:0]                  tpl_r;
-  logic       [ NUM_ENTRIES-1:0]                  tpl_on_r;
-  seg_len_t   [ NUM_ENTRIES-1:0]                  tpl_len_r;
-  logic       [ NUM_ENTRIES-1:0][PATCH_CNT_W-1:0] tpl_slots_r;
-  fcs_cyc_t   [ NUM_ENTRIES-1:0]                  fcs_r;
-  cyc_t       [ NUM_ENTRIES-1:0]                  verdict_r;
-  cyc_t                                           cycle_ahead_r;
-  logic       [ NUM_ENTRIES-1:0]                  same_now;
-  logic       [ NUM_ENTRIES-1:0]                  same_r;
-  logic       [ NUM_ENTRIES-1:0]                  spec_ok_r;
+  logic        [ NUM_ENTRIES-1:0]                  tpl_copy_r;
+  tpl_t        [ NUM_ENTRIES-1:0]                  tpl_r;
+  logic        [ NUM_ENTRIES-1:0]                  tpl_on_r;
+  seg_len_t    [ NUM_ENTRIES-1:0]                  tpl_len_r;
+  seg_blocks_t [ NUM_ENTRIES-1:0]                  tpl_blocks_r;
+  logic        [ NUM_ENTRIES-1:0][PATCH_CNT_W-1:0] tpl_slots_r;
+  fcs_cyc_t    [ NUM_ENTRIES-1:0]                  fcs_r;
+  cyc_t        [ NUM_ENTRIES-1:0]                  verdict_r;
+  cyc_t                                            cycle_ahead_r;
+  logic        [ NUM_ENTRIES-1:0]                  same_now;
+  logic        [ NUM_ENTRIES-1:0]                  same_r;
+  logic        [ NUM_ENTRIES-1:0]                  spec_ok_r;
 
-  node_sum_t  [   NUM_NODES-1:0]                  node_sum;
-  logic       [ NUM_ENTRIES-1:0]                  retire_ok;
-  logic       [ NUM_ENTRIES-1:0]                  dead;
-  head_info_t [NUM_SESSIONS-1:0]                  head_info_nxt;
-  head_kind_e                                     backlog_kind_nxt;
+  node_sum_t   [   NUM_NODES-1:0]                  node_sum;
+  node_t       [NUM_SESSIONS-1:0]                  head_sel;
+  logic        [NUM_SESSIONS-1:0]                  enq_empty;
+  logic        [ NUM_ENTRIES-1:0]                  retire_ok;
+  logic        [ NUM_ENTRIES-1:0]                  dead;
+  head_info_t  [NUM_SESSIONS-1:0]                  head_info_nxt;
+  node_sum_t   [    NODE_PAD-1:0]                  node_sum_pad;
+  head_kind_e                                      backlog_kind_nxt;
 
   // template lookup
   always_ff @(posedge i_clk) begin
@@ -56,6 +65,7 @@ module gsk_sched_head
       tpl_r[e] <= i_ent_status[e].tpl;
       tpl_on_r[e] <= tpl.enabled;
       tpl_len_r[e] <= seg_len_t'(tpl.len);
+      tpl_blocks_r[e] <= seg_blocks(seg_len_t'(tpl.len));
       tpl_slots_r[e] <= tpl.slots;
       fcs_r[e] <= fcs_cycles(seg_len_t'(tpl.len));
       verdict_r[e] <= i_ent_status[e].verdict_cyc;
@@ -100,13 +110,16 @@ module gsk_sched_head
       logic         spec;
       logic         send;
       node_why_e    why;
+      logic         on_queue;
 
       status = i_ent_status[e];
+      on_queue = queue_t'(status.session) == ((i_enq_valid && i_enq_entry == entry_t'(e))
+          ? queue_t'(i_enq_session) : i_node_queue[e]);
       active = status.copy[status.active_copy];
-      good   = active.vrd_known && active.vrd_good;
-      hold   = status.exact_pend || (active.vrd_known && !active.vrd_good) || !same_now[e];
-      spec   = !active.vrd_known && spec_ok_r[e] && same_r[e];
-      send   = active.fields_in && (good || spec);
+      good = active.vrd_known && active.vrd_good;
+      hold = status.exact_pend || (active.vrd_known && !active.vrd_good) || !same_now[e];
+      spec = !active.vrd_known && spec_ok_r[e] && same_r[e];
+      send = active.fields_in && (good || spec);
 
       if (status.malformed || status.patch_cnt > tpl_slots_r[e]) begin
         why = WHY_MALFORMED;
@@ -123,9 +136,10 @@ module gsk_sched_head
 
       node_sum[e].copy = status.active_copy;
       node_sum[e].len = tpl_len_r[e];
+      node_sum[e].blocks = tpl_blocks_r[e];
       if (status.dead) begin
         node_sum[e].code = NODE_UNLINK;
-      end else if (i_node_queue[e] != queue_t'(status.session)) begin
+      end else if (!on_queue) begin
         node_sum[e].code = NODE_MOVE;
       end else if (hold) begin
         node_sum[e].code = NODE_WAIT;
@@ -141,28 +155,34 @@ module gsk_sched_head
         node_sum[e].code = NODE_WAIT;
       end
 
-      o_fresh[e].ok = !status.dead && !status.exact_pend && active.fields_in
-          && !(active.vrd_known && !active.vrd_good)
-          && i_node_queue[e] == queue_t'(status.session);
-      o_fresh[e].copy = status.active_copy;
     end
     for (int h = 0; h < NUM_HSEG_NODES; h++) begin
       node_sum[NUM_ENTRIES+h].code = (h / HSEG_SLOTS) != 0 ? NODE_HSEG_1 : NODE_HSEG_0;
       node_sum[NUM_ENTRIES+h].copy = 1'b0;
       node_sum[NUM_ENTRIES+h].len = i_hseg_len[h];
-      o_fresh[NUM_ENTRIES+h].ok = 1'b1;
-      o_fresh[NUM_ENTRIES+h].copy = 1'b0;
+      node_sum[NUM_ENTRIES+h].blocks = seg_blocks(i_hseg_len[h]);
     end
   end
 
-  // session heads
+  // Node summaries are padded to a power of two, so a read by node index
+  // stays in range. The padding reads as a waiting node.
+  assign node_sum_pad = (NODE_PAD * $bits(node_sum_t))'(node_sum);
+
+  // session heads, with an enqueue into an empty queue taken as the head
+  always_comb begin
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      enq_empty[s] = i_enq_valid && i_enq_session == sess_t'(s) && i_len[s] == '0;
+      head_sel[s]  = enq_empty[s] ? node_t'(i_enq_entry) : i_head[s];
+    end
+  end
+
   always_comb begin
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       node_sum_t  sum;
       logic       off;
       head_kind_e kind;
 
-      sum = node_sum[i_head[s]];
+      sum = node_sum_pad[head_sel[s]];
       off = i_draining[s] || !i_installed[s] || i_closing[s];
 
       case (sum.code)
@@ -176,7 +196,7 @@ module gsk_sched_head
         NODE_HSEG_1: kind = (off || !i_port[s]) ? HEAD_DROP : HEAD_SEND;
         default: kind = HEAD_WAIT;
       endcase
-      if (i_len[s] == '0) begin
+      if (i_len[s] == '0 && !enq_empty[s]) begin
         kind = HEAD_NONE;
       end
 
@@ -184,9 +204,11 @@ module gsk_sched_head
       head_info_nxt[s].is_hseg = sum.code == NODE_HSEG_0 || sum.code == NODE_HSEG_1;
       head_info_nxt[s].copy = sum.copy;
       head_info_nxt[s].len = sum.len;
-      head_info_nxt[s].blocks = seg_blocks(sum.len);
+      head_info_nxt[s].blocks = sum.blocks;
     end
   end
+
+  assign o_head_info_nxt = head_info_nxt;
 
   // backlog head
   always_comb begin

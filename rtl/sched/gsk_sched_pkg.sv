@@ -5,12 +5,14 @@ package gsk_sched_pkg;
   localparam int NUM_HSEG_NODES = NUM_PORTS * HSEG_SLOTS;
   localparam int NUM_NODES = NUM_ENTRIES + NUM_HSEG_NODES;
   localparam int NODE_W = $clog2(NUM_NODES);
+  localparam int NODE_PAD = 1 << NODE_W;
   localparam int HSEG_NODE_W = $clog2(NUM_HSEG_NODES);
 
   // one queue per session, then the backlog of over-cap entries
   localparam int NUM_QUEUES = NUM_SESSIONS + 1;
   localparam int BACKLOG_QUEUE = NUM_SESSIONS;
   localparam int QUEUE_W = $clog2(NUM_QUEUES);
+  localparam int QUEUE_PAD = 1 << QUEUE_W;
   localparam int QLEN_W = $clog2(NUM_NODES + 1);
   localparam int ENT_CNT_W = ENTRY_W + 1;
 
@@ -34,12 +36,17 @@ package gsk_sched_pkg;
   localparam int TOKEN_ONE = 1 << TOKEN_FRAC_W;
   localparam int CREDIT_W = TOKEN_W + TOKEN_FRAC_W;
 
-  // The speculation test samples i_cycle four register stages ahead of the
+  // The speculation test samples i_cycle three register stages ahead of the
   // earliest pick, and a frame starts no sooner than SPEC_START_CYCLES after
   // its pick.
   localparam int SPEC_ABORT_CYCLES = 4;
   localparam int SPEC_START_CYCLES = 3;
-  localparam int SPEC_LAG_CYCLES = 4;
+  localparam int SPEC_LAG_CYCLES = 3;
+
+  // A stale bit is read three cycles before the offer it can stop, and the
+  // staleness of an enqueue that goes straight to the offer two cycles ahead.
+  localparam int STALE_LEAD_CYCLES = 4;
+  localparam int STALE_ENQ_LEAD_CYCLES = 3;
   localparam int PREAMBLE_BYTES = 8;
   localparam int FRAME_FIXED_BYTES = PREAMBLE_BYTES + ETH_HDR_BYTES + IP_HDR_BYTES + TCP_HDR_BYTES;
   localparam int MIN_PAYLOAD_BYTES = 6;
@@ -87,16 +94,11 @@ package gsk_sched_pkg;
   } node_why_e;
 
   typedef struct packed {
-    node_code_e code;
-    logic       copy;
-    seg_len_t   len;
+    node_code_e  code;
+    logic        copy;
+    seg_len_t    len;
+    seg_blocks_t blocks;
   } node_sum_t;
-
-  // checks repeated at the pick, on the live entry status
-  typedef struct packed {
-    logic ok;
-    logic copy;
-  } node_fresh_t;
 
   typedef struct packed {
     head_kind_e  kind;

@@ -47,19 +47,31 @@ module gsk_sched_queues
   assign o_len = len_r;
   assign o_node_queue = node_queue_r;
 
+  // Arrays are read through views padded to a power of two, so a read by
+  // queue or node index stays in range.
+  node_t [QUEUE_PAD-1:0] head_pad;
+  node_t [QUEUE_PAD-1:0] tail_pad;
+  qlen_t [QUEUE_PAD-1:0] len_pad;
+  node_t [ NODE_PAD-1:0] next_pad;
+
+  assign head_pad = (QUEUE_PAD * NODE_W)'(head_r);
+  assign tail_pad = (QUEUE_PAD * NODE_W)'(tail_r);
+  assign len_pad  = (QUEUE_PAD * QLEN_W)'(len_r);
+  assign next_pad = (NODE_PAD * NODE_W)'(next_r);
+
   queue_t append_queue;
   logic   append_nonempty;
   node_t  append_tail;
 
   assign append_queue = i_append_backlog ? queue_t'(BACKLOG_QUEUE) : i_append_queue;
   assign append_nonempty = i_append_backlog ? len_r[BACKLOG_QUEUE] != '0
-                                            : len_r[i_append_queue] != '0;
-  assign append_tail = i_append_backlog ? tail_r[BACKLOG_QUEUE] : tail_r[i_append_queue];
+                                            : len_pad[i_append_queue] != '0;
+  assign append_tail = i_append_backlog ? tail_r[BACKLOG_QUEUE] : tail_pad[i_append_queue];
 
   // successor of each popped head, with the link written a cycle late
   always_comb begin
     for (int k = 0; k < NUM_POPS; k++) begin
-      pop_next[k] = (link_r && link_from_r == i_pop_node[k]) ? link_to_r : next_r[i_pop_node[k]];
+      pop_next[k] = (link_r && link_from_r == i_pop_node[k]) ? link_to_r : next_pad[i_pop_node[k]];
     end
   end
 
@@ -144,7 +156,8 @@ module gsk_sched_queues
   // a queue that takes a return is never popped in the same cycle
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      return_rest[p] = len_r[i_return_queue[p]] == '0 ? i_append_node : head_r[i_return_queue[p]];
+      return_rest[p] = len_pad[i_return_queue[p]] == '0 ? i_append_node
+                                                        : head_pad[i_return_queue[p]];
     end
   end
 

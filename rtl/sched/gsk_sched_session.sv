@@ -10,6 +10,10 @@ module gsk_sched_session
 
     input logic  i_sess_close_valid,
     input sess_t i_sess_close,
+    input logic  i_halt_valid,
+    input sess_t i_halt,
+    input logic  i_release_valid,
+    input sess_t i_release,
 
     // entries that leave a removed session: head actions and commits
     input logic                       i_action_pop,
@@ -78,8 +82,12 @@ module gsk_sched_session
         if (o_draining[s]) begin
           drain_r[s] <= drain_r[s] - gone[s];
         end
-        if (i_sess_close_valid && i_sess_close == sess_t'(s)) begin
+        if ((i_sess_close_valid && i_sess_close == sess_t'(s))
+            || (i_halt_valid && i_halt == sess_t'(s))) begin
           closing_r[s] <= 1'b1;
+        end
+        if (i_release_valid && i_release == sess_t'(s)) begin
+          installed_r[s] <= 1'b0;
         end
         if (i_sess_cmd_valid && i_sess_cmd.session == sess_t'(s)) begin
           if (install) begin

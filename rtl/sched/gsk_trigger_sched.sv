@@ -31,6 +31,16 @@ module gsk_trigger_sched
     input logic  i_sess_close_valid,
     input sess_t i_sess_close,
 
+    // retry limit and completed removal from the retransmit manager
+    input  logic                     i_halt_valid,
+    input  sess_t                    i_halt,
+    input  logic                     i_release_valid,
+    input  sess_t                    i_release,
+    output logic  [NUM_SESSIONS-1:0] o_wnd_blocked,
+
+    // templates named by queued orders
+    output logic [NUM_TEMPLATES-1:0] o_tpl_held,
+
     // retransmit buffer room
     input block_cnt_t [NUM_PORTS-1:0]    i_free_blocks,
     input block_cnt_t [NUM_SESSIONS-1:0] i_sess_blocks,
@@ -107,7 +117,6 @@ module gsk_trigger_sched
   head_info_t    [    NUM_SESSIONS-1:0]                   head_info;
   head_kind_e                                             backlog_kind;
   node_why_e     [     NUM_ENTRIES-1:0]                   node_why;
-  node_fresh_t   [       NUM_NODES-1:0]                   node_fresh;
   seq_t          [    NUM_SESSIONS-1:0]                   issue_nxt;
   seq_t          [    NUM_SESSIONS-1:0]                   usable;
   logic          [    NUM_SESSIONS-1:0]                   token_ok;
@@ -117,9 +126,13 @@ module gsk_trigger_sched
   logic          [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_uncertain;
   logic          [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_poisoned;
   logic          [    NUM_SESSIONS-1:0]                   uncertain;
-  logic          [    NUM_SESSIONS-1:0]                   sess_fresh_r;
   logic          [    NUM_SESSIONS-1:0]                   poisoned;
   logic          [    NUM_SESSIONS-1:0]                   event_now;
+  logic          [    NUM_SESSIONS-1:0]                   event_other;
+  logic          [    NUM_SESSIONS-1:0]                   enq_head;
+  logic                                                   enq_stale;
+  logic          [    NUM_SESSIONS-1:0]                   cap_wait;
+  head_info_t    [    NUM_SESSIONS-1:0]                   head_info_nxt;
   logic          [    NUM_SESSIONS-1:0]                   disturb;
   logic          [    NUM_SESSIONS-1:0]                   disturb_r;
   logic          [    NUM_SESSIONS-1:0]                   hold_r;
@@ -128,6 +141,7 @@ module gsk_trigger_sched
   logic          [    NUM_SESSIONS-1:0]                   send_ok;
   logic          [    NUM_SESSIONS-1:0]                   wnd_blocked;
   logic          [    NUM_SESSIONS-1:0]                   wnd_blocked_r;
+  logic          [    NUM_SESSIONS-1:0]                   cap_wait_r;
   logic          [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] ready_r;
   logic          [      NUM_QUEUES-1:0]                   act_r;
   logic          [      NUM_QUEUES-1:0]                   act_nxt;
@@ -135,7 +149,6 @@ module gsk_trigger_sched
   // per port issue
   logic          [       NUM_PORTS-1:0]                   pick_valid;
   logic          [       NUM_PORTS-1:0]                   pick_try;
-  logic          [       NUM_PORTS-1:0]                   pick_fresh;
   logic          [       NUM_PORTS-1:0]                   pick_fire;
   logic          [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] pick_grant;
   sess_t         [       NUM_PORTS-1:0]                   pick_session;
@@ -191,6 +204,10 @@ module gsk_trigger_sched
       .i_sess_cmd        (i_sess_cmd),
       .i_sess_close_valid(i_sess_close_valid),
       .i_sess_close      (i_sess_close),
+      .i_halt_valid      (i_halt_valid),
+      .i_halt            (i_halt),
+      .i_release_valid   (i_release_valid),
+      .i_release         (i_release),
       .i_action_pop      (action_fire),
       .i_action_queue    (action_r.queue_id),
       .i_commit          (end_commit),
@@ -269,6 +286,9 @@ module gsk_trigger_sched
       .i_entry_cap      (entry_cap_r),
       .i_deadline       (deadline_r),
       .i_ent_status     (i_ent_status),
+      .i_enq_valid      (i_enq_valid),
+      .i_enq_entry      (i_enq.entry),
+      .i_enq_session    (i_enq.session),
       .i_append_valid   (append_valid),
       .i_append_entry   (append_entry),
       .i_append_slot    (append_node[ENTRY_W-1:0]),
@@ -280,7 +300,11 @@ module gsk_trigger_sched
       .i_sent_valid     (sent_valid),
       .i_sent_session   (end_session),
       .i_sent_entry     (end_entry),
-      .o_stale          (stale_r)
+      .i_end_valid      (done_push[DONE_ACTION]),
+      .i_end_entry      (action_r.node[ENTRY_W-1:0]),
+      .o_stale          (stale_r),
+      .o_tpl_held       (o_tpl_held),
+      .o_enq_stale      (enq_stale)
   );
 
   // pops and returns
@@ -322,25 +346,28 @@ module gsk_trigger_sched
   );
 
   gsk_sched_head u_head (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_spec_en     (i_spec_en),
-      .i_cycle       (i_cycle),
-      .i_ent_status  (i_ent_status),
-      .i_tpl_info    (i_tpl_info),
-      .i_head        (head),
-      .i_len         (queue_len),
-      .i_node_queue  (node_queue),
-      .i_hseg_len    (hseg_len_r),
-      .i_stale       (stale_r),
-      .i_installed   (installed_r),
-      .i_closing     (closing_r),
-      .i_draining    (draining),
-      .i_port        (port_r),
-      .o_head_info   (head_info),
-      .o_backlog_kind(backlog_kind),
-      .o_why         (node_why),
-      .o_fresh       (node_fresh)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_spec_en      (i_spec_en),
+      .i_cycle        (i_cycle),
+      .i_ent_status   (i_ent_status),
+      .i_tpl_info     (i_tpl_info),
+      .i_enq_valid    (i_enq_valid),
+      .i_enq_entry    (i_enq.entry),
+      .i_enq_session  (i_enq.session),
+      .i_head         (head),
+      .i_len          (queue_len),
+      .i_node_queue   (node_queue),
+      .i_hseg_len     (hseg_len_r),
+      .i_stale        (stale_r),
+      .i_installed    (installed_r),
+      .i_closing      (closing_r),
+      .i_draining     (draining),
+      .i_port         (port_r),
+      .o_head_info_nxt(head_info_nxt),
+      .o_head_info    (head_info),
+      .o_backlog_kind (backlog_kind),
+      .o_why          (node_why)
   );
 
   gsk_sched_window u_window (
@@ -365,22 +392,6 @@ module gsk_trigger_sched
       .o_usable          (usable),
       .o_token_ok        (token_ok)
   );
-
-  // The pick check is registered like the ready bits, one status cycle newer
-  // than they are. It still catches an entry found by the exact table,
-  // because such an entry was exact-pending until then and never ready. A
-  // copy that turns bad in the cycle of the pick is cancelled by the MAC.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sess_fresh_r <= '0;
-    end else begin
-      for (int s = 0; s < NUM_SESSIONS; s++) begin
-        node_fresh_t fresh;
-        fresh = node_fresh[head[s]];
-        sess_fresh_r[s] <= fresh.ok && (head_info[s].is_hseg || fresh.copy == head_info[s].copy);
-      end
-    end
-  end
 
   // frames on the wire per session
   always_comb begin
@@ -416,24 +427,36 @@ module gsk_trigger_sched
   end
 
   // Any change to a session holds its ready and action bits low until the
-  // head information and the usable window behind them have been recomputed.
+  // queue and the usable window behind them have been updated.
   always_comb begin
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       disturb[s] = (i_sess_cmd_valid && i_sess_cmd.session == sess_t'(s))
           || (cmd_r && cmd_session_r == sess_t'(s))
-          || (i_sess_close_valid && i_sess_close == sess_t'(s));
+          || (i_sess_close_valid && i_sess_close == sess_t'(s))
+          || (i_halt_valid && i_halt == sess_t'(s))
+          || (i_release_valid && i_release == sess_t'(s));
       for (int p = 0; p < NUM_PORTS; p++) begin
         disturb[s] = disturb[s] || (pick_try[p] && pick_grant[p][s])
             || (issue_valid[p] && issue_session[p] == sess_t'(s))
             || (end_valid[p] && end_session[p] == sess_t'(s));
       end
-      event_now[s] = disturb[s] || (append_valid && append_session == sess_t'(s))
-          || (upd_valid && upd_session == sess_t'(s))
-          || (action_take && action_grant[s]) || (action_fire && action_r.queue_id == queue_t'(s));
+      event_other[s] = disturb[s] || (upd_valid && upd_session == sess_t'(s))
+          || (action_take && action_grant[s]) || (action_fire && action_r.queue_id == queue_t'(s))
+          || (append_valid && !i_enq_valid && append_session == sess_t'(s));
+      event_now[s] = event_other[s] || (i_enq_valid && i_enq.session == sess_t'(s));
     end
     backlog_event = (append_valid && append_backlog)
         || (action_take && action_grant[BACKLOG_QUEUE])
         || (action_fire && action_r.queue_id == queue_t'(BACKLOG_QUEUE));
+  end
+
+  // An enqueue into an empty queue is its own head in the cycle of the
+  // append, so it can be ready one cycle later.
+  always_comb begin
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      enq_head[s] = i_enq_valid && i_enq.session == sess_t'(s) && queue_len[s] == '0
+          && !append_backlog && !enq_stale;
+    end
   end
 
   // readiness, a cycle ahead of the pick
@@ -446,19 +469,26 @@ module gsk_trigger_sched
       logic                       window_fits;
       logic                       blocks_fit;
       logic                       quiet;
+      logic                       active;
       logic       [BLOCK_CNT_W:0] session_blocks;
-      info = head_info[s];
-      quiet = !event_now[s] && !hold_r[s] && !poisoned[s];
-      window_fits = !usable[s][SEQ_W-1] && usable[s] >= seq_t'(info.len);
+      info = head_info_nxt[s];
+      quiet = enq_head[s] ? !event_other[s] && !hold_r[s] : !event_now[s] && !hold_r[s];
+      active = installed_r[s] && !closing_r[s] && !draining[s];
+      window_fits = !usable[s][SEQ_W-1] && (usable[s][SEQ_W-2:SEG_LEN_W] != '0
+          || usable[s][SEG_LEN_W-1:0] >= info.len);
       session_blocks = (BLOCK_CNT_W + 1)'(i_sess_blocks[s]) + (BLOCK_CNT_W + 1)'(info.blocks);
       blocks_fit = block_cnt_t'(info.blocks) <= i_free_blocks[port_r[s]]
           && session_blocks <= (BLOCK_CNT_W + 1)'(block_cap_r[s]);
-      send_ok[s] = info.kind == HEAD_SEND && quiet && !uncertain[s];
-      wnd_blocked[s] = send_ok[s] && !window_fits;
-      send_ok[s] = send_ok[s] && window_fits && blocks_fit && (info.is_hseg || token_ok[s]);
+      send_ok[s] = info.kind == HEAD_SEND && !uncertain[s] && !poisoned[s]
+          && (info.is_hseg || token_ok[s]);
+      wnd_blocked[s] = send_ok[s] && active && blocks_fit && !window_fits;
+      cap_wait[s] = send_ok[s] && active && window_fits
+          && block_cnt_t'(info.blocks) <= i_free_blocks[port_r[s]]
+          && session_blocks > (BLOCK_CNT_W + 1)'(block_cap_r[s]);
+      send_ok[s] = send_ok[s] && quiet && window_fits && blocks_fit;
       act_nxt[s] = (info.kind == HEAD_RETIRE || info.kind == HEAD_UNLINK
                     || info.kind == HEAD_MOVE || info.kind == HEAD_DROP)
-          && quiet && flight_r[s] == '0;
+          && !event_now[s] && !hold_r[s] && !poisoned[s] && flight_r[s] == '0;
     end
     act_nxt[BACKLOG_QUEUE] = (backlog_kind == HEAD_RETIRE || backlog_kind == HEAD_UNLINK)
         && !backlog_event && !backlog_hold_r;
@@ -472,6 +502,7 @@ module gsk_trigger_sched
       ready_r <= '0;
       act_r <= '0;
       wnd_blocked_r <= '0;
+      cap_wait_r <= '0;
       port_hold_r <= '0;
     end else begin
       hold_r <= event_now;
@@ -479,6 +510,7 @@ module gsk_trigger_sched
       backlog_hold_r <= backlog_event;
       act_r <= act_nxt;
       wnd_blocked_r <= wnd_blocked;
+      cap_wait_r <= cap_wait;
       port_hold_r <= issue_valid;
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int s = 0; s < NUM_SESSIONS; s++) begin
@@ -487,6 +519,8 @@ module gsk_trigger_sched
       end
     end
   end
+
+  assign o_wnd_blocked = wnd_blocked_r;
 
   // room for every done event that can still arrive
   assign done_room = int'(done_count) <= DONE_FIFO_DEPTH - DONE_FIFO_SPARE;
@@ -522,11 +556,7 @@ module gsk_trigger_sched
       end
     end
     assign status = i_ent_status[pick_node[p][ENTRY_W-1:0]];
-    assign info = head_info[grant_idx];
-
-    // The ready bit is two cycles old, so the entry is checked again here in
-    // case the dedup front has switched its copy or dropped it since.
-    assign pick_fresh[p] = |(pick_grant[p] & sess_fresh_r);
+    assign info   = head_info[grant_idx];
 
     // a frame of the session failing now rolls issue_nxt back under the pick
     always_comb begin
@@ -540,7 +570,7 @@ module gsk_trigger_sched
     assign can_pick = !o_tx_req_valid[p] && int'(new_count[p]) < ISSUE_SLOTS && !port_hold_r[p]
         && done_room;
     assign pick_try[p] = pick_valid[p] && can_pick;
-    assign pick_fire[p] = pick_try[p] && pick_fresh[p] && !behind_failure;
+    assign pick_fire[p] = pick_try[p] && !behind_failure;
 
     always_comb begin
       pick_req[p] = '0;
@@ -697,7 +727,8 @@ module gsk_trigger_sched
         default: ;
       endcase
     end
-    stat_events[SST_WND_BLOCK] = STAT_PEND_W'(|(wnd_blocked & ~wnd_blocked_r));
+    stat_events[SST_WND_BLOCK] = STAT_PEND_W'(|wnd_blocked_r);
+    stat_events[SST_CAP_WAIT]  = STAT_PEND_W'(|cap_wait_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -748,7 +779,7 @@ module gsk_trigger_sched
     // the backlog has no say in the pick
     ready_session_is_offered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_valid[p] && g_port[p].can_pick && pick_fresh[p] && !g_port[p].behind_failure
+      pick_valid[p] && g_port[p].can_pick && !g_port[p].behind_failure
         |-> pick_fire[p]);
   end
 `endif

@@ -1335,7 +1335,7 @@ bool tc_withheld_ack(Env& env) {
                                                   std::to_string(sent[session]) +
                                                   " orders while another session was withheld");
   }
-  env.check.expect(env.read(reg::retx_counter(3)) > 0, "BST_CAP_HIT did not count");
+  env.check.expect(env.read(reg::sched_counter(11)) > 0, "SST_CAP_WAIT did not count");
 
   // acknowledge everything, then the session must send again
   peer.sessions[victim].withhold_acks = false;

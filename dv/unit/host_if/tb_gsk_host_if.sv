@@ -320,7 +320,7 @@ module tb_gsk_host_if;
       'h980,
       'hA00
   };
-  int counter_size[13] = '{20, 20, 15, 5, 11, 3, 7, 4, 17, 17, 7, 7, 9};
+  int counter_size[13] = '{20, 20, 15, 5, 12, 3, 7, 4, 17, 17, 7, 7, 9};
   localparam int HOST_BLOCK = 12;
 
   // host stream counters

@@ -21,6 +21,7 @@ module tb_gsk_trigger_sched;
     int       session;
     int       session1;
     int       tpl;
+    int       tpl1;
     int       patch_cnt;
     bit       malformed;
     int       fields0;
@@ -37,6 +38,7 @@ module tb_gsk_trigger_sched;
     fate_e    fate;
     outcome_e outcome;
     bit       unordered;
+    bit       stale_ok;
   } plan_t;
 
   typedef struct {
@@ -76,6 +78,12 @@ module tb_gsk_trigger_sched;
   wnd_upd_t wnd_upd;
   logic sess_close_valid;
   sess_t sess_close;
+  logic halt_valid;
+  sess_t halt;
+  logic release_valid;
+  sess_t release_session;
+  logic [NUM_SESSIONS-1:0] wnd_blocked;
+  logic [NUM_TEMPLATES-1:0] tpl_held;
   block_cnt_t [NUM_PORTS-1:0] free_blocks;
   block_cnt_t [NUM_SESSIONS-1:0] sess_blocks;
   logic hseg_valid;
@@ -114,6 +122,12 @@ module tb_gsk_trigger_sched;
       .i_wnd_upd         (wnd_upd),
       .i_sess_close_valid(sess_close_valid),
       .i_sess_close      (sess_close),
+      .i_halt_valid      (halt_valid),
+      .i_halt            (halt),
+      .i_release_valid   (release_valid),
+      .i_release         (release_session),
+      .o_wnd_blocked     (wnd_blocked),
+      .o_tpl_held        (tpl_held),
       .i_free_blocks     (free_blocks),
       .i_sess_blocks     (sess_blocks),
       .i_hseg_valid      (hseg_valid),
@@ -140,6 +154,7 @@ module tb_gsk_trigger_sched;
   int ack_pct;
   int window_bytes;
   bit ack_enable;
+  bit enq_hold;
 
   // dedup model
   plan_t plan[NUM_ENTRIES];
@@ -166,6 +181,9 @@ module tb_gsk_trigger_sched;
   bit installed[NUM_SESSIONS];
   bit sess_port[NUM_SESSIONS];
   int block_cap[NUM_SESSIONS];
+  int sess_deadline[NUM_SESSIONS];
+  int install_block_cap;
+  int last_offer_age[NUM_SESSIONS];
   seq_t snd_una[NUM_SESSIONS];
   seq_t snd_nxt[NUM_SESSIONS];
   seq_t snd_edge[NUM_SESSIONS];
@@ -224,6 +242,7 @@ module tb_gsk_trigger_sched;
                                   input bit session_closing);
     int copy;
     int session;
+    int tpl;
     plan_t p;
     p = plan[e];
     copy = -1;
@@ -233,6 +252,7 @@ module tb_gsk_trigger_sched;
       copy = 1;
     end
     session = (copy == 1) ? p.session1 : p.session;
+    tpl = (copy == 1) ? p.tpl1 : p.tpl;
     plan[e].outcome = OUT_SENT;
     if (p.exact_found || copy < 0) begin
       plan[e].fate = FATE_UNLINK;
@@ -245,10 +265,10 @@ module tb_gsk_trigger_sched;
     end else if (session_closing) begin
       plan[e].fate = FATE_RETIRE;
       plan[e].outcome = OUT_CLOSING;
-    end else if (p.malformed || p.patch_cnt > int'(tpl_info[p.tpl].slots)) begin
+    end else if (p.malformed || p.patch_cnt > int'(tpl_info[tpl].slots)) begin
       plan[e].fate = FATE_RETIRE;
       plan[e].outcome = OUT_MALFORMED;
-    end else if (!tpl_info[p.tpl].enabled) begin
+    end else if (!tpl_info[tpl].enabled) begin
       plan[e].fate = FATE_RETIRE;
       plan[e].outcome = OUT_TPL_DISABLED;
     end else begin
@@ -281,6 +301,8 @@ module tb_gsk_trigger_sched;
     p.session = session;
     p.session1 = session;
     p.tpl = tpl;
+    p.tpl1 = tpl;
+    p.stale_ok = 1'b0;
     p.patch_cnt = 0;
     p.fields0 = cycle + 2;
     p.verdict0 = cycle + 4;
@@ -309,6 +331,9 @@ module tb_gsk_trigger_sched;
       p.fields1 = p.present1 + $urandom_range(6, 1);
       p.verdict1 = p.fields1 + $urandom_range(30, 1);
       p.good1 = $urandom_range(99, 0) >= 10;
+      if ($urandom_range(99, 0) < 30) begin
+        p.tpl1 = $urandom_range(NUM_TEMPLATES - 1, 0);
+      end
     end
     if ($urandom_range(99, 0) < 10) begin
       p.exact_until = cycle + $urandom_range(20, 3);
@@ -378,7 +403,7 @@ module tb_gsk_trigger_sched;
     st.active_copy = ent_active[e];
     st.dead = ent_dead[e];
     st.session = sess_t'(ent_active[e] ? p.session1 : p.session);
-    st.tpl = tpl_t'(p.tpl);
+    st.tpl = tpl_t'(ent_active[e] ? p.tpl1 : p.tpl);
     st.patch_cnt = PATCH_CNT_W'(p.patch_cnt);
     st.malformed = p.malformed;
     st.verdict_cyc = cyc_t'(ent_active[e] ? p.verdict1 : p.promise);
@@ -420,8 +445,10 @@ module tb_gsk_trigger_sched;
     end
     enq_fifo.delete();
     for (int s = 0; s < NUM_SESSIONS; s++) begin
-      installed[s]   = 1'b0;
-      sess_port[s]   = 1'b0;
+      installed[s] = 1'b0;
+      sess_port[s] = 1'b0;
+      sess_deadline[s] = 0;
+      last_offer_age[s] = -1;
       held_blocks[s] = 0;
       unacked_blocks[s].delete();
       unacked_end[s].delete();
@@ -456,6 +483,8 @@ module tb_gsk_trigger_sched;
     rst_n <= 1'b0;
     sess_cmd_valid <= 1'b0;
     sess_close_valid <= 1'b0;
+    halt_valid <= 1'b0;
+    release_valid <= 1'b0;
     enq_valid <= 1'b0;
     hseg_valid <= 1'b0;
     grant_valid <= '0;
@@ -484,7 +513,7 @@ module tb_gsk_trigger_sched;
     cfg.token_burst = 8'(burst);
     cfg.deadline = cyc_t'(deadline);
     cfg.entry_cap = (ENTRY_W + 1)'(entry_cap);
-    cfg.block_cap = block_cnt_t'(256);
+    cfg.block_cap = block_cnt_t'(install_block_cap);
     @(negedge clk);
     sess_cmd_valid = 1'b1;
     sess_cmd.op = SCMD_INSTALL;
@@ -492,7 +521,8 @@ module tb_gsk_trigger_sched;
     sess_cmd.cfg = cfg;
     installed[s] = 1'b1;
     sess_port[s] = port;
-    block_cap[s] = 256;
+    block_cap[s] = install_block_cap;
+    sess_deadline[s] = deadline;
     snd_una[s] = start;
     snd_nxt[s] = start;
     snd_edge[s] = start + seq_t'(window);
@@ -625,7 +655,7 @@ module tb_gsk_trigger_sched;
         order_list[enq.session].push_back(int'(enq.entry));
       end
       enq_valid <= 1'b0;
-      if (enq_fifo.size() != 0 && $urandom_range(99, 0) < 70) begin
+      if (enq_fifo.size() != 0 && !enq_hold && $urandom_range(99, 0) < 70) begin
         int e;
         e = enq_fifo.pop_front();
         enq_valid   <= 1'b1;
@@ -649,6 +679,10 @@ module tb_gsk_trigger_sched;
             sent_count++;
           end
           DONE_RETIRE: begin
+            if (plan[e].stale_ok && done.outcome == OUT_STALE) begin
+              plan[e].fate = FATE_RETIRE;
+              plan[e].outcome = OUT_STALE;
+            end
             check(plan[e].fate == FATE_RETIRE && plan[e].outcome == done.outcome, $sformatf(
                   "entry %0d retired %s, expected fate %0d %s",
                   e,
@@ -792,9 +826,9 @@ module tb_gsk_trigger_sched;
                 first_grant[e] = cycle;
               end
               check(ent_busy[e] && !ent_final[e], "offer of an idle entry");
-              check(int'(r.len) == int'(tpl_info[plan[e].tpl].len),
+              check(int'(r.len) == int'(tpl_info[r.copy?plan[e].tpl1 : plan[e].tpl].len),
                     "order length is not the template's");
-              check(int'(r.tpl) == plan[e].tpl && r.copy == ent_active[e],
+              check(int'(r.tpl) == (r.copy ? plan[e].tpl1 : plan[e].tpl) && r.copy == ent_active[e],
                     "order template or copy");
               check(spec_en || copy_view(e, int'(r.copy)).vrd_good,
                     "store-and-forward issue before a good verdict");
@@ -937,6 +971,17 @@ module tb_gsk_trigger_sched;
           bit behind;
           r = tx_req[p];
           offer_seen[p] = 1'b1;
+          if (!r.is_hseg && sess_deadline[r.session] != 0) begin
+            int age;
+            age = int'(cyc - ent_status[r.entry].arrival_cyc);
+            last_offer_age[r.session] = age;
+            check(age <= sess_deadline[r.session], $sformatf(
+                  "session %0d offered an order %0d cycles after its arrival, deadline %0d",
+                  r.session,
+                  age,
+                  sess_deadline[r.session]
+                  ));
+          end
           behind = 1'b0;
           for (int i = 0; i < frames[p].size(); i++) begin
             frame_t f;

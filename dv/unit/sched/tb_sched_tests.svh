@@ -10,6 +10,8 @@ task automatic set_defaults();
   ack_enable = 1'b1;
   window_bytes = 8000;
   tight_wire = 1'b0;
+  enq_hold = 1'b0;
+  install_block_cap = 256;
   meas_start = NO_CYCLE;
   meas_end = 0;
 endtask
@@ -394,6 +396,273 @@ task automatic test_deep_burst();
   check_all_final();
 endtask
 
+// Cycles from the posedge that first samples the last head condition to the
+// posedge that first samples the offer.
+task automatic offer_delay(input int e, input bit port, input bit spec, output int delay);
+  int cond_at;
+  int offer_at;
+  bit enqueued;
+  cond_at  = -1;
+  offer_at = -1;
+  enqueued = 1'b0;
+  while (offer_at < 0) begin
+    ent_status_t  st;
+    copy_status_t active;
+    @(posedge clk);
+    st = ent_status[e];
+    active = st.copy[st.active_copy];
+    enqueued = enqueued || (enq_valid && int'(enq.entry) == e);
+    if (cond_at < 0 && enqueued && active.fields_in && !st.exact_pend
+        && (spec || (active.vrd_known && active.vrd_good))) begin
+      cond_at = cycle;
+    end
+    if (tx_req_valid[port] && !tx_req[port].is_hseg && int'(tx_req[port].entry) == e) begin
+      offer_at = cycle;
+    end
+    check(cycle < meas_end, "latency: no offer");
+  end
+  check(cond_at >= 0, "latency: offer before the head's conditions");
+  delay = offer_at - cond_at;
+endtask
+
+// an idle port offers a head two cycles after its last condition turns true
+task automatic test_latency();
+  int e;
+  int delay;
+  plan_t p;
+  do_reset();
+  set_defaults();
+  meas_end = cycle + 4000;
+  install(44, 1'b1, 8000, 64, 0, 0, 0);
+
+  // verdict last
+  p = simple_plan(44, 2);
+  p.verdict0 = cycle + 30;
+  p.promise = p.verdict0;
+  e = add_trigger(p);
+  offer_delay(e, 1'b1, 1'b0, delay);
+  check(delay == 2, $sformatf("latency: %0d cycles from the verdict to the offer", delay));
+  wait_quiet(4000);
+
+  // enqueue last
+  enq_hold = 1'b1;
+  e = add_trigger(simple_plan(44, 2));
+  repeat (12) @(posedge clk);
+  enq_hold = 1'b0;
+  offer_delay(e, 1'b1, 1'b0, delay);
+  check(delay == 2, $sformatf("latency: %0d cycles from the enqueue to the offer", delay));
+  wait_quiet(4000);
+
+  // exact-table result last
+  p = simple_plan(44, 2);
+  p.exact_until = cycle + 25;
+  e = add_trigger(p);
+  offer_delay(e, 1'b1, 1'b0, delay);
+  check(delay == 2, $sformatf("latency: %0d cycles from the exact result to the offer", delay));
+  wait_quiet(4000);
+
+  // fields last, speculative
+  spec_en <= 1'b1;
+  tpl_info[41].len <= TPL_LEN_W'(256);
+  tpl_info[41].enabled <= 1'b1;
+  @(posedge clk);
+  p = simple_plan(44, 41);
+  p.fields0 = cycle + 20;
+  p.verdict0 = cycle + 60;
+  p.promise = p.verdict0;
+  e = add_trigger(p);
+  offer_delay(e, 1'b1, 1'b1, delay);
+  check(delay == 2, $sformatf("latency: %0d cycles from the fields to the speculative offer", delay
+        ));
+  wait_quiet(4000);
+  check(sent_count == 4, "latency: all sent");
+  check_all_final();
+endtask
+
+// a queued trigger holds its template, a takeover moves the hold
+task automatic test_tpl_held();
+  int e;
+  plan_t p;
+  do_reset();
+  set_defaults();
+  ack_enable = 1'b0;
+  tpl_info[12].enabled <= 1'b1;
+  tpl_info[13].enabled <= 1'b1;
+  tpl_info[14].enabled <= 1'b1;
+  install(46, 1'b0, 0, 64, 0, 0, 0);
+  check(tpl_held == '0, "template held: held after reset");
+
+  p = simple_plan(46, 12);
+  p.good0 = 1'b0;
+  p.verdict0 = cycle + 20;
+  p.promise = p.verdict0;
+  p.has_copy1 = 1'b1;
+  p.present1 = cycle + 2;
+  p.fields1 = cycle + 4;
+  p.verdict1 = cycle + 30;
+  p.good1 = 1'b1;
+  p.tpl1 = 13;
+  e = add_trigger(p);
+  repeat (15) @(posedge clk);
+  check(tpl_held[12] && !tpl_held[13], "template held: queued trigger does not hold its template");
+  repeat (25) @(posedge clk);
+  check(!tpl_held[12] && tpl_held[13], "template held: takeover does not move the hold");
+  check(wnd_blocked[46], "template held: closed window not reported");
+
+  // a disable takes effect while held, and the trigger is retired at the head
+  p = simple_plan(46, 14);
+  p.unordered = 1'b1;
+  e = add_trigger(p);
+  repeat (12) @(posedge clk);
+  check(tpl_held[14], "template held: second trigger does not hold its template");
+  tpl_info[14].enabled <= 1'b0;
+  expect_fate(e, FATE_RETIRE, OUT_TPL_DISABLED);
+  repeat (4) @(posedge clk);
+  check(tpl_held[14], "template held: disable drops the hold of a queued trigger");
+  open_window(46, 4000);
+  wait_quiet(4000);
+  check(!wnd_blocked[46], "template held: open window reported blocked");
+  check(tpl_held == '0, "template held: held after every trigger has left");
+  check(sent_count == 1 && retire_count[OUT_TPL_DISABLED] == 1, "template held: outcomes");
+  tpl_info[14].enabled <= 1'b1;
+  check_all_final();
+endtask
+
+// a halt closes the session, a release uninstalls it
+task automatic test_halt_release();
+  int e;
+  do_reset();
+  set_defaults();
+  install(47, 1'b1, 0, 64, 0, 0, 0);
+  for (int i = 0; i < 2; i++) begin
+    e = add_trigger(simple_plan(47, 2));
+    expect_fate(e, FATE_RETIRE, OUT_CLOSING);
+  end
+  repeat (20) @(posedge clk);
+  @(negedge clk);
+  halt_valid = 1'b1;
+  halt = sess_t'(47);
+  @(negedge clk);
+  halt_valid = 1'b0;
+  wait_quiet(4000);
+  check(retire_count[OUT_CLOSING] == 2, "halt: queue retired as closing");
+
+  @(negedge clk);
+  release_valid   = 1'b1;
+  release_session = sess_t'(47);
+  installed[47]   = 1'b0;
+  @(negedge clk);
+  release_valid = 1'b0;
+  e = add_trigger(simple_plan(47, 2));
+  wait_quiet(4000);
+  check(retire_count[OUT_NO_SESSION] == 1, "release: session still installed");
+  check_all_final();
+endtask
+
+// a session at its block cap waits and is counted, the others go on
+task automatic test_block_cap();
+  int waits;
+  int e;
+  do_reset();
+  set_defaults();
+  ack_enable = 1'b0;
+  tpl_info[15].len <= TPL_LEN_W'(200);
+  tpl_info[15].enabled <= 1'b1;
+  install_block_cap = 4;
+  install(49, 1'b0, 30000, 64, 0, 0, 0);
+  install_block_cap = 256;
+  install(50, 1'b0, 30000, 64, 0, 0, 0);
+  for (int i = 0; i < 3; i++) begin
+    e = add_trigger(simple_plan(49, 15));
+    e = add_trigger(simple_plan(50, 15));
+  end
+  waits = 0;
+  repeat (400) begin
+    @(posedge clk);
+    waits += stat[SST_CAP_WAIT];
+    check(!wnd_blocked[49], "block cap: a wait at the cap reported as a window wait");
+  end
+  check(session_sends[49] == 1 && session_sends[50] == 3, $sformatf(
+        "block cap: %0d and %0d sent", session_sends[49], session_sends[50]));
+  check(waits > 250, $sformatf("block cap: %0d cycles of waiting counted", waits));
+  ack_enable = 1'b1;
+  repeat (1000) @(posedge clk);
+  wait_quiet(8000);
+  check(sent_count == 6, "block cap: all sent after the acknowledgments");
+  check_all_final();
+endtask
+
+// no order is offered after its deadline, and one offered at it is sent
+task automatic test_deadline_edge();
+  int e;
+  int len;
+  int sent;
+  int stale;
+  int oldest;
+  plan_t p;
+  do_reset();
+  set_defaults();
+  ack_enable = 1'b0;
+  len = int'(tpl_info[2].len);
+  install(48, 1'b1, 0, 64, 40, 0, 0);
+  sent   = 0;
+  stale  = 0;
+  oldest = -1;
+  for (int delay = 20; delay < 45; delay++) begin
+    p = simple_plan(48, 2);
+    p.unordered = 1'b1;
+    p.stale_ok = 1'b1;
+    e = add_trigger(p);
+    repeat (delay) @(posedge clk);
+    open_window(48, (sent + 1) * len);
+    wait_quiet(4000);
+    if (plan[e].outcome == OUT_STALE) begin
+      stale++;
+      break;
+    end else begin
+      sent++;
+      if (last_offer_age[48] > oldest) begin
+        oldest = last_offer_age[48];
+      end
+    end
+  end
+  check(sent > 0 && stale > 0, $sformatf("deadline: %0d sent, %0d stale", sent, stale));
+  check(oldest == 40, $sformatf("deadline: oldest order offered at %0d cycles, deadline 40", oldest
+        ));
+  check_all_final();
+endtask
+
+// a trigger that turns stale while its speculative order is on the wire is
+// checked again after the abort and retired
+task automatic test_stale_takeover();
+  int e;
+  plan_t p;
+  do_reset();
+  set_defaults();
+  spec_en <= 1'b1;
+  tpl_info[40].len <= TPL_LEN_W'(256);
+  tpl_info[40].enabled <= 1'b1;
+  @(posedge clk);
+  install(51, 1'b0, 8000, 64, 60, 0, 0);
+  p = simple_plan(51, 40);
+  p.verdict0 = cycle + 50;
+  p.promise = p.verdict0;
+  p.good0 = 1'b0;
+  p.has_copy1 = 1'b1;
+  p.present1 = cycle + 1;
+  p.fields1 = cycle + 3;
+  p.verdict1 = cycle + 70;
+  p.good1 = 1'b1;
+  e = add_trigger(p);
+  expect_fate(e, FATE_RETIRE, OUT_STALE);
+  repeat (200) @(posedge clk);
+  wait_quiet(4000);
+  check(first_grant[e] >= 0 && first_grant[e] < plan[e].verdict0, "stale takeover: no early issue");
+  check(abort_count == 1 && retire_count[OUT_STALE] == 1 && sent_count == 0,
+        "stale takeover: the takeover copy was sent late");
+  check_all_final();
+endtask
+
 // one session alone on each port, with more orders than the port can carry
 task automatic test_throughput();
   int e;
@@ -511,6 +780,12 @@ initial begin
   test_token_fraction();
   test_token_abort();
   test_deep_burst();
+  test_latency();
+  test_tpl_held();
+  test_halt_release();
+  test_block_cap();
+  test_deadline_edge();
+  test_stale_takeover();
   test_throughput();
   test_random();
   $display("checks %0d, errors %0d", checks, errors);
