@@ -135,6 +135,15 @@ module gsk_toe
   logic           [ NUM_SESSIONS-1:0][           15:0] rcv_wnd;
   logic                                                sess_close_valid;
   sess_t                                               sess_close;
+  logic                                                halt_valid;
+  sess_t                                               halt;
+  logic                                                release_valid;
+  sess_t                                               release_session;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the retransmit manager and the order builder through their own inputs
+  logic           [ NUM_SESSIONS-1:0]                  wnd_blocked;
+  logic           [NUM_TEMPLATES-1:0]                  tpl_held;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                                sess_rd_valid;
   sess_t                                               sess_rd_session;
   sess_state_t                                         sess_rd_state;
@@ -195,6 +204,12 @@ module gsk_toe
   logic           [    NUM_PORTS-1:0][  TST_COUNT-1:0] mac_stat;
 
   assign init_done = dedup_init_done & exact_init_done & retx_init_done;
+
+  // no retry limit or removal completion yet
+  assign halt_valid = 1'b0;
+  assign halt = '0;
+  assign release_valid = 1'b0;
+  assign release_session = '0;
 
   // triggers are off while ctrl enable is clear, so no group matches
   group_t [NUM_GROUPS-1:0] feed_groups;
@@ -327,6 +342,12 @@ module gsk_toe
       .i_wnd_upd         (wnd_upd),
       .i_sess_close_valid(sess_close_valid),
       .i_sess_close      (sess_close),
+      .i_halt_valid      (halt_valid),
+      .i_halt            (halt),
+      .i_release_valid   (release_valid),
+      .i_release         (release_session),
+      .o_wnd_blocked     (wnd_blocked),
+      .o_tpl_held        (tpl_held),
       .i_free_blocks     (free_blocks),
       .i_sess_blocks     (sess_blocks),
       .i_hseg_valid      (hseg_valid),
