@@ -148,9 +148,12 @@ The scheduler appends each queued entry to its session's queue. Host payload
 segments join the same queues through a few staging slots. A session head is
 ready when its entry has left exact-pending, its fields are in, its verdict
 is good or passes the speculation test, a token is available, the segment
-fits the usable window and the port's retransmit buffer has room. All of
-these are kept as registered per-session terms, so the pick in each cycle is
-a round-robin arbiter over 64 ready bits and nothing wider. The usable window
+fits the usable window and the port's retransmit buffer has room. The entry
+terms are taken from the live entry status in the cycle in which they
+change, and an enqueue into an empty queue is evaluated as the head in its
+own cycle. The window, token and room terms are registered per session, and
+the result is registered as one ready bit per session, so the pick in each
+cycle is a round-robin arbiter over 64 ready bits and nothing wider. The usable window
 is ``snd_una + snd_wnd - issue_nxt``, kept per session and updated from
 TCP transmit's window announcements and from the scheduler's own issues and
 rollbacks.
@@ -545,6 +548,18 @@ transfers when both are high.
      - scheduler
      - ``free_blocks``, ``sess_blocks``
      - free blocks per port, held blocks per session
+   * - retransmit manager
+     - scheduler
+     - ``halt``, ``release``
+     - retry limit reached, removal completed
+   * - scheduler
+     - retransmit manager
+     - ``wnd_blocked``
+     - head waits for the send window alone, per session
+   * - scheduler
+     - order builder
+     - ``tpl_held``
+     - templates named by queued triggers
    * - TCP receive
      - TCP transmit
      - ``ack_evt``, ``ack_force``, ``rcv_nxt``, ``rcv_wnd``

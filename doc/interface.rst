@@ -659,6 +659,10 @@ last word has been accepted. A segment of
   session holds no more than ``BLOCK_CAP`` blocks with them.
 
 There is no congestion window, so the peer's window alone limits the sender.
+A session whose head segment meets every other condition but would hold
+more than ``BLOCK_CAP`` blocks waits at its cap. The scheduler sees the
+wait, and every cycle in which a session waits at its cap is counted in
+``SST_CAP_WAIT``.
 A segment commits once its last FCS byte has left with a good verdict. Then
 ``snd_nxt`` advances to its end and the segment is kept for retransmission.
 
@@ -671,7 +675,12 @@ token.
 An order whose trigger arrived more than ``DEADLINE`` cycles before the
 moment it could issue is retired to the host as ``OUT_STALE`` once its
 verdict is good. The time is counted from the cycle of the trigger frame's
-start character. ``DEADLINE`` = 0 turns the check off.
+start character to the cycle in which the order is offered to the MAC, and
+no order is offered later than that. An order that was offered in time and
+is then aborted is checked again before it is offered anew, so a trigger
+that turned stale while its order was on the wire, or while the other copy
+took over, is retired as ``OUT_STALE`` once the verdict of its active copy is
+good. ``DEADLINE`` = 0 turns the check off.
 
 Acknowledgments
 ~~~~~~~~~~~~~~~
@@ -1588,6 +1597,9 @@ share of first copies that took the exact-table path.
    * - 10
      - ``SST_WND_BLOCK``
      - cycles in which a ready session head waited for its send window
+   * - 11
+     - ``SST_CAP_WAIT``
+     - cycles in which a session head waited at its block cap
 
 .. list-table:: Order builder counters
    :header-rows: 1
@@ -1653,7 +1665,7 @@ share of first copies that took the exact-table path.
      - segments given back after a cancel or an abort
    * - 3
      - ``BST_CAP_HIT``
-     - cycles in which a segment waited for blocks
+     - grants of segments that bring their session to its block cap
 
 .. list-table:: Port receive counters
    :header-rows: 1
@@ -1836,23 +1848,27 @@ Template ``t`` has a descriptor of four words at 0x18000 + 16 × ``t``.
      - write: bit 0 one to enable, zero to disable. Read: ``ENABLED`` (0),
        ``IN_USE`` (1), base sum (31:16)
 
-A template is in use from the grant of an order built from it until the
-order's last payload byte has been read from the template store. A write to a template's bytes or to ``TPL_LEN``,
+A template is in use while a queued trigger's active copy names it, and from
+the grant of an order built from it until the order's last payload byte has
+been read from the template store. A trigger counts from the second cycle
+after it joins its session's queue until its order has been sent or it has
+been retired, and a takeover copy that names another template moves the
+trigger to that template. A write to a template's bytes or to ``TPL_LEN``,
 ``TPL_SLOT01`` or ``TPL_SLOT23`` while the template is enabled or in use
 answers SLVERR and changes nothing.
 
 Enabling computes the template's base sum, the one's-complement sum of its
 payload with the enabled slots' bytes taken as zero, and the write answers
 when the template is ready. The enable is refused with SLVERR when the
-template is already enabled, when the length is 0 or above 256, when an
+template is already enabled or in use, when the length is 0 or above 256, when an
 enabled slot has a width of 0 or above 8, ends past the length, or overlaps
 another enabled slot, or when the enabled slots are not slots 0 to ``n - 1``.
-Disabling takes effect at once. A trigger that reaches the head of its
-session's queue while its template is disabled is retired with
-``OUT_TPL_DISABLED``, and an order already granted keeps the template.
-Software that rewrites a template must therefore not re-enable it while
-triggers for the old contents may still be queued. Disabling a disabled template
-changes nothing and answers OKAY.
+Disabling takes effect at once, also while the template is in use. A
+trigger that reaches the head of its session's queue while its template is
+disabled is retired with ``OUT_TPL_DISABLED``, and an order already granted
+keeps the template. Because the template stays in use until every such
+trigger has left, it cannot be rewritten or enabled again under a queued
+order. Disabling a disabled template changes nothing and answers OKAY.
 
 Sessions
 ~~~~~~~~
@@ -2022,7 +2038,8 @@ follows.
      - feed A's copy is first
    * - a group table write and a frame being matched
      - the frame uses the table as it stands when its UDP header is checked
-   * - a template write while the template is enabled or in use
+   * - a template write while the template is enabled or in use, or an
+       enable while it is in use
      - SLVERR, nothing written
    * - a template disable while triggers naming it are in flight
      - a trigger that reaches the head of its queue after the disable gets

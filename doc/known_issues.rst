@@ -20,8 +20,18 @@ Failing tests
        start character is 19 cycles against the target of 12 (``make test``,
        measured with speculation enabled). The units add registers beyond the
        seven-stage budget: feed receive to the fields event, the dedup status
-       update, three cycles from a ready head to the offer, and a MAC that
-       starts a frame only once its first payload beat is valid.
+       update, and a MAC that starts a frame only once its first payload beat
+       is valid.
+   * - ``xfail: host_if_unit``
+     - A trigger report of the sent kind arrives that the testbench no longer
+       expects, when a random stream puts an unsent and a sent report on the
+       same session in one round. The host interface gives unsent reports
+       strict priority, and the testbench then takes the earlier sent report
+       of that session as dropped. The same failure is seen on the unchanged
+       host interface with other random streams. The scheduler counter
+       ``SST_CAP_WAIT`` lengthened the counter block and moved the stream.
+   * - ``xfail: host_if_unit_seed2``
+     - The same failure as ``host_if_unit``.
    * - ``xfail: tc_withheld_ack``
      - The retransmit counter ``BST_CAP_HIT`` stays at zero while a session
        waits at its block cap. The scheduler enforces the cap from the
@@ -44,7 +54,10 @@ Features not built
        freed on acknowledgment but never read, so synthesis removes its data
        macros until the read path exists.
    * - Session handoff
-     - Remove and FIN stop issuing and free the session's buffered segments.
+     - The scheduler's ``i_halt_valid`` and ``i_release_valid`` are tied to
+       zero at the top level, and its ``o_wnd_blocked`` is not read, until the
+       retransmit manager drives and takes them.
+       Remove and FIN stop issuing and free the session's buffered segments.
        Committed data that the peer has not acknowledged is not kept for the
        host, and the retry-limit handoff does not exist.
    * - Reordered window updates
@@ -108,9 +121,9 @@ Weaknesses
        (about 4,200 bits) and the host counters (4,640 bits) are flops,
        because every bit is read or stepped in parallel.
    * - Out-of-range reads
-     - Elaboration warns that indexed reads in feed receive, MAC transmit,
-       the scheduler and the host interface can pass the end of arrays that
-       are not a power of two deep. The indices stay in range in every test.
+     - Elaboration warns that indexed reads in feed receive, MAC transmit
+       and the host interface can pass the end of arrays that are not a power
+       of two deep. The indices stay in range in every test.
    * - Macro models
      - The wrappers' simulation models hold read data between reads. The
        platform's models give X while disabled, so the wrappers rely on a
@@ -126,9 +139,9 @@ Weaknesses
      - A quantum of 0 is not refused, and a backlogged class with quantum 0 is
        never granted.
    * - Template in use
-     - A template counts as in use from the grant of an order to its last
-       payload read. An order that is offered but not yet granted does not
-       hold it.
+     - The scheduler exports ``o_tpl_held`` on the net ``tpl_held``, but the
+       order builder does not read it yet, so a template named only by a
+       queued trigger can still be rewritten and enabled again.
    * - Arrival cycle
      - The dedup front stamps ``arrival_cyc`` from its own cycle counter,
        started by the same reset as the host interface's counter.

@@ -15,6 +15,11 @@ Structure
 
    * - Module
      - Contents
+   * - ``gsk_sched_session``
+     - session table: installed, closing, drain count, port, caps, deadline
+   * - ``gsk_sched_entries``
+     - entry counts behind the caps, backlog choice, deadlines and stale
+       bits, template hold
    * - ``gsk_sched_queues``
      - head, tail and length of 65 queues (64 sessions and the backlog),
        next pointers of 72 nodes
@@ -22,15 +27,19 @@ Structure
      - template facts and speculation test per entry, node summaries, head
        kind per session
    * - ``gsk_sched_window``
-     - right edge, ``issue_nxt``, usable window and tokens per session
+     - right edge, ``issue_nxt``, usable window and token credit per session
    * - ``gsk_sched_port``
      - offer register, two issue slots, start stamps, sessions with an open
        or failed frame, ``o_wire_vrd``
+   * - ``gsk_sched_action``
+     - head-action arbiter, action register and its done event
+   * - ``gsk_sched_hseg``
+     - host-segment slots and their release on ``o_hseg_free``
    * - ``gsk_sched_done_fifo``
      - eight done events, up to three written a cycle in source order
    * - ``gsk_trigger_sched``
-     - session table, caps, host-segment slots, ready and action bits,
-       arbiters, head actions, statistics
+     - appends, ready and action bits, per-port pick, frames in flight,
+       statistics
 
 Queues
 ------
@@ -51,12 +60,14 @@ the two picks and one head action, always on different queues.
 Head evaluation
 ---------------
 
-For every entry the template length, slot count and enable are looked up from
-``i_tpl_info`` and registered, together with the active copy, the template
-index and the verdict cycle they were taken for. While any of these three
-differs from the live status, the entry waits. Each node is then reduced to a
-code that does not depend on its session, and the head of every session is
-classified from its node code and the session state, and registered. The
+For every entry the template length, block count, slot count and enable are
+looked up from ``i_tpl_info`` and registered, together with the active copy,
+the template index and the verdict cycle they were taken for. While any of
+these three differs from the live status, the entry waits. Each node is then
+reduced to a code that does not depend on its session, using the live entry
+status, and the head of every session is classified from its node code and
+the session state in the same cycle. An entry enqueued into an empty queue
+is classified as that queue's head in the cycle of ``i_enq_valid``. The
 first match in this order decides.
 
 .. list-table::
@@ -82,20 +93,26 @@ first match in this order decides.
 
 Retire outcomes have this priority: ``OUT_REMOVED`` (entries queued or on the
 wire when the session was removed), ``OUT_NO_SESSION``, ``OUT_CLOSING`` (after
-``i_sess_close``), ``OUT_MALFORMED`` (malformed, or a patch count above the
+``i_sess_close`` or ``i_halt``), ``OUT_MALFORMED`` (malformed, or a patch count above the
 template's slots), ``OUT_TPL_DISABLED``, ``OUT_STALE``. A host segment whose
 session is removed, closing or on another port is dropped and its slot is
 released on ``o_hseg_free``.
 
-A trigger is stale once ``arrival_cyc`` plus the session's deadline is before
-``i_cycle``. The sum is taken in the cycle after the entry is appended to a
-queue, the entry is not stale until then, and a deadline of zero turns the
-check off.
+The expiry ``arrival_cyc`` plus the session's deadline is taken when an
+entry is appended to a session queue, including a move, and a deadline of
+zero turns the check off. An entry is stale when its expiry is before the
+cycle in which an offer made from the stale bit's reading would appear on
+``o_tx_req_valid``. The bit is registered from ``i_cycle + 4`` and read
+three cycles before that offer. An enqueue that goes straight to the ready
+bit is checked against ``i_cycle + 3`` in its own cycle. An entry is never
+offered past its deadline, and one offered exactly at it is sent. An order
+that is aborted returns to the head and meets the stale bit again, so a
+trigger that turned stale on the wire or during a takeover is retired.
 
 With ``i_spec_en`` a head with an unknown verdict may be sent when
-``verdict_cyc + 4`` is before ``i_cycle + 7`` plus the cycles from the start
-character to the first FCS byte. The 4 is the abort latency. The 7 covers the
-four register stages between the sampled ``i_cycle`` and the earliest pick,
+``verdict_cyc + 4`` is before ``i_cycle + 6`` plus the cycles from the start
+character to the first FCS byte. The 4 is the abort latency. The 6 covers the
+three register stages between the sampled ``i_cycle`` and the earliest pick,
 and the minimum of three cycles from the pick to the start character.
 
 Readiness and pick
@@ -116,14 +133,22 @@ segment. The right edge is set at install from
 are registered once before they reach the session.
 
 Ready bits are registered per port, and each port picks among them with a
-round-robin arbiter. Every change to a session (append, pop, pick, grant,
-frame end, window update, command) holds its ready and action bits low for
-two cycles, because the head kind and the usable window are one register
-stage behind. After a grant the port does not pick for one cycle, so that
-``i_free_blocks`` already counts the granted segment. At the pick the entry is
-checked once more (not dead, same active copy, fields in, verdict not bad,
-session unchanged), and a pick that fails the check, or whose session has a
-frame failing in the same cycle, is dropped for that cycle.
+round-robin arbiter. The pick reads the head facts registered in the same
+cycle as the ready bit, so it needs no adder. Every change to a session
+(append, pop, pick, grant, frame end, window update, command, halt, release)
+holds its ready and action bits low for two cycles, because the usable window
+is one register stage behind ``issue_nxt``. An enqueue into an empty queue
+is the exception when nothing else changes the session in that cycle. After a
+grant the port does not pick for one cycle, so that ``i_free_blocks`` already
+counts the granted segment. A pick whose session has a frame failing in the
+same cycle is dropped for that cycle.
+
+``o_wnd_blocked`` is set for a session that is installed and open and whose
+head is an order or host segment that meets every condition above but the
+window. A session whose head fits the window and the port's free blocks but
+not its block cap waits at its cap, and each cycle with such a wait pulses
+``SST_CAP_WAIT``. ``SST_WND_BLOCK`` pulses in each cycle in which some
+session sets ``o_wnd_blocked``. Both are taken from the registered bits.
 
 The token bucket of every session holds its credit in sixty-fourths of a
 token. A sweep visits one session a cycle and adds ``token_rate`` to its
@@ -140,8 +165,11 @@ registered action bits of the 64 sessions and the backlog, and carried out in
 the next cycle. The action is dropped and chosen again later if its queue or
 session changed in the cycle of the choice, or if a move meets an enqueue.
 A session is eligible only while none of its frames is offered or granted, so
-a remove or close retires the queue only after the frame on the wire has
-committed or come back to the queue. ``DONE_RETIRE`` carries ``i_ns_time`` of
+a remove, close or halt retires the queue only after the frame on the wire
+has committed or come back to the queue. ``i_halt_valid`` closes the session
+as ``i_sess_close_valid`` does. ``i_release_valid`` clears the installed bit,
+which a remove has already cleared, so later entries of the session are
+retired with ``OUT_NO_SESSION``. ``DONE_RETIRE`` carries ``i_ns_time`` of
 the cycle in which the action is carried out as ``ts_order``.
 
 Caps and backlog
@@ -158,6 +186,17 @@ verdict is good, or unlinked when dead. The backlog takes part only in the
 head-action arbiter, never in a pick, so it cannot delay the sends of other
 sessions. Entries of sessions that are not installed or are closing are
 linked regardless of the caps and retired at the head.
+
+Template hold
+-------------
+
+An entry holds the template of its active copy from its append to a session
+queue until its order commits or a head action takes it off the queue. A
+returned order keeps holding it, and a takeover copy with another template
+moves the hold with the live status. ``o_tpl_held`` is the OR of the held
+templates, registered, so it follows an append by two cycles. Entries on the
+backlog hold nothing. A disable still takes effect at once, and the head is
+then retired with ``OUT_TPL_DISABLED``.
 
 Issue and done events
 ---------------------
@@ -205,18 +244,16 @@ Latencies
    * - From
      - To
      - Cycles
-   * - head entry's status turns ready (``i_ent_status``)
+   * - last of the head's conditions turns true (``i_enq_valid``,
+       ``fields_in``, exact result, verdict), idle port with a free slot
      - ``o_tx_req_valid``
-     - 3
-   * - ``i_enq_valid`` into an empty queue, entry already good
-     - ``o_tx_req_valid``
-     - 4
+     - 2
    * - ``i_tx_done_valid``
      - ``o_done_valid`` (FIFO empty)
      - 1
    * - status turns retirable
      - ``o_done_valid`` (FIFO empty)
-     - 4
+     - 3
    * - ``i_ent_status`` or ``i_grant_valid``
      - ``o_wire_vrd``
      - 1
@@ -228,7 +265,8 @@ Latencies
      - 1
 
 A change of the active copy, template or verdict cycle of an entry adds one
-cycle to the first row.
+cycle to the first row, and so does an enqueue into a queue that is not
+empty or that changes in the same cycle.
 
 Verification
 ------------
@@ -237,8 +275,15 @@ The unit testbench (``dv/unit/sched``) models the dedup front, TCP transmit,
 the peer and the MAC from the unit interfaces document. Besides the directed
 and random tests it checks that no offer follows an uncertain frame of its
 session, that ``ts_order`` of every ``DONE_RETIRE`` lies between the active
-copy's good verdict and the done event, and the throughput of one session
-alone on each port with more orders than the port can carry. In that test the
+copy's good verdict and the done event, that no order is offered more than
+its session's deadline after its arrival, and the throughput of one session
+alone on each port with more orders than the port can carry. Directed tests
+check the offer two cycles after each of the head's conditions, the token
+credit in sixty-fourths and its loss on an abort, the template hold and its
+move on a takeover, the halt and the release, the wait at the block cap, the
+deadline edge (an order offered exactly at its deadline is sent, one cycle
+later it is retired) and a trigger that turns stale while its speculative
+order is on the wire. In that test the
 MAC model starts a frame as soon as the previous one has ended, and each port
 must keep its wire busy for at least 98% of 200,000 cycles.
 

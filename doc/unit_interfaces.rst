@@ -170,6 +170,10 @@ known bad before the start character, the frame is cancelled and its streams
 are drained. If it turns bad during the frame, or is still unknown when the
 FCS is due, the frame is aborted with ``ABORT_VERDICT`` or ``ABORT_LATE``.
 
+The scheduler exports ``o_tpl_held``, a registered bit per template that is
+set while the active copy of a trigger on a session queue or on the wire
+names the template. The order builder treats a held template as in use.
+
 The order builder answers every granted new segment with ``o_psum_valid``
 and the 16-bit one's-complement sum of the payload, in grant order, no more
 than 8 cycles after the grant. For a host segment it is the sum that the host

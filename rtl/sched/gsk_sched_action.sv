@@ -133,6 +133,12 @@ module gsk_sched_action
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fire && action_r.kind == HEAD_MOVE |-> queue_t'(action_r.session) != action_r.queue_id);
 
+  done_only_on_fire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> o_fire && action_r.valid);
+
+  take_only_with_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take |-> i_done_room);
+
   chosen_action_was_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take |-> |(o_grant & i_request));
 

@@ -87,6 +87,9 @@ module gsk_sched_hseg
   released_slot_was_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (release_now & ~valid_r) == '0);
 
+  free_follows_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first != '0 |=> o_free_valid);
+
   release_never_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (release_now & pend_r) == '0);
 `endif

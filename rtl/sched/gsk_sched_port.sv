@@ -28,6 +28,7 @@ module gsk_sched_port
     output abort_reason_e                             o_end_reason,
     output logic                                      o_end_pair,
     output tx_req_t                                   o_end_second,
+    output logic                                      o_end_second_issued,
     output logic          [         NUM_SESSIONS-1:0] o_uncertain,
     output logic          [         NUM_SESSIONS-1:0] o_poisoned,
     output wire_vrd_t                                 o_wire_vrd
@@ -70,6 +71,7 @@ module gsk_sched_port
 
   assign o_end_pair = poison_offer || poison_slot;
   assign o_end_second = poison_slot ? slot_r[1].req : offer_r;
+  assign o_end_second_issued = poison_slot && slot_r[1].issued;
 
   // offer, held until granted
   always_ff @(posedge i_clk) begin

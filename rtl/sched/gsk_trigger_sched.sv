@@ -163,6 +163,7 @@ module gsk_trigger_sched
   logic          [       NUM_PORTS-1:0]                   end_failed;
   abort_reason_e [       NUM_PORTS-1:0]                   end_reason;
   logic          [       NUM_PORTS-1:0]                   end_pair;
+  logic          [       NUM_PORTS-1:0]                   end_second_issued;
   tx_req_t       [       NUM_PORTS-1:0]                   end_second;
   logic          [       NUM_PORTS-1:0]                   end_commit;
   logic          [       NUM_PORTS-1:0]                   end_rollback;
@@ -590,30 +591,31 @@ module gsk_trigger_sched
     end
 
     gsk_sched_port u_port (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_pick_valid   (pick_fire[p]),
-        .i_pick         (pick_req[p]),
-        .o_tx_req_valid (o_tx_req_valid[p]),
-        .o_tx_req       (o_tx_req[p]),
-        .i_grant_valid  (i_grant_valid[p]),
-        .i_grant        (i_grant[p]),
-        .i_tx_start     (i_tx_start[p]),
-        .i_tx_done_valid(i_tx_done_valid[p]),
-        .i_tx_done      (i_tx_done[p]),
-        .i_ns_time      (i_ns_time),
-        .i_ent_status   (i_ent_status),
-        .o_issue_valid  (issue_valid[p]),
-        .o_new_count    (new_count[p]),
-        .o_end_valid    (end_valid[p]),
-        .o_end          (end_slot[p]),
-        .o_end_failed   (end_failed[p]),
-        .o_end_reason   (end_reason[p]),
-        .o_end_pair     (end_pair[p]),
-        .o_end_second   (end_second[p]),
-        .o_uncertain    (port_uncertain[p]),
-        .o_poisoned     (port_poisoned[p]),
-        .o_wire_vrd     (o_wire_vrd[p])
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_pick_valid       (pick_fire[p]),
+        .i_pick             (pick_req[p]),
+        .o_tx_req_valid     (o_tx_req_valid[p]),
+        .o_tx_req           (o_tx_req[p]),
+        .i_grant_valid      (i_grant_valid[p]),
+        .i_grant            (i_grant[p]),
+        .i_tx_start         (i_tx_start[p]),
+        .i_tx_done_valid    (i_tx_done_valid[p]),
+        .i_tx_done          (i_tx_done[p]),
+        .i_ns_time          (i_ns_time),
+        .i_ent_status       (i_ent_status),
+        .o_issue_valid      (issue_valid[p]),
+        .o_new_count        (new_count[p]),
+        .o_end_valid        (end_valid[p]),
+        .o_end              (end_slot[p]),
+        .o_end_failed       (end_failed[p]),
+        .o_end_reason       (end_reason[p]),
+        .o_end_pair         (end_pair[p]),
+        .o_end_second       (end_second[p]),
+        .o_end_second_issued(end_second_issued[p]),
+        .o_uncertain        (port_uncertain[p]),
+        .o_poisoned         (port_poisoned[p]),
+        .o_wire_vrd         (o_wire_vrd[p])
     );
 
     assign issue_session[p] = o_tx_req[p].session;
@@ -771,6 +773,20 @@ module gsk_trigger_sched
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pick_fire[p] |-> !usable[pick_session[p]][SEQ_W-1]
                        && usable[pick_session[p]] >= seq_t'(pick_req[p].len));
+
+    // only the last issued frame of a session, with the poisoned frame
+    // granted behind it, can roll back
+    rollback_by_aborted_length :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      return_valid[p] |-> issue_nxt[end_session[p]] == end_seq[p] + seq_t'(end_slot[p].req.len)
+        + (end_second_issued[p] ? seq_t'(end_second[p].len) : '0));
+
+    issued_frame_is_certain_behind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_valid[p] |-> !poisoned[issue_session[p]]);
+
+    window_wait_is_never_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (wnd_blocked_r & ready_r[p]) == '0);
 
     ended_frame_was_in_flight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -348,7 +348,7 @@ module tb_gsk_host_if;
       'h4D0,
       'h53C,
       'h594,
-      'h62C,
+      'h630,
       'h68C,
       'h71C,
       'h790,
