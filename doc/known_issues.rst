@@ -21,7 +21,9 @@ Failing tests
        measured with speculation enabled). The units add registers beyond the
        seven-stage budget: feed receive to the fields event, the dedup status
        update, and a MAC that starts a frame only once its first payload beat
-       is valid.
+       is valid. The scheduler's offer two cycles after the head's last
+       condition left the figure at 19 cycles, so the speculation test's wait
+       for the promised verdict may also bound it.
    * - ``xfail: host_if_unit``
      - A trigger report of the sent kind arrives that the testbench no longer
        expects, when a random stream puts an unsent and a sent report on the
@@ -32,12 +34,6 @@ Failing tests
        ``SST_CAP_WAIT`` lengthened the counter block and moved the stream.
    * - ``xfail: host_if_unit_seed2``
      - The same failure as ``host_if_unit``.
-   * - ``xfail: tc_withheld_ack``
-     - The retransmit counter ``BST_CAP_HIT`` stays at zero while a session
-       waits at its block cap. The scheduler enforces the cap from the
-       exported block counts, so the retransmit manager never sees a segment
-       wait. The session itself stops at its cap and the other sessions keep
-       sending, as the test checks.
 
 Features not built
 ------------------

@@ -36,14 +36,16 @@ module gsk_sched_action
 
   localparam int ACTION_W = $clog2(NUM_QUEUES);
 
-  logic                    valid;
-  logic    [ ACTION_W-1:0] index;
-  action_t                 pick;
-  action_t                 action_r;
+  logic                       valid;
+  logic    [    ACTION_W-1:0] index;
+  action_t                    pick;
+  action_t                    action_r;
+  choice_t                    choice_r;
+  logic    [NUM_SESSIONS-1:0] disturb_r;
 
   // queues are read through views padded to a power of two
-  node_t   [QUEUE_PAD-1:0] head_pad;
-  qlen_t   [QUEUE_PAD-1:0] len_pad;
+  node_t   [   QUEUE_PAD-1:0] head_pad;
+  qlen_t   [   QUEUE_PAD-1:0] len_pad;
 
   assign head_pad = (QUEUE_PAD * NODE_W)'(i_head);
   assign len_pad  = (QUEUE_PAD * QLEN_W)'(i_len);
@@ -60,25 +62,39 @@ module gsk_sched_action
       .o_grant_idx(index)
   );
 
-  assign o_take = valid && i_done_room;
+  // One action is chosen every other cycle, so no more than two are on
+  // their way to the done FIFO when its room is checked.
+  assign o_take = valid && i_done_room && !choice_r.valid;
 
-  // kind and outcome of the chosen head
+  // choice, then kind and outcome of the chosen head a cycle later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      choice_r  <= '0;
+      disturb_r <= '0;
+    end else begin
+      choice_r.valid <= o_take;
+      choice_r.backlog <= o_grant[BACKLOG_QUEUE];
+      choice_r.queue_id <= queue_t'(index);
+      choice_r.node <= head_pad[index];
+      disturb_r <= i_disturb;
+    end
+  end
+
   always_comb begin
     // verilator lint_off UNUSEDSIGNAL
     // the session and the active copy are read
     ent_status_t status;
     // verilator lint_on UNUSEDSIGNAL
     sess_t       session;
-    session = index[SESS_W-1:0];
+    session = choice_r.queue_id[SESS_W-1:0];
     pick = '0;
-    pick.valid = o_take;
-    pick.queue_id = queue_t'(index);
-    pick.node = head_pad[index];
-    status = i_ent_status[pick.node[ENTRY_W-1:0]];
+    pick.queue_id = choice_r.queue_id;
+    pick.node = choice_r.node;
+    status = i_ent_status[choice_r.node[ENTRY_W-1:0]];
     pick.session = status.session;
     pick.copy = status.active_copy;
     pick.port = i_port[session];
-    if (o_grant[BACKLOG_QUEUE]) begin
+    if (choice_r.backlog) begin
       pick.kind = i_backlog_kind;
       pick.outcome = OUT_BACKLOG;
     end else begin
@@ -90,13 +106,15 @@ module gsk_sched_action
       end else if (i_closing[session]) begin
         pick.outcome = OUT_CLOSING;
       end else begin
-        case (i_why[pick.node[ENTRY_W-1:0]])
+        case (i_why[choice_r.node[ENTRY_W-1:0]])
           WHY_MALFORMED: pick.outcome = OUT_MALFORMED;
           WHY_TPL_OFF: pick.outcome = OUT_TPL_DISABLED;
           default: pick.outcome = OUT_STALE;
         endcase
       end
     end
+    pick.valid = choice_r.valid && (pick.kind == HEAD_RETIRE || pick.kind == HEAD_UNLINK
+        || pick.kind == HEAD_MOVE || pick.kind == HEAD_DROP);
   end
 
   always_ff @(posedge i_clk) begin
@@ -109,12 +127,13 @@ module gsk_sched_action
 
   assign o_action = action_r;
 
-  // A change to the queue or its session in the cycle of the choice, or an
-  // enqueue that takes the append of a move, drops the action. The queue is
-  // chosen again once its head has been evaluated anew.
+  // A change to the queue or its session since the choice, or an enqueue
+  // that takes the append of a move, drops the action. The queue is chosen
+  // again once its head has been evaluated anew.
   assign o_fire = action_r.valid && head_pad[action_r.queue_id] == action_r.node
       && len_pad[action_r.queue_id] != '0
-      && !(action_r.queue_id != queue_t'(BACKLOG_QUEUE) && i_disturb[action_r.queue_id[SESS_W-1:0]])
+      && !(action_r.queue_id != queue_t'(BACKLOG_QUEUE)
+           && (i_disturb[action_r.queue_id[SESS_W-1:0]] || disturb_r[action_r.queue_id[SESS_W-1:0]]))
       && !(action_r.kind == HEAD_MOVE && i_enq_valid);
 
   always_comb begin
@@ -135,6 +154,10 @@ module gsk_sched_action
 
   done_only_on_fire :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> o_fire && action_r.valid);
+
+  fire_only_for_actions :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fire |-> action_r.kind inside {HEAD_RETIRE, HEAD_UNLINK, HEAD_MOVE, HEAD_DROP});
 
   take_only_with_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take |-> i_done_room);

@@ -29,11 +29,12 @@ module gsk_sched_entries
     input entry_t i_enq_entry,
     input sess_t  i_enq_session,
 
-    input  logic   i_append_valid,
-    input  logic   i_append_entry,
-    input  entry_t i_append_slot,
-    input  sess_t  i_append_session,
-    output logic   o_append_backlog,
+    input logic i_append_valid,
+    input logic i_append_entry,
+    input entry_t i_append_slot,
+    input sess_t i_append_session,
+    output logic o_append_backlog,
+    output logic [NUM_SESSIONS-1:0] o_over_cap,
 
     // entries that leave the counts
     input logic                   i_leave_valid,
@@ -52,17 +53,15 @@ module gsk_sched_entries
     output logic                     o_enq_stale
 );
 
-  cyc_t     [  NUM_ENTRIES-1:0] expiry_r;
-  logic     [  NUM_ENTRIES-1:0] expiry_en_r;
+  cyc_t                         lead_r;
+  cyc_t     [  NUM_ENTRIES-1:0] age_r;
+  cyc_t     [  NUM_ENTRIES-1:0] deadline_r;
+  logic     [  NUM_ENTRIES-1:0] deadline_en_r;
   logic     [  NUM_ENTRIES-1:0] stale_r;
   logic     [  NUM_ENTRIES-1:0] node_port_r;
   logic                         stamp_counted_r;
   sess_t                        stamp_session_r;
   logic                         stamp_port_r;
-  cyc_t                         expiry_in;
-  cyc_t                         enq_expiry;
-  cyc_t                         lead_r;
-  cyc_t                         enq_lead_r;
   logic     [    NUM_PORTS-1:0] sent_r;
   sess_t    [    NUM_PORTS-1:0] sent_session_r;
   logic     [    NUM_PORTS-1:0] sent_port_r;
@@ -70,9 +69,8 @@ module gsk_sched_entries
   ent_cnt_t [ NUM_SESSIONS-1:0] sess_ent_nxt;
   logic     [ NUM_SESSIONS-1:0] sess_room_r;
   logic     [ NUM_SESSIONS-1:0] sess_room2_r;
-  logic                         sess_fits;
-  logic                         append_capped;
-  logic                         append_fits;
+  logic     [    NUM_PORTS-1:0] port_fits;
+  logic                         total_fits;
   ent_cnt_t [    NUM_PORTS-1:0] port_load;
   ent_cnt_t                     total_load;
   ent_cnt_t [    NUM_PORTS-1:0] port_ent_r;
@@ -86,25 +84,26 @@ module gsk_sched_entries
   assign append_slot = i_append_slot;
   assign o_stale = stale_r;
 
-  // caps apply to sessions that can still send
-  assign append_capped = i_append_entry && i_installed[i_append_session]
-      && !i_closing[i_append_session] && !i_draining[i_append_session];
-
-  // The counts take an append one cycle late, so the append of the last cycle
-  // is added here.
+  // The cap check of every session is prepared from registered counts, so an
+  // append only selects it. The counts take an append one cycle late, so the
+  // append of the last cycle is added here.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_load[p] = port_ent_r[p] + ent_cnt_t'(stamp_counted_r && stamp_port_r == 1'(p));
+      port_fits[p] = port_load[p] < i_port_entry_cap[p];
     end
     total_load = total_ent_r + ent_cnt_t'(stamp_counted_r);
-    sess_fits = (stamp_counted_r && stamp_session_r == i_append_session)
-        ? sess_room2_r[i_append_session] : sess_room_r[i_append_session];
+    total_fits = total_load < ent_cnt_t'(NUM_ENTRIES) - ent_cnt_t'(i_entry_reserve);
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      logic sess_fits;
+      sess_fits = (stamp_counted_r && stamp_session_r == sess_t'(s)) ? sess_room2_r[s]
+                                                                     : sess_room_r[s];
+      o_over_cap[s] = i_installed[s] && !i_closing[s] && !i_draining[s]
+          && !(sess_fits && port_fits[i_port[s]] && total_fits);
+    end
   end
 
-  assign append_fits = sess_fits
-      && port_load[i_port[i_append_session]] < i_port_entry_cap[i_port[i_append_session]]
-      && total_load < ent_cnt_t'(NUM_ENTRIES) - ent_cnt_t'(i_entry_reserve);
-  assign o_append_backlog = append_capped && !append_fits;
+  assign o_append_backlog = i_append_entry && o_over_cap[i_append_session];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -116,39 +115,39 @@ module gsk_sched_entries
     stamp_port_r    <= i_port[i_append_session];
   end
 
-  // The stale bits look ahead to the cycle of the offer that they can stop,
-  // so no order leaves after its deadline.
+  // The age of every entry is taken at the offer that a ready bit of the
+  // next cycle would make, so a stale bit stops every late offer. An enqueue
+  // that goes straight to its ready bit is offered a cycle sooner.
   always_ff @(posedge i_clk) begin
-    lead_r <= i_cycle + cyc_t'(STALE_LEAD_CYCLES);
-    enq_lead_r <= i_cycle + cyc_t'(STALE_ENQ_LEAD_CYCLES);
+    lead_r <= i_cycle + cyc_t'(STALE_AGE_LEAD_CYCLES + 1);
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      age_r[e] <= lead_r - i_ent_status[e].arrival_cyc;
+    end
   end
 
-  assign expiry_in = i_ent_status[append_slot].arrival_cyc + i_deadline[i_append_session];
-  assign enq_expiry = i_ent_status[i_enq_entry].arrival_cyc + i_deadline[i_enq_session];
-  assign o_enq_stale = i_enq_valid && i_deadline[i_enq_session] != '0 && cyc_before(
-      enq_expiry, enq_lead_r
-  );
+  assign o_enq_stale = i_enq_valid && i_deadline[i_enq_session] != '0
+      && age_r[i_enq_entry] > i_deadline[i_enq_session];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      expiry_en_r <= '0;
+      deadline_en_r <= '0;
       stale_r <= '0;
     end else begin
       for (int e = 0; e < NUM_ENTRIES; e++) begin
-        stale_r[e] <= expiry_en_r[e] && cyc_before(expiry_r[e], lead_r);
+        stale_r[e] <= deadline_en_r[e] && age_r[e] >= deadline_r[e];
       end
       if (i_end_valid) begin
-        expiry_en_r[i_end_entry] <= 1'b0;
+        deadline_en_r[i_end_entry] <= 1'b0;
         stale_r[i_end_entry] <= 1'b0;
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (i_sent_valid[p]) begin
-          expiry_en_r[i_sent_entry[p]] <= 1'b0;
+          deadline_en_r[i_sent_entry[p]] <= 1'b0;
           stale_r[i_sent_entry[p]] <= 1'b0;
         end
       end
       if (i_append_valid && i_append_entry) begin
-        expiry_en_r[append_slot] <= i_deadline[i_append_session] != '0;
+        deadline_en_r[append_slot] <= i_deadline[i_append_session] != '0;
         stale_r[append_slot] <= 1'b0;
       end
     end
@@ -156,7 +155,7 @@ module gsk_sched_entries
 
   always_ff @(posedge i_clk) begin
     if (i_append_valid && i_append_entry) begin
-      expiry_r[append_slot] <= expiry_in;
+      deadline_r[append_slot]  <= i_deadline[i_append_session];
       node_port_r[append_slot] <= i_port[i_append_session];
     end
   end

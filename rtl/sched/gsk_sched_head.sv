@@ -28,6 +28,8 @@ module gsk_sched_head
     input logic [NUM_SESSIONS-1:0] i_port,
 
     output head_info_t [NUM_SESSIONS-1:0] o_head_info_nxt,
+    output logic                          o_enq_send,
+    output head_info_t                    o_enq_info,
     output head_info_t [NUM_SESSIONS-1:0] o_head_info,
     output head_kind_e                    o_backlog_kind,
     output node_why_e  [ NUM_ENTRIES-1:0] o_why
@@ -48,7 +50,9 @@ module gsk_sched_head
   logic        [ NUM_ENTRIES-1:0]                  spec_ok_r;
 
   node_sum_t   [   NUM_NODES-1:0]                  node_sum;
-  node_t       [NUM_SESSIONS-1:0]                  head_sel;
+  head_info_t  [NUM_SESSIONS-1:0]                  head_info_reg;
+  logic        [ NUM_ENTRIES-1:0]                  send_queued;
+  sess_t       [ NUM_ENTRIES-1:0]                  enq_session;
   logic        [NUM_SESSIONS-1:0]                  enq_empty;
   logic        [ NUM_ENTRIES-1:0]                  retire_ok;
   logic        [ NUM_ENTRIES-1:0]                  dead;
@@ -113,8 +117,7 @@ module gsk_sched_head
       logic         on_queue;
 
       status = i_ent_status[e];
-      on_queue = queue_t'(status.session) == ((i_enq_valid && i_enq_entry == entry_t'(e))
-          ? queue_t'(i_enq_session) : i_node_queue[e]);
+      on_queue = queue_t'(status.session) == i_node_queue[e];
       active = status.copy[status.active_copy];
       good = active.vrd_known && active.vrd_good;
       hold = status.exact_pend || (active.vrd_known && !active.vrd_good) || !same_now[e];
@@ -133,6 +136,10 @@ module gsk_sched_head
       o_why[e] = why;
       dead[e] = status.dead;
       retire_ok[e] = good && !hold;
+
+      // as the head of the queue it is enqueued to, which matches its session
+      send_queued[e] = !status.dead && !hold && send && (good || why == WHY_NONE);
+      enq_session[e] = status.session;
 
       node_sum[e].copy = status.active_copy;
       node_sum[e].len = tpl_len_r[e];
@@ -168,11 +175,17 @@ module gsk_sched_head
   // stays in range. The padding reads as a waiting node.
   assign node_sum_pad = (NODE_PAD * $bits(node_sum_t))'(node_sum);
 
-  // session heads, with an enqueue into an empty queue taken as the head
+  // The entry of an enqueue is summarized on its own, so the session heads
+  // do not wait for the enqueue to be decoded.
   always_comb begin
+    o_enq_send = send_queued[i_enq_entry] && enq_session[i_enq_entry] == i_enq_session;
+    o_enq_info = '0;
+    o_enq_info.kind = HEAD_SEND;
+    o_enq_info.copy = node_sum[i_enq_entry].copy;
+    o_enq_info.len = node_sum[i_enq_entry].len;
+    o_enq_info.blocks = node_sum[i_enq_entry].blocks;
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       enq_empty[s] = i_enq_valid && i_enq_session == sess_t'(s) && i_len[s] == '0;
-      head_sel[s]  = enq_empty[s] ? node_t'(i_enq_entry) : i_head[s];
     end
   end
 
@@ -182,7 +195,7 @@ module gsk_sched_head
       logic       off;
       head_kind_e kind;
 
-      sum = node_sum_pad[head_sel[s]];
+      sum = node_sum_pad[i_head[s]];
       off = i_draining[s] || !i_installed[s] || i_closing[s];
 
       case (sum.code)
@@ -196,7 +209,7 @@ module gsk_sched_head
         NODE_HSEG_1: kind = (off || !i_port[s]) ? HEAD_DROP : HEAD_SEND;
         default: kind = HEAD_WAIT;
       endcase
-      if (i_len[s] == '0 && !enq_empty[s]) begin
+      if (i_len[s] == '0) begin
         kind = HEAD_NONE;
       end
 
@@ -209,6 +222,19 @@ module gsk_sched_head
   end
 
   assign o_head_info_nxt = head_info_nxt;
+
+  // the registered head takes the enqueued entry into an empty queue
+  always_comb begin
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      head_info_reg[s] = head_info_nxt[s];
+      if (enq_empty[s]) begin
+        head_info_reg[s] = o_enq_info;
+        if (!o_enq_send || i_draining[s] || !i_installed[s] || i_closing[s]) begin
+          head_info_reg[s].kind = HEAD_WAIT;
+        end
+      end
+    end
+  end
 
   // backlog head
   always_comb begin
@@ -230,7 +256,7 @@ module gsk_sched_head
       o_head_info <= '0;
       o_backlog_kind <= HEAD_NONE;
     end else begin
-      o_head_info <= head_info_nxt;
+      o_head_info <= head_info_reg;
       o_backlog_kind <= backlog_kind_nxt;
     end
   end

@@ -43,10 +43,10 @@ package gsk_sched_pkg;
   localparam int SPEC_START_CYCLES = 3;
   localparam int SPEC_LAG_CYCLES = 3;
 
-  // A stale bit is read three cycles before the offer it can stop, and the
-  // staleness of an enqueue that goes straight to the offer two cycles ahead.
-  localparam int STALE_LEAD_CYCLES = 4;
-  localparam int STALE_ENQ_LEAD_CYCLES = 3;
+  // An entry's age is registered for the offer three cycles after the
+  // cycle in which it is read.
+  localparam int STALE_AGE_LEAD_CYCLES = 3;
+
   localparam int PREAMBLE_BYTES = 8;
   localparam int FRAME_FIXED_BYTES = PREAMBLE_BYTES + ETH_HDR_BYTES + IP_HDR_BYTES + TCP_HDR_BYTES;
   localparam int MIN_PAYLOAD_BYTES = 6;
@@ -108,7 +108,15 @@ package gsk_sched_pkg;
     seg_blocks_t blocks;
   } head_info_t;
 
-  // head action chosen in one cycle and carried out in the next
+  // head chosen for an action
+  typedef struct packed {
+    logic   valid;
+    logic   backlog;
+    queue_t queue_id;
+    node_t  node;
+  } choice_t;
+
+  // head action, carried out in the cycle after its kind and outcome
   typedef struct packed {
     logic       valid;
     queue_t     queue_id;
@@ -138,6 +146,18 @@ package gsk_sched_pkg;
     logic [SEG_LEN_W:0] bytes;
     bytes = (SEG_LEN_W + 1)'(len) + (SEG_LEN_W + 1)'(SEG_DESC_BYTES + BLOCK_BYTES - 1);
     return seg_blocks_t'(bytes >> BLOCK_SHIFT);
+  endfunction
+
+  // usable window, negative when the right edge moved back
+  function automatic logic fits_window(input seq_t usable, input seg_len_t len);
+    return !usable[SEQ_W-1] && (usable[SEQ_W-2:SEG_LEN_W] != '0 || usable[SEG_LEN_W-1:0] >= len);
+  endfunction
+
+  function automatic logic fits_blocks(input seg_blocks_t blocks, input block_cnt_t port_free,
+                                       input block_cnt_t held, input block_cnt_t cap);
+    logic [BLOCK_CNT_W:0] total;
+    total = (BLOCK_CNT_W + 1)'(held) + (BLOCK_CNT_W + 1)'(blocks);
+    return block_cnt_t'(blocks) <= port_free && total <= (BLOCK_CNT_W + 1)'(cap);
   endfunction
 
   // cycles from the start character to the first fcs byte

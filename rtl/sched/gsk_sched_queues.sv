@@ -6,10 +6,12 @@ module gsk_sched_queues
     input logic i_rst_n,
 
     // the node goes to the backlog instead of its session when over a cap
-    input logic   i_append_valid,
-    input node_t  i_append_node,
+    input logic i_append_valid,
+    input node_t i_append_node,
     input queue_t i_append_queue,
-    input logic   i_append_backlog,
+    input logic i_append_backlog,
+    // the same append decoded per queue, off the cap check's path
+    input logic [NUM_QUEUES-1:0] i_append_hit,
 
     input logic  [NUM_POPS-1:0]                 i_pop_valid,
     input logic  [NUM_POPS-1:0][NUM_QUEUES-1:0] i_pop_select,
@@ -95,7 +97,7 @@ module gsk_sched_queues
           after_pop = pop_next[k];
         end
       end
-      append_hit = i_append_valid && append_queue == queue_t'(q);
+      append_hit = i_append_hit[q];
 
       return_hit = 1'b0;
       pair = 1'b0;
@@ -242,6 +244,10 @@ module gsk_sched_queues
   append_not_linked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_append_valid |-> !linked_r[i_append_node] || leaving[i_append_node]);
+
+  append_hit_matches_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_append_hit == (i_append_valid ? NUM_QUEUES'(1) << append_queue : '0));
 
   append_queue_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

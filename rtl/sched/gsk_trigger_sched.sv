@@ -105,6 +105,8 @@ module gsk_trigger_sched
   logic          [        NUM_POPS-1:0][  NUM_QUEUES-1:0] pop_select;
   node_t         [        NUM_POPS-1:0]                   pop_node;
   logic                                                   append_backlog;
+  logic          [    NUM_SESSIONS-1:0]                   over_cap;
+  logic          [      NUM_QUEUES-1:0]                   append_hit;
   logic          [       NUM_PORTS-1:0]                   return_valid;
   queue_t        [       NUM_PORTS-1:0]                   return_queue;
   node_t         [       NUM_PORTS-1:0]                   return_first;
@@ -130,6 +132,11 @@ module gsk_trigger_sched
   logic          [    NUM_SESSIONS-1:0]                   event_now;
   logic          [    NUM_SESSIONS-1:0]                   event_other;
   logic          [    NUM_SESSIONS-1:0]                   enq_head;
+  logic                                                   enq_send;
+  // verilator lint_off UNUSEDSIGNAL
+  // the kind and copy of the enqueued entry are used inside the head module
+  head_info_t                                             enq_info;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                                   enq_stale;
   logic          [    NUM_SESSIONS-1:0]                   cap_wait;
   head_info_t    [    NUM_SESSIONS-1:0]                   head_info_nxt;
@@ -254,6 +261,18 @@ module gsk_trigger_sched
     end
   end
 
+  // queue of the append, decoded per session before the cap check selects it
+  always_comb begin
+    append_hit = '0;
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      logic to_session;
+      to_session = append_valid && append_session == sess_t'(s);
+      append_hit[s] = to_session && !(append_entry && over_cap[s]);
+      append_hit[BACKLOG_QUEUE] = append_hit[BACKLOG_QUEUE] || (to_session && append_entry
+          && over_cap[s]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enq_r <= 1'b0;
@@ -295,6 +314,7 @@ module gsk_trigger_sched
       .i_append_slot    (append_node[ENTRY_W-1:0]),
       .i_append_session (append_session),
       .o_append_backlog (append_backlog),
+      .o_over_cap       (over_cap),
       .i_leave_valid    (action_counted),
       .i_leave_session  (action_r.queue_id[SESS_W-1:0]),
       .i_leave_entry    (action_r.node[ENTRY_W-1:0]),
@@ -333,6 +353,7 @@ module gsk_trigger_sched
       .i_append_node   (append_node),
       .i_append_queue  (queue_t'(append_session)),
       .i_append_backlog(append_backlog),
+      .i_append_hit    (append_hit),
       .i_pop_valid     (pop_valid),
       .i_pop_select    (pop_select),
       .i_pop_node      (pop_node),
@@ -366,6 +387,8 @@ module gsk_trigger_sched
       .i_draining     (draining),
       .i_port         (port_r),
       .o_head_info_nxt(head_info_nxt),
+      .o_enq_send     (enq_send),
+      .o_enq_info     (enq_info),
       .o_head_info    (head_info),
       .o_backlog_kind (backlog_kind),
       .o_why          (node_why)
@@ -456,7 +479,7 @@ module gsk_trigger_sched
   always_comb begin
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       enq_head[s] = i_enq_valid && i_enq.session == sess_t'(s) && queue_len[s] == '0
-          && !append_backlog && !enq_stale;
+          && !over_cap[s] && enq_send && !enq_stale && !event_other[s];
     end
   end
 
@@ -466,27 +489,38 @@ module gsk_trigger_sched
       // verilator lint_off UNUSEDSIGNAL
       // the kind, length and blocks are enough here
       head_info_t                 info;
+      head_info_t                 last;
       // verilator lint_on UNUSEDSIGNAL
-      logic                       window_fits;
-      logic                       blocks_fit;
-      logic                       quiet;
       logic                       active;
-      logic       [BLOCK_CNT_W:0] session_blocks;
+      logic                       session_ok;
+      logic                       head_ok;
+      logic                       enq_ok;
+      logic                       last_window;
+      logic                       last_port_room;
+      logic       [BLOCK_CNT_W:0] last_blocks;
+
       info = head_info_nxt[s];
-      quiet = enq_head[s] ? !event_other[s] && !hold_r[s] : !event_now[s] && !hold_r[s];
       active = installed_r[s] && !closing_r[s] && !draining[s];
-      window_fits = !usable[s][SEQ_W-1] && (usable[s][SEQ_W-2:SEG_LEN_W] != '0
-          || usable[s][SEG_LEN_W-1:0] >= info.len);
-      session_blocks = (BLOCK_CNT_W + 1)'(i_sess_blocks[s]) + (BLOCK_CNT_W + 1)'(info.blocks);
-      blocks_fit = block_cnt_t'(info.blocks) <= i_free_blocks[port_r[s]]
-          && session_blocks <= (BLOCK_CNT_W + 1)'(block_cap_r[s]);
-      send_ok[s] = info.kind == HEAD_SEND && !uncertain[s] && !poisoned[s]
-          && (info.is_hseg || token_ok[s]);
-      wnd_blocked[s] = send_ok[s] && active && blocks_fit && !window_fits;
-      cap_wait[s] = send_ok[s] && active && window_fits
-          && block_cnt_t'(info.blocks) <= i_free_blocks[port_r[s]]
-          && session_blocks > (BLOCK_CNT_W + 1)'(block_cap_r[s]);
-      send_ok[s] = send_ok[s] && quiet && window_fits && blocks_fit;
+      session_ok = !uncertain[s] && !poisoned[s] && !hold_r[s];
+      head_ok = info.kind == HEAD_SEND && (info.is_hseg || token_ok[s]) && !event_now[s]
+          && fits_window(usable[s], info.len) &&
+          fits_blocks(info.blocks, i_free_blocks[port_r[s]], i_sess_blocks[s], block_cap_r[s]);
+      enq_ok = enq_head[s] && active && token_ok[s] && fits_window(usable[s], enq_info.len) &&
+          fits_blocks(enq_info.blocks, i_free_blocks[port_r[s]], i_sess_blocks[s], block_cap_r[s]);
+      send_ok[s] = session_ok && (head_ok || enq_ok);
+
+      // window and cap waits are reported from the registered head
+      last = head_info[s];
+      last_window = fits_window(usable[s], last.len);
+      last_port_room = block_cnt_t'(last.blocks) <= i_free_blocks[port_r[s]];
+      last_blocks = (BLOCK_CNT_W + 1)'(i_sess_blocks[s]) + (BLOCK_CNT_W + 1)'(last.blocks);
+      wnd_blocked[s] = last.kind == HEAD_SEND && active && !uncertain[s] && !poisoned[s]
+          && (last.is_hseg || token_ok[s]) && !last_window && last_port_room
+          && last_blocks <= (BLOCK_CNT_W + 1)'(block_cap_r[s]);
+      cap_wait[s] = last.kind == HEAD_SEND && active && !uncertain[s] && !poisoned[s]
+          && (last.is_hseg || token_ok[s]) && last_window && last_port_room
+          && last_blocks > (BLOCK_CNT_W + 1)'(block_cap_r[s]);
+
       act_nxt[s] = (info.kind == HEAD_RETIRE || info.kind == HEAD_UNLINK
                     || info.kind == HEAD_MOVE || info.kind == HEAD_DROP)
           && !event_now[s] && !hold_r[s] && !poisoned[s] && flight_r[s] == '0;
