@@ -93,21 +93,24 @@ first match in this order decides.
 
 Retire outcomes have this priority: ``OUT_REMOVED`` (entries queued or on the
 wire when the session was removed), ``OUT_NO_SESSION``, ``OUT_CLOSING`` (after
-``i_sess_close`` or ``i_halt``), ``OUT_MALFORMED`` (malformed, or a patch count above the
-template's slots), ``OUT_TPL_DISABLED``, ``OUT_STALE``. A host segment whose
+``i_sess_close`` or ``i_halt``), ``OUT_MALFORMED`` (malformed, or a patch
+count above the template's slots), ``OUT_TPL_DISABLED``, ``OUT_STALE``. A host segment whose
 session is removed, closing or on another port is dropped and its slot is
 released on ``o_hseg_free``.
 
-The expiry ``arrival_cyc`` plus the session's deadline is taken when an
-entry is appended to a session queue, including a move, and a deadline of
-zero turns the check off. An entry is stale when its expiry is before the
-cycle in which an offer made from the stale bit's reading would appear on
-``o_tx_req_valid``. The bit is registered from ``i_cycle + 4`` and read
-three cycles before that offer. An enqueue that goes straight to the ready
-bit is checked against ``i_cycle + 3`` in its own cycle. An entry is never
-offered past its deadline, and one offered exactly at it is sent. An order
-that is aborted returns to the head and meets the stale bit again, so a
-trigger that turned stale on the wire or during a takeover is retired.
+The age of every entry, ``i_cycle`` less ``arrival_cyc``, is registered for
+the cycle of the offer that a ready bit taken in the next cycle would make.
+The session's deadline is copied to the entry when it is appended to a
+session queue, including a move, and a deadline of zero turns the check off.
+An entry is stale once that age passes its deadline, and the stale bit is
+read by the head three cycles before the offer it can stop. An enqueue that
+goes straight to its ready bit compares the age one cycle sooner, in its own
+cycle, which needs the entry's status one cycle before ``i_enq_valid``, and a
+stale one is stopped at the pick. An
+entry is never offered past its deadline, and one offered exactly at it is
+sent. An order that is aborted returns to the head and meets the stale bit
+again, so a trigger that turned stale on the wire or during a takeover is
+retired.
 
 With ``i_spec_en`` a head with an unknown verdict may be sent when
 ``verdict_cyc + 4`` is before ``i_cycle + 6`` plus the cycles from the start
@@ -161,9 +164,15 @@ Head actions
 ------------
 
 Retire, unlink, move and drop are chosen by a round-robin arbiter over the
-registered action bits of the 64 sessions and the backlog, and carried out in
-the next cycle. The action is dropped and chosen again later if its queue or
-session changed in the cycle of the choice, or if a move meets an enqueue.
+registered action bits of the 64 sessions and the backlog. The kind and
+outcome of the chosen head are taken in the next cycle, and the action is
+carried out in the cycle after that. A choice is made at most every other
+cycle, so no more than two actions are on their way to the done FIFO. The
+action is dropped and chosen again later if its session changed in the
+cycle of the choice or the next, if the head is no longer a retire, unlink,
+move or drop, or if a move meets an enqueue. Only a pick, a returned frame or
+the action itself can change the head of a queue that holds an action, and
+the first two count as changes of the session.
 A session is eligible only while none of its frames is offered or granted, so
 a remove, close or halt retires the queue only after the frame on the wire
 has committed or come back to the queue. ``i_halt_valid`` closes the session
@@ -175,7 +184,9 @@ the cycle in which the action is carried out as ``ts_order``.
 Caps and backlog
 ----------------
 
-An entry appended to an installed, open session is linked only while the
+The cap check of every session is prepared from the registered counts, and
+an append selects the check of its session. An entry appended to an
+installed, open session is linked only while the
 session holds fewer than ``entry_cap`` entries, the port fewer than
 ``i_port_entry_cap``, and all session queues together fewer than
 64 - ``i_entry_reserve``. An entry counts from its append until its order is
@@ -227,8 +238,9 @@ aborts it. Its own end moves neither ``issue_nxt`` nor the queue, and the
 session issues nothing until that end. With the MAC of this design only an
 underrun can abort a frame whose verdict is good.
 
-Done events are written into one FIFO in the order port 0, port 1, head
-action, so the events of one entry always leave in order. New picks and head
+Done events are staged for one cycle and then written into one FIFO in the
+order port 0, port 1, head action, so the events of one entry always leave in
+order. The FIFO's count includes the staged events. New picks and head
 choices stop while more than two events are queued, which leaves room for
 every frame offered or granted and for two head actions.
 
@@ -250,10 +262,10 @@ Latencies
      - 2
    * - ``i_tx_done_valid``
      - ``o_done_valid`` (FIFO empty)
-     - 1
+     - 2
    * - status turns retirable
      - ``o_done_valid`` (FIFO empty)
-     - 3
+     - 5
    * - ``i_ent_status`` or ``i_grant_valid``
      - ``o_wire_vrd``
      - 1

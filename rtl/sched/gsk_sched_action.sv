@@ -16,6 +16,7 @@ module gsk_sched_action
     input head_kind_e                     i_backlog_kind,
     input node_why_e   [ NUM_ENTRIES-1:0] i_why,
     input logic        [NUM_SESSIONS-1:0] i_disturb,
+    input logic        [NUM_SESSIONS-1:0] i_disturb_now,
     // verilator lint_off UNUSEDSIGNAL
     // only the session and the active copy are read
     input ent_status_t [ NUM_ENTRIES-1:0] i_ent_status,
@@ -36,16 +37,15 @@ module gsk_sched_action
 
   localparam int ACTION_W = $clog2(NUM_QUEUES);
 
-  logic                       valid;
-  logic    [    ACTION_W-1:0] index;
-  action_t                    pick;
-  action_t                    action_r;
-  choice_t                    choice_r;
-  logic    [NUM_SESSIONS-1:0] disturb_r;
+  logic                    valid;
+  logic    [ ACTION_W-1:0] index;
+  action_t                 pick;
+  action_t                 action_r;
+  choice_t                 choice_r;
 
   // queues are read through views padded to a power of two
-  node_t   [   QUEUE_PAD-1:0] head_pad;
-  qlen_t   [   QUEUE_PAD-1:0] len_pad;
+  node_t   [QUEUE_PAD-1:0] head_pad;
+  qlen_t   [QUEUE_PAD-1:0] len_pad;
 
   assign head_pad = (QUEUE_PAD * NODE_W)'(i_head);
   assign len_pad  = (QUEUE_PAD * QLEN_W)'(i_len);
@@ -69,14 +69,12 @@ module gsk_sched_action
   // choice, then kind and outcome of the chosen head a cycle later
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      choice_r  <= '0;
-      disturb_r <= '0;
+      choice_r <= '0;
     end else begin
       choice_r.valid <= o_take;
       choice_r.backlog <= o_grant[BACKLOG_QUEUE];
       choice_r.queue_id <= queue_t'(index);
       choice_r.node <= head_pad[index];
-      disturb_r <= i_disturb;
     end
   end
 
@@ -114,7 +112,8 @@ module gsk_sched_action
       end
     end
     pick.valid = choice_r.valid && (pick.kind == HEAD_RETIRE || pick.kind == HEAD_UNLINK
-        || pick.kind == HEAD_MOVE || pick.kind == HEAD_DROP);
+        || pick.kind == HEAD_MOVE || pick.kind == HEAD_DROP)
+        && (choice_r.backlog || !(i_disturb[session] || i_disturb_now[session]));
   end
 
   always_ff @(posedge i_clk) begin
@@ -127,14 +126,12 @@ module gsk_sched_action
 
   assign o_action = action_r;
 
-  // A change to the queue or its session since the choice, or an enqueue
-  // that takes the append of a move, drops the action. The queue is chosen
-  // again once its head has been evaluated anew.
-  assign o_fire = action_r.valid && head_pad[action_r.queue_id] == action_r.node
-      && len_pad[action_r.queue_id] != '0
-      && !(action_r.queue_id != queue_t'(BACKLOG_QUEUE)
-           && (i_disturb[action_r.queue_id[SESS_W-1:0]] || disturb_r[action_r.queue_id[SESS_W-1:0]]))
-      && !(action_r.kind == HEAD_MOVE && i_enq_valid);
+  // A change to the session between the choice and the action, or an
+  // enqueue that takes the append of a move, drops the action, and the queue
+  // is chosen again once its head has been evaluated anew. Only a pick, a
+  // returned frame or this action can change the head of a queue that holds
+  // an action, and the first two disturb the session.
+  assign o_fire   = action_r.valid && !(action_r.kind == HEAD_MOVE && i_enq_valid);
 
   always_comb begin
     o_done_valid = o_fire && (action_r.kind == HEAD_RETIRE || action_r.kind == HEAD_UNLINK);
@@ -154,6 +151,10 @@ module gsk_sched_action
 
   done_only_on_fire :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> o_fire && action_r.valid);
+
+  fired_head_unchanged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fire |-> head_pad[action_r.queue_id] == action_r.node && len_pad[action_r.queue_id] != '0);
 
   fire_only_for_actions :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -26,19 +26,32 @@ module gsk_sched_done_fifo
   logic  [COUNT_W-1:0] count_r;
   logic  [COUNT_W-1:0] push_count;
   logic                pop;
+  logic  [ NUM_IN-1:0] valid_r;
+  done_t [ NUM_IN-1:0] data_r;
 
-  // inputs are written in index order into consecutive places
+  // Events are staged for a cycle to keep the write decode off the paths
+  // that raise them. The count includes the staged events.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= i_valid;
+    end
+    data_r <= i_data;
+  end
+
+  // staged events are written in index order into consecutive places
   always_comb begin
     push_count = '0;
     for (int i = 0; i < NUM_IN; i++) begin
-      push_count = push_count + COUNT_W'(i_valid[i]);
+      push_count = push_count + COUNT_W'(valid_r[i]);
     end
   end
 
   assign pop = o_valid && i_ready;
   assign o_valid = count_r != '0;
   assign o_data = mem[rd_ptr_r];
-  assign o_count = count_r;
+  assign o_count = count_r + push_count;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -56,8 +69,8 @@ module gsk_sched_done_fifo
     logic [PTR_W-1:0] place;
     place = wr_ptr_r;
     for (int i = 0; i < NUM_IN; i++) begin
-      if (i_valid[i]) begin
-        mem[place] <= i_data[i];
+      if (valid_r[i]) begin
+        mem[place] <= data_r[i];
         place = place + 1'b1;
       end
     end

@@ -132,6 +132,7 @@ module gsk_trigger_sched
   logic          [    NUM_SESSIONS-1:0]                   event_now;
   logic          [    NUM_SESSIONS-1:0]                   event_other;
   logic          [    NUM_SESSIONS-1:0]                   enq_head;
+  logic          [    NUM_SESSIONS-1:0]                   enq_kill_r;
   logic                                                   enq_send;
   // verilator lint_off UNUSEDSIGNAL
   // the kind and copy of the enqueued entry are used inside the head module
@@ -475,11 +476,12 @@ module gsk_trigger_sched
   end
 
   // An enqueue into an empty queue is its own head in the cycle of the
-  // append, so it can be ready one cycle later.
+  // append, so it can be ready one cycle later. Its stale check is
+  // registered beside the ready bit and stops the pick instead.
   always_comb begin
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       enq_head[s] = i_enq_valid && i_enq.session == sess_t'(s) && queue_len[s] == '0
-          && !over_cap[s] && enq_send && !enq_stale && !event_other[s];
+          && !over_cap[s] && enq_send && !event_other[s];
     end
   end
 
@@ -532,6 +534,7 @@ module gsk_trigger_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_r <= '0;
+      enq_kill_r <= '0;
       disturb_r <= '0;
       backlog_hold_r <= 1'b0;
       ready_r <= '0;
@@ -541,6 +544,7 @@ module gsk_trigger_sched
       port_hold_r <= '0;
     end else begin
       hold_r <= event_now;
+      enq_kill_r <= enq_stale ? enq_head : '0;
       disturb_r <= disturb;
       backlog_hold_r <= backlog_event;
       act_r <= act_nxt;
@@ -605,7 +609,7 @@ module gsk_trigger_sched
     assign can_pick = !o_tx_req_valid[p] && int'(new_count[p]) < ISSUE_SLOTS && !port_hold_r[p]
         && done_room;
     assign pick_try[p] = pick_valid[p] && can_pick;
-    assign pick_fire[p] = pick_try[p] && !behind_failure;
+    assign pick_fire[p] = pick_try[p] && !behind_failure && !(|(pick_grant[p] & enq_kill_r));
 
     always_comb begin
       pick_req[p] = '0;
@@ -693,6 +697,7 @@ module gsk_trigger_sched
       .i_backlog_kind(backlog_kind),
       .i_why         (node_why),
       .i_disturb     (disturb_r),
+      .i_disturb_now (disturb),
       .i_ent_status  (i_ent_status),
       .i_installed   (installed_r),
       .i_closing     (closing_r),
@@ -830,6 +835,7 @@ module gsk_trigger_sched
     ready_session_is_offered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pick_valid[p] && g_port[p].can_pick && !g_port[p].behind_failure
+        && !(|(pick_grant[p] & enq_kill_r))
         |-> pick_fire[p]);
   end
 `endif

@@ -629,6 +629,17 @@ task automatic test_deadline_edge();
   check(sent > 0 && stale > 0, $sformatf("deadline: %0d sent, %0d stale", sent, stale));
   check(oldest == 40, $sformatf("deadline: oldest order offered at %0d cycles, deadline 40", oldest
         ));
+
+  // stale already when it is enqueued into an empty queue with an open window
+  install(52, 1'b0, 4000, 64, 6, 0, 0);
+  enq_hold = 1'b1;
+  e = add_trigger(simple_plan(52, 2));
+  expect_fate(e, FATE_RETIRE, OUT_STALE);
+  repeat (12) @(posedge clk);
+  enq_hold = 1'b0;
+  wait_quiet(4000);
+  check(retire_count[OUT_STALE] == stale + 1 && first_grant[e] < 0,
+        "deadline: a trigger stale at its enqueue was offered");
   check_all_final();
 endtask
 
