@@ -29,6 +29,7 @@ module gsk_sched_head
 
     output head_info_t [NUM_SESSIONS-1:0] o_head_info_nxt,
     output logic                          o_enq_send,
+    output logic       [NUM_SESSIONS-1:0] o_head_send,
     output head_info_t                    o_enq_info,
     output head_info_t [NUM_SESSIONS-1:0] o_head_info,
     output head_kind_e                    o_backlog_kind,
@@ -52,6 +53,8 @@ module gsk_sched_head
   node_sum_t   [   NUM_NODES-1:0]                  node_sum;
   head_info_t  [NUM_SESSIONS-1:0]                  head_info_reg;
   logic        [ NUM_ENTRIES-1:0]                  send_queued;
+  logic        [   NUM_NODES-1:0]                  node_send;
+  logic        [    NODE_PAD-1:0]                  node_send_pad;
   sess_t       [ NUM_ENTRIES-1:0]                  enq_session;
   logic        [NUM_SESSIONS-1:0]                  enq_empty;
   logic        [ NUM_ENTRIES-1:0]                  retire_ok;
@@ -138,7 +141,8 @@ module gsk_sched_head
       retire_ok[e] = good && !hold;
 
       // as the head of the queue it is enqueued to, which matches its session
-      send_queued[e] = !status.dead && !hold && send && (good || why == WHY_NONE);
+      send_queued[e] = !status.dead && !hold && send && why == WHY_NONE;
+      node_send[e] = send_queued[e] && on_queue;
       enq_session[e] = status.session;
 
       node_sum[e].copy = status.active_copy;
@@ -168,12 +172,27 @@ module gsk_sched_head
       node_sum[NUM_ENTRIES+h].copy = 1'b0;
       node_sum[NUM_ENTRIES+h].len = i_hseg_len[h];
       node_sum[NUM_ENTRIES+h].blocks = seg_blocks(i_hseg_len[h]);
+      node_send[NUM_ENTRIES+h] = 1'b1;
     end
   end
 
   // Node summaries are padded to a power of two, so a read by node index
   // stays in range. The padding reads as a waiting node.
-  assign node_sum_pad = (NODE_PAD * $bits(node_sum_t))'(node_sum);
+  assign node_sum_pad  = (NODE_PAD * $bits(node_sum_t))'(node_sum);
+  assign node_send_pad = NODE_PAD'(node_send);
+
+  // A send head is found from one bit per node, apart from the full kind, to
+  // keep the ready bits short. A host segment on the other port is dropped.
+  always_comb begin
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      logic hseg;
+      logic other_port;
+      hseg = int'(i_head[s]) >= NUM_ENTRIES;
+      other_port = hseg && ((int'(i_head[s]) - NUM_ENTRIES) / HSEG_SLOTS != int'(i_port[s]));
+      o_head_send[s] = node_send_pad[i_head[s]] && i_len[s] != '0 && !other_port
+          && !i_draining[s] && i_installed[s] && !i_closing[s];
+    end
+  end
 
   // The entry of an enqueue is summarized on its own, so the session heads
   // do not wait for the enqueue to be decoded.

@@ -116,7 +116,21 @@ module gsk_sched_queues
       rest_empty[q] = kept == '0 && !append_hit;
       rest_head[q] = kept == '0 ? i_append_node : after_pop;
 
-      len_nxt[q] = kept + qlen_t'(append_hit) + qlen_t'(return_hit) + qlen_t'(pair);
+      // A pop never meets a return, so the length moves by -1 to +3 and is
+      // selected from sums of the registered length.
+      if (pop_hit) begin
+        len_nxt[q] = append_hit ? len_r[q] : len_r[q] - 1'b1;
+      end else begin
+        case ({
+          append_hit, return_hit, pair
+        })
+          3'b000: len_nxt[q] = len_r[q];
+          3'b100, 3'b010: len_nxt[q] = len_r[q] + 1'b1;
+          3'b110, 3'b011: len_nxt[q] = len_r[q] + qlen_t'(2);
+          3'b111: len_nxt[q] = len_r[q] + qlen_t'(3);
+          default: len_nxt[q] = len_r[q];
+        endcase
+      end
       head_nxt[q] = return_hit ? first : rest_head[q];
       if (!return_hit && rest_empty[q]) begin
         head_nxt[q] = head_r[q];

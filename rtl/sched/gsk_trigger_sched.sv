@@ -134,6 +134,7 @@ module gsk_trigger_sched
   logic          [    NUM_SESSIONS-1:0]                   enq_head;
   logic          [    NUM_SESSIONS-1:0]                   enq_kill_r;
   logic                                                   enq_send;
+  logic          [    NUM_SESSIONS-1:0]                   head_send;
   // verilator lint_off UNUSEDSIGNAL
   // the kind and copy of the enqueued entry are used inside the head module
   head_info_t                                             enq_info;
@@ -262,15 +263,18 @@ module gsk_trigger_sched
     end
   end
 
-  // queue of the append, decoded per session before the cap check selects it
+  // queue of the append, decoded per source and session in parallel with the
+  // priority choice among the sources
   always_comb begin
     append_hit = '0;
     for (int s = 0; s < NUM_SESSIONS; s++) begin
-      logic to_session;
-      to_session = append_valid && append_session == sess_t'(s);
-      append_hit[s] = to_session && !(append_entry && over_cap[s]);
-      append_hit[BACKLOG_QUEUE] = append_hit[BACKLOG_QUEUE] || (to_session && append_entry
-          && over_cap[s]);
+      logic entry_to;
+      logic hseg_to;
+      entry_to = (i_enq_valid && i_enq.session == sess_t'(s))
+          || (move_fire && !i_enq_valid && action_r.session == sess_t'(s));
+      hseg_to = hseg_take && i_hseg.session == sess_t'(s);
+      append_hit[s] = (entry_to && !over_cap[s]) || hseg_to;
+      append_hit[BACKLOG_QUEUE] = append_hit[BACKLOG_QUEUE] || (entry_to && over_cap[s]);
     end
   end
 
@@ -389,6 +393,7 @@ module gsk_trigger_sched
       .i_port         (port_r),
       .o_head_info_nxt(head_info_nxt),
       .o_enq_send     (enq_send),
+      .o_head_send    (head_send),
       .o_enq_info     (enq_info),
       .o_head_info    (head_info),
       .o_backlog_kind (backlog_kind),
@@ -504,8 +509,8 @@ module gsk_trigger_sched
       info = head_info_nxt[s];
       active = installed_r[s] && !closing_r[s] && !draining[s];
       session_ok = !uncertain[s] && !poisoned[s] && !hold_r[s];
-      head_ok = info.kind == HEAD_SEND && (info.is_hseg || token_ok[s]) && !event_now[s]
-          && fits_window(usable[s], info.len) &&
+      head_ok = head_send[s] && (info.is_hseg || token_ok[s]) && !event_now[s] &&
+          fits_window(usable[s], info.len) &&
           fits_blocks(info.blocks, i_free_blocks[port_r[s]], i_sess_blocks[s], block_cap_r[s]);
       enq_ok = enq_head[s] && active && token_ok[s] && fits_window(usable[s], enq_info.len) &&
           fits_blocks(enq_info.blocks, i_free_blocks[port_r[s]], i_sess_blocks[s], block_cap_r[s]);
@@ -799,6 +804,10 @@ module gsk_trigger_sched
       |-> flight_r[action_r.queue_id[SESS_W-1:0]] == '0);
 
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session_check
+    head_send_is_send_kind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_send[s] == (head_info_nxt[s].kind == HEAD_SEND));
+
     frames_in_flight_bounded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(flight_r[s]) <= ISSUE_SLOTS);
   end

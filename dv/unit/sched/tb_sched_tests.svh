@@ -170,6 +170,22 @@ task automatic test_retire();
           && retire_count[OUT_NO_SESSION] == 1 && sent_count == 1 && unlink_count == 1,
       "retire: reasons");
 
+  // retired although enqueued into an empty queue after a good verdict
+  enq_hold = 1'b1;
+  p = simple_plan(9, 2);
+  p.malformed = 1'b1;
+  e = add_trigger(p);
+  repeat (10) @(posedge clk);
+  enq_hold = 1'b0;
+  wait_quiet(4000);
+  enq_hold = 1'b1;
+  e = add_trigger(simple_plan(9, 5));
+  repeat (10) @(posedge clk);
+  enq_hold = 1'b0;
+  wait_quiet(4000);
+  check(retire_count[OUT_MALFORMED] == 3 && retire_count[OUT_TPL_DISABLED] == 2 && sent_count == 1,
+        "retire: reasons after a good verdict");
+
   // stale
   install(10, 1'b1, 0, 64, 50, 0, 0);
   for (int i = 0; i < 2; i++) begin
