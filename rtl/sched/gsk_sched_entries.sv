@@ -125,8 +125,9 @@ module gsk_sched_entries
     end
   end
 
-  assign o_enq_stale = i_enq_valid && i_deadline[i_enq_session] != '0
-      && age_r[i_enq_entry] > i_deadline[i_enq_session];
+  assign o_enq_stale = i_enq_valid && i_deadline[i_enq_session] != '0 && cyc_gt(
+      age_r[i_enq_entry], i_deadline[i_enq_session]
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

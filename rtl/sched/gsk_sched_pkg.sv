@@ -148,6 +148,26 @@ package gsk_sched_pkg;
     return seg_blocks_t'(bytes >> BLOCK_SHIFT);
   endfunction
 
+  // Unsigned a > b over cycle counts in groups of four bits, so the compare
+  // is a few gates deep and not a carry chain.
+  localparam int CMP_GROUPS = (CYC_W + 3) / 4;
+
+  function automatic logic cyc_gt(input cyc_t a, input cyc_t b);
+    logic [CMP_GROUPS*4-1:0] wide_a;
+    logic [CMP_GROUPS*4-1:0] wide_b;
+    logic                    greater;
+    logic                    equal;
+    wide_a  = (CMP_GROUPS * 4)'(a);
+    wide_b  = (CMP_GROUPS * 4)'(b);
+    greater = 1'b0;
+    equal   = 1'b1;
+    for (int g = CMP_GROUPS - 1; g >= 0; g--) begin
+      greater = greater || (equal && wide_a[g*4+:4] > wide_b[g*4+:4]);
+      equal   = equal && wide_a[g*4+:4] == wide_b[g*4+:4];
+    end
+    return greater;
+  endfunction
+
   // usable window, negative when the right edge moved back
   function automatic logic fits_window(input seq_t usable, input seg_len_t len);
     return !usable[SEQ_W-1] && (usable[SEQ_W-2:SEG_LEN_W] != '0 || usable[SEG_LEN_W-1:0] >= len);

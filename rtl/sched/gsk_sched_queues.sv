@@ -38,6 +38,7 @@ module gsk_sched_queues
   node_t  [NUM_QUEUES-1:0] rest_head;
   logic   [NUM_QUEUES-1:0] rest_empty;
   node_t  [  NUM_POPS-1:0] pop_next;
+  logic   [NUM_QUEUES-1:0] link_at_head;
   node_t  [ NUM_NODES-1:0] next_r;
   queue_t [ NUM_NODES-1:0] node_queue_r;
   logic                    link_r;
@@ -70,10 +71,14 @@ module gsk_sched_queues
                                             : len_pad[i_append_queue] != '0;
   assign append_tail = i_append_backlog ? tail_r[BACKLOG_QUEUE] : tail_pad[i_append_queue];
 
-  // successor of each popped head, with the link written a cycle late
+  // Successor of each popped head, with the link written a cycle late. The
+  // pending link is matched against every head before the pop selects one.
   always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      link_at_head[q] = link_r && link_from_r == head_r[q];
+    end
     for (int k = 0; k < NUM_POPS; k++) begin
-      pop_next[k] = (link_r && link_from_r == i_pop_node[k]) ? link_to_r : next_pad[i_pop_node[k]];
+      pop_next[k] = |(i_pop_select[k] & link_at_head) ? link_to_r : next_pad[i_pop_node[k]];
     end
   end
 
@@ -220,7 +225,7 @@ module gsk_sched_queues
   always_comb begin
     leaving = '0;
     for (int k = 0; k < NUM_POPS; k++) begin
-      if (i_pop_valid[k]) begin
+      if (i_pop_valid[k] && i_pop_select[k] != '0) begin
         leaving[i_pop_node[k]] = 1'b1;
       end
     end
@@ -292,14 +297,15 @@ module gsk_sched_queues
   end
 
   for (genvar k = 0; k < NUM_POPS; k++) begin : g_pop_check
+    // a pick that is held back pops no queue
     pop_one_queue :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_valid[k] |-> $onehot(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_valid[k] |-> $onehot0(
         i_pop_select[k]
     ));
 
     pop_of_head :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pop_valid[k] |-> (i_pop_select[k] & ~nonempty) == '0
+      i_pop_valid[k] && i_pop_select[k] != '0 |-> (i_pop_select[k] & ~nonempty) == '0
         && i_pop_node[k] == selected_head[k]);
 
     for (genvar other = k + 1; other < NUM_POPS; other++) begin : g_distinct

@@ -159,6 +159,8 @@ module gsk_trigger_sched
   logic          [       NUM_PORTS-1:0]                   pick_valid;
   logic          [       NUM_PORTS-1:0]                   pick_try;
   logic          [       NUM_PORTS-1:0]                   pick_fire;
+  logic          [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] pick_block;
+  logic          [    NUM_SESSIONS-1:0]                   failing;
   logic          [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] pick_grant;
   sess_t         [       NUM_PORTS-1:0]                   pick_session;
   node_t         [       NUM_PORTS-1:0]                   pick_node;
@@ -336,8 +338,8 @@ module gsk_trigger_sched
   // pops and returns
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      pop_valid[p] = pick_fire[p];
-      pop_select[p] = {1'b0, pick_grant[p]};
+      pop_valid[p] = pick_try[p];
+      pop_select[p] = {1'b0, pick_grant[p] & ~pick_block[p]};
       pop_node[p] = pick_node[p];
       return_valid[p] = end_rollback[p] && !end_slot[p].poison;
       return_queue[p] = queue_t'(end_session[p]);
@@ -422,6 +424,16 @@ module gsk_trigger_sched
       .o_usable          (usable),
       .o_token_ok        (token_ok)
   );
+
+  // sessions with a frame failing in this cycle
+  always_comb begin
+    failing = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (end_valid[p] && end_failed[p]) begin
+        failing[end_session[p]] = 1'b1;
+      end
+    end
+  end
 
   // frames on the wire per session
   always_comb begin
@@ -600,21 +612,18 @@ module gsk_trigger_sched
       end
     end
     assign status = i_ent_status[pick_node[p][ENTRY_W-1:0]];
-    assign info   = head_info[grant_idx];
+    assign info = head_info[grant_idx];
 
-    // a frame of the session failing now rolls issue_nxt back under the pick
-    always_comb begin
-      behind_failure = 1'b0;
-      for (int k = 0; k < NUM_PORTS; k++) begin
-        behind_failure = behind_failure || (end_valid[k] && end_failed[k]
-            && end_session[k] == pick_session[p]);
-      end
-    end
+    // A frame of the session failing now rolls issue_nxt back under the
+    // pick, and a stale enqueue is not offered. Both are applied per session,
+    // so the queue pop needs no reduction over the grant.
+    assign pick_block[p] = pick_grant[p] & (failing | enq_kill_r);
+    assign behind_failure = |(pick_grant[p] & failing);
 
     assign can_pick = !o_tx_req_valid[p] && int'(new_count[p]) < ISSUE_SLOTS && !port_hold_r[p]
         && done_room;
     assign pick_try[p] = pick_valid[p] && can_pick;
-    assign pick_fire[p] = pick_try[p] && !behind_failure && !(|(pick_grant[p] & enq_kill_r));
+    assign pick_fire[p] = pick_try[p] && !(|pick_block[p]);
 
     always_comb begin
       pick_req[p] = '0;
