@@ -90,10 +90,12 @@ Timing
    * - Path
      - State
    * - Scheduler
-     - The trigger scheduler meets 3.2 ns alone with +136 ps, less than the
-       margin the full design needs. Its remaining paths are the enqueue
-       choice between session queue and backlog, the head action arbiter,
-       and the token update from a grant.
+     - The trigger scheduler meets 3.2 ns alone with +275 ps (``make
+       synth-sched``), short of its +320 ps target. The pick from the
+       registered ready bits runs through the round-robin arbiter, the head
+       select and the next-pointer read into the popped queue's head in one
+       cycle, and the enqueue reaches the node's queue tag and the ready
+       bits from the 960 ps input budget.
    * - Full design
      - Synthesis of the full design meets 312.5 MHz at the slow corner with
        only +28 ps before placement, so layout may open the scheduler's and

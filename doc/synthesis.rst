@@ -119,6 +119,23 @@ receive +725, TCP transmit +572 and trigger scheduler +136. The other units
 are as first synthesized: dedup front +139, exact table +1,225, retransmit
 manager +189, MAC transmit +256, host interface +168.
 
+The trigger scheduler was synthesized again by ``make synth-sched`` after
+its split into modules, the two-cycle offer and its retiming. Its target
+for the unit alone is a worst setup slack of +320 ps before placement.
+
+===================  =======  ======  ===========  ======  ============
+Top                  Cells    Area    Register     TNS     Worst slack
+                                      memories
+===================  =======  ======  ===========  ======  ============
+gsk_trigger_sched    280,069  37,165  1 (912 b)    0       +275
+===================  =======  ======  ===========  ======  ============
+
+The target is missed by 45 ps. The three worst paths of that run are the
+pick from a ready bit into the popped queue's head (+275, 40 cells), the
+enqueue into the node's queue tag (+279, 16 cells) and the enqueue into the
+ready bits (+314, 25 cells). The full design has not been synthesized again
+with this scheduler.
+
 In ``gsk_retx`` the data RAM of each order port (``u_data_ram``, 4,096 x
 256 bits) is written but never read, so synthesis removes its 32
 ``fakeram7_256x256`` macros. The other memories of every unit map to
