@@ -140,7 +140,7 @@ results below are from ``make mutants``.
      - sched
      - data
      - ``sched_unit``
-     - killed by ``test_deep_burst``
+     - killed by ``test_throttle``
    * - M27
      - tcp_tx
      - data
@@ -167,9 +167,11 @@ The original and the mutant of ``gsk_tcp_rx_sess`` were proven equal with
 Yosys (``equiv_make``, ``equiv_simple -seq 2`` and ``equiv_induct``), with all
 14,034 equivalence cells proven.
 
-M24 narrows the token burst of the scheduler to six bits. The scheduler test
-``test_deep_burst`` installs a session with a burst of 128 tokens and expects
-40 orders to leave, which the mutant never sends.
+M24 takes the token rate away from a session's credit at each visit of the
+scheduler's sweep instead of adding it. The credit then runs out after the
+first burst, and the scheduler test ``test_throttle`` expects eight orders
+from a burst of two tokens and one token a visit, which the mutant never
+sends.
 
 M27 drops the inversion of ``force_clear`` in the forced ACK-due bits of the
 transmit unit, so a forced bit lasts one cycle. The directed case
