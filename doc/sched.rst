@@ -287,17 +287,20 @@ The unit testbench (``dv/unit/sched``) models the dedup front, TCP transmit,
 the peer and the MAC from the unit interfaces document. Besides the directed
 and random tests it checks that no offer follows an uncertain frame of its
 session, that ``ts_order`` of every ``DONE_RETIRE`` lies between the active
-copy's good verdict and the done event, that no order is offered more than
-its session's deadline after its arrival, and the throughput of one session
-alone on each port with more orders than the port can carry. Directed tests
-check the offer two cycles after each of the head's conditions, the token
-credit in sixty-fourths and its loss on an abort, the template hold and its
-move on a takeover, the halt and the release, the wait at the block cap, the
-deadline edge (an order offered exactly at its deadline is sent, one cycle
-later it is retired) and a trigger that turns stale while its speculative
-order is on the wire. In that test the
-MAC model starts a frame as soon as the previous one has ended, and each port
-must keep its wire busy for at least 98% of 200,000 cycles.
+copy's good verdict and the done event, and that no order is offered more
+than its session's deadline after its arrival. Directed tests check the
+offer two cycles after each of the head's conditions, the token credit in
+sixty-fourths and its loss on an abort, the template hold and its move on a
+takeover, the halt and the release, the wait at the block cap, the deadline
+edge (an order offered exactly at its deadline is sent, one cycle later it
+is retired), a trigger already stale at its enqueue, and a trigger that turns
+stale while its speculative order is on the wire.
+
+The throughput test runs one session alone on each port with more orders
+than the port can carry. The MAC model starts a frame as soon as the
+previous one has ended, and each port must keep its wire busy for at least
+98% of 200,000 cycles. The figures below are from ``make test`` (``sched_unit``,
+``sched_unit_seed2`` and ``sched_unit_vl``).
 
 .. list-table::
    :header-rows: 1
@@ -306,8 +309,8 @@ must keep its wire busy for at least 98% of 200,000 cycles.
      - Port 0
      - Port 1
    * - one session per port, seed 1
-     - 100.0%
      - 99.9%
+     - 100.0%
    * - one session per port, seed 2
      - 99.9%
      - 100.0%
