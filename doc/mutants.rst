@@ -140,7 +140,7 @@ results below are from ``make mutants``.
      - sched
      - data
      - ``sched_unit``
-     - killed by ``test_throttle``
+     - killed by ``test_token_fraction``
    * - M27
      - tcp_tx
      - data
@@ -168,10 +168,11 @@ Yosys (``equiv_make``, ``equiv_simple -seq 2`` and ``equiv_induct``), with all
 14,034 equivalence cells proven.
 
 M24 takes the token rate away from a session's credit at each visit of the
-scheduler's sweep instead of adding it. The credit then runs out after the
-first burst, and the scheduler test ``test_throttle`` expects eight orders
-from a burst of two tokens and one token a visit, which the mutant never
-sends.
+scheduler's sweep instead of adding it. Below zero the credit wraps and is
+cut to the full bucket, so tokens come faster than the rate. The scheduler
+test ``test_token_fraction`` expects five orders of a one-token bucket with a
+quarter token a visit to spread over about 1,024 cycles, and the mutant sends
+them within 227.
 
 M27 drops the inversion of ``force_clear`` in the forced ACK-due bits of the
 transmit unit, so a forced bit lasts one cycle. The directed case
