@@ -315,7 +315,7 @@ previous one has ended, and each port must keep its wire busy for at least
      - 99.9%
      - 100.0%
    * - one session per port, seed 3 (Verilator)
-     - 100.0%
+     - 99.9%
      - 100.0%
 
 Known limits
