@@ -15,12 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``xfail: tc_withheld_ack``
-     - The retransmit counter ``BST_CAP_HIT`` stays at zero while a session
-       waits at its block cap. The scheduler enforces the cap from the
-       exported block counts, so the retransmit manager never sees a segment
-       wait. The session itself stops at its cap and the other sessions keep
-       sending, as the test checks.
    * - ``xfail: tc_spec_abort_fcs``
      - An order whose verdict turns bad after issue but before its start
        character is reported with ``REC_ABORT`` (``ORDER`` time zero) and
@@ -159,6 +153,27 @@ Features not built
        data outstanding never completes its removal at the top level, and
        its port's reader stops resending meanwhile. The unit testbench
        covers the handoff.
+   * - Retransmission
+     - RTO timer wheel, fast retransmit on the third duplicate ACK and
+       persist probes are not built. The retransmit buffer is written and
+       freed on acknowledgment but never read, so synthesis removes its data
+       macros until the read path exists.
+   * - Session handoff
+     - The scheduler's ``i_halt_valid`` and ``i_release_valid`` are tied to
+       zero at the top level, and its ``o_wnd_blocked`` is not read, until the
+       retransmit manager drives and takes them.
+       Remove and FIN stop issuing and free the session's buffered segments.
+       Committed data that the peer has not acknowledged is not kept for the
+       host, and the retry-limit handoff does not exist.
+   * - Reordered window updates
+     - Two ACKs with the same acknowledgment and different windows that
+       arrive in reverse order make the RFC 9293 window rule take the older,
+       smaller window (the session model's DR-19). The block then sends less
+       than the peer allows and counts a shrink. The fix the model passes
+       with, a right edge that never moves back, is not in the RTL.
+   * - ``SEV_WND_BACK``
+     - A right edge moved back is counted (``CST_WND_BACK``) but not reported
+       as a session event, because TCP transmit has no event output.
    * - Coverage, formal, layout
      - Line and branch coverage, the formal proofs, ``make pnr`` and the
        equivalence check of routed netlists have not been run.
@@ -191,6 +206,12 @@ Timing
        so the unit runs time it only against the 960 ps port budgets. The
        full design has not been synthesized since the dedup front moved its
        compare register.
+     - The trigger scheduler meets 3.2 ns alone with +275 ps (``make
+       synth-sched``), short of its +320 ps target. The pick from the
+       registered ready bits runs through the round-robin arbiter, the head
+       select and the next-pointer read into the popped queue's head in one
+       cycle, and the enqueue reaches the node's queue tag and the ready
+       bits from the 960 ps input budget.
    * - Full design
      - Synthesis of the full design meets 312.5 MHz at the slow corner with
        only +28 ps before placement, so layout may open the scheduler's and
@@ -212,6 +233,13 @@ Weaknesses
      - Elaboration of ``gsk_toe`` warns that indexed reads in the scheduler
        can pass the end of arrays that are not a power of two deep. The
        indices stay in range in every test.
+     - Elaboration warns that indexed reads in feed receive, MAC transmit
+       and the host interface can pass the end of arrays that are not a power
+       of two deep. The indices stay in range in every test.
+   * - Macro models
+     - The wrappers' simulation models hold read data between reads. The
+       platform's models give X while disabled, so the wrappers rely on a
+       property the real macros may not have.
    * - Macro timing
      - The platform gives macro timing at the typical corner only, so macro
        paths in the slow-corner synthesis are timed typical.
@@ -275,6 +303,15 @@ Weaknesses
        ``tc_basic_sf``, ``tc_peer_data`` and ``tm_bloom_fp`` check
        ``DST_DUP_COMPARE``, ``RST_TRIMMED``, ``RST_NO_ROOM`` and ``DST_SWAP``
        only within a sum or a bound, and no test reads ``CST_WND_UPD``.
+       segment of the same session is granted ahead of it, the pure ACK
+       still leaves and repeats the acknowledgment the segment carried.
+   * - DWRR quantum
+     - A quantum of 0 is not refused, and a backlogged class with quantum 0 is
+       never granted.
+   * - Template in use
+     - The scheduler exports ``o_tpl_held`` on the net ``tpl_held``, but the
+       order builder does not read it yet, so a template named only by a
+       queued trigger can still be rewritten and enabled again.
    * - Arrival cycle
      - The dedup front stamps ``arrival_cyc`` from its own cycle counter,
        started by the same reset as the host interface's counter.

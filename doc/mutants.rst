@@ -140,7 +140,7 @@ results below are from ``make mutants``.
      - sched
      - data
      - ``sched_unit``
-     - killed by ``test_deep_burst``
+     - killed by ``test_token_fraction``
    * - M27
      - tcp_tx
      - data
@@ -167,9 +167,12 @@ The original and the mutant of ``gsk_tcp_rx_sess`` were proven equal with
 Yosys (``equiv_make``, ``equiv_simple -seq 2`` and ``equiv_induct``), with all
 14,034 equivalence cells proven.
 
-M24 narrows the token burst of the scheduler to six bits. The scheduler test
-``test_deep_burst`` installs a session with a burst of 128 tokens and expects
-40 orders to leave, which the mutant never sends.
+M24 takes the token rate away from a session's credit at each visit of the
+scheduler's sweep instead of adding it. Below zero the credit wraps and is
+cut to the full bucket, so tokens come faster than the rate. The scheduler
+test ``test_token_fraction`` expects five orders of a one-token bucket with a
+quarter token a visit to spread over about 1,024 cycles, and the mutant sends
+them within 227.
 
 M27 drops the inversion of ``force_clear`` in the forced ACK-due bits of the
 transmit unit, so a forced bit lasts one cycle. The directed case

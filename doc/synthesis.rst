@@ -128,7 +128,7 @@ at its input and the counters in a RAM bank, ``make synth-host_if`` gives
 Feed receive, the dedup front and the exact table must each keep at least
 +320 ps before placement. Their current figures are these.
 
-================  ======================  =======  ============
+================  ======================  =======  =====
 Unit              Make target             Cells    Worst slack
 ================  ======================  =======  ============
 feed receive      ``make synth-feed_rx``  12,206   +748
@@ -166,3 +166,25 @@ register into the pending walk bits, followed by the data RAM read into the
 acknowledged check of the selected segment (+357) and the retiring segment
 into the session tails (+423). The full design has not been synthesized
 again with this unit.
+=======
+The trigger scheduler was synthesized again by ``make synth-sched`` after
+its split into modules, the two-cycle offer and its retiming. Its target
+for the unit alone is a worst setup slack of +320 ps before placement.
+
+===================  =======  ======  ===========  ======  ============
+Top                  Cells    Area    Register     TNS     Worst slack
+                                      memories
+===================  =======  ======  ===========  ======  ============
+gsk_trigger_sched    280,069  37,165  1 (912 b)    0       +275
+===================  =======  ======  ===========  ======  ============
+
+The target is missed by 45 ps. The three worst paths of that run are the
+pick from a ready bit into the popped queue's head (+275, 40 cells), the
+enqueue into the node's queue tag (+279, 16 cells) and the enqueue into the
+ready bits (+314, 25 cells). The full design has not been synthesized again
+with this scheduler.
+
+In ``gsk_retx`` the data RAM of each order port (``u_data_ram``, 4,096 x
+256 bits) is written but never read, so synthesis removes its 32
+``fakeram7_256x256`` macros. The other memories of every unit map to
+macros.

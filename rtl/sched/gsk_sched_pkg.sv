@@ -5,12 +5,14 @@ package gsk_sched_pkg;
   localparam int NUM_HSEG_NODES = NUM_PORTS * HSEG_SLOTS;
   localparam int NUM_NODES = NUM_ENTRIES + NUM_HSEG_NODES;
   localparam int NODE_W = $clog2(NUM_NODES);
+  localparam int NODE_PAD = 1 << NODE_W;
   localparam int HSEG_NODE_W = $clog2(NUM_HSEG_NODES);
 
   // one queue per session, then the backlog of over-cap entries
   localparam int NUM_QUEUES = NUM_SESSIONS + 1;
   localparam int BACKLOG_QUEUE = NUM_SESSIONS;
   localparam int QUEUE_W = $clog2(NUM_QUEUES);
+  localparam int QUEUE_PAD = 1 << QUEUE_W;
   localparam int QLEN_W = $clog2(NUM_NODES + 1);
   localparam int ENT_CNT_W = ENTRY_W + 1;
 
@@ -30,13 +32,21 @@ package gsk_sched_pkg;
 
   localparam int STAT_PEND_W = 3;
   localparam int TOKEN_W = 8;
+  localparam int TOKEN_FRAC_W = 6;
+  localparam int TOKEN_ONE = 1 << TOKEN_FRAC_W;
+  localparam int CREDIT_W = TOKEN_W + TOKEN_FRAC_W;
 
-  // The speculation test samples i_cycle four register stages ahead of the
+  // The speculation test samples i_cycle three register stages ahead of the
   // earliest pick, and a frame starts no sooner than SPEC_START_CYCLES after
   // its pick.
   localparam int SPEC_ABORT_CYCLES = 4;
   localparam int SPEC_START_CYCLES = 3;
-  localparam int SPEC_LAG_CYCLES = 4;
+  localparam int SPEC_LAG_CYCLES = 3;
+
+  // An entry's age is registered for the offer three cycles after the
+  // cycle in which it is read.
+  localparam int STALE_AGE_LEAD_CYCLES = 3;
+
   localparam int PREAMBLE_BYTES = 8;
   localparam int FRAME_FIXED_BYTES = PREAMBLE_BYTES + ETH_HDR_BYTES + IP_HDR_BYTES + TCP_HDR_BYTES;
   localparam int MIN_PAYLOAD_BYTES = 6;
@@ -48,6 +58,7 @@ package gsk_sched_pkg;
   typedef logic [ENT_CNT_W-1:0] ent_cnt_t;
   typedef logic [SEG_BLOCKS_W-1:0] seg_blocks_t;
   typedef logic [TOKEN_W-1:0] token_t;
+  typedef logic [CREDIT_W-1:0] credit_t;
   typedef logic [FLIGHT_W-1:0] flight_t;
   typedef logic [FCS_CYC_W-1:0] fcs_cyc_t;
 
@@ -83,16 +94,11 @@ package gsk_sched_pkg;
   } node_why_e;
 
   typedef struct packed {
-    node_code_e code;
-    logic       copy;
-    seg_len_t   len;
+    node_code_e  code;
+    logic        copy;
+    seg_len_t    len;
+    seg_blocks_t blocks;
   } node_sum_t;
-
-  // checks repeated at the pick, on the live entry status
-  typedef struct packed {
-    logic ok;
-    logic copy;
-  } node_fresh_t;
 
   typedef struct packed {
     head_kind_e  kind;
@@ -102,7 +108,15 @@ package gsk_sched_pkg;
     seg_blocks_t blocks;
   } head_info_t;
 
-  // head action chosen in one cycle and carried out in the next
+  // head chosen for an action
+  typedef struct packed {
+    logic   valid;
+    logic   backlog;
+    queue_t queue_id;
+    node_t  node;
+  } choice_t;
+
+  // head action, carried out in the cycle after its kind and outcome
   typedef struct packed {
     logic       valid;
     queue_t     queue_id;
@@ -132,6 +146,38 @@ package gsk_sched_pkg;
     logic [SEG_LEN_W:0] bytes;
     bytes = (SEG_LEN_W + 1)'(len) + (SEG_LEN_W + 1)'(SEG_DESC_BYTES + BLOCK_BYTES - 1);
     return seg_blocks_t'(bytes >> BLOCK_SHIFT);
+  endfunction
+
+  // Unsigned a > b over cycle counts in groups of four bits, so the compare
+  // is a few gates deep and not a carry chain.
+  localparam int CMP_GROUPS = (CYC_W + 3) / 4;
+
+  function automatic logic cyc_gt(input cyc_t a, input cyc_t b);
+    logic [CMP_GROUPS*4-1:0] wide_a;
+    logic [CMP_GROUPS*4-1:0] wide_b;
+    logic                    greater;
+    logic                    equal;
+    wide_a  = (CMP_GROUPS * 4)'(a);
+    wide_b  = (CMP_GROUPS * 4)'(b);
+    greater = 1'b0;
+    equal   = 1'b1;
+    for (int g = CMP_GROUPS - 1; g >= 0; g--) begin
+      greater = greater || (equal && wide_a[g*4+:4] > wide_b[g*4+:4]);
+      equal   = equal && wide_a[g*4+:4] == wide_b[g*4+:4];
+    end
+    return greater;
+  endfunction
+
+  // usable window, negative when the right edge moved back
+  function automatic logic fits_window(input seq_t usable, input seg_len_t len);
+    return !usable[SEQ_W-1] && (usable[SEQ_W-2:SEG_LEN_W] != '0 || usable[SEG_LEN_W-1:0] >= len);
+  endfunction
+
+  function automatic logic fits_blocks(input seg_blocks_t blocks, input block_cnt_t port_free,
+                                       input block_cnt_t held, input block_cnt_t cap);
+    logic [BLOCK_CNT_W:0] total;
+    total = (BLOCK_CNT_W + 1)'(held) + (BLOCK_CNT_W + 1)'(blocks);
+    return block_cnt_t'(blocks) <= port_free && total <= (BLOCK_CNT_W + 1)'(cap);
   endfunction
 
   // cycles from the start character to the first fcs byte

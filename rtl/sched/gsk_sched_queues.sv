@@ -6,10 +6,12 @@ module gsk_sched_queues
     input logic i_rst_n,
 
     // the node goes to the backlog instead of its session when over a cap
-    input logic   i_append_valid,
-    input node_t  i_append_node,
+    input logic i_append_valid,
+    input node_t i_append_node,
     input queue_t i_append_queue,
-    input logic   i_append_backlog,
+    input logic i_append_backlog,
+    // the same append decoded per queue, off the cap check's path
+    input logic [NUM_QUEUES-1:0] i_append_hit,
 
     input logic  [NUM_POPS-1:0]                 i_pop_valid,
     input logic  [NUM_POPS-1:0][NUM_QUEUES-1:0] i_pop_select,
@@ -36,6 +38,7 @@ module gsk_sched_queues
   node_t  [NUM_QUEUES-1:0] rest_head;
   logic   [NUM_QUEUES-1:0] rest_empty;
   node_t  [  NUM_POPS-1:0] pop_next;
+  logic   [NUM_QUEUES-1:0] link_at_head;
   node_t  [ NUM_NODES-1:0] next_r;
   queue_t [ NUM_NODES-1:0] node_queue_r;
   logic                    link_r;
@@ -47,19 +50,35 @@ module gsk_sched_queues
   assign o_len = len_r;
   assign o_node_queue = node_queue_r;
 
+  // Arrays are read through views padded to a power of two, so a read by
+  // queue or node index stays in range.
+  node_t [QUEUE_PAD-1:0] head_pad;
+  node_t [QUEUE_PAD-1:0] tail_pad;
+  qlen_t [QUEUE_PAD-1:0] len_pad;
+  node_t [ NODE_PAD-1:0] next_pad;
+
+  assign head_pad = (QUEUE_PAD * NODE_W)'(head_r);
+  assign tail_pad = (QUEUE_PAD * NODE_W)'(tail_r);
+  assign len_pad  = (QUEUE_PAD * QLEN_W)'(len_r);
+  assign next_pad = (NODE_PAD * NODE_W)'(next_r);
+
   queue_t append_queue;
   logic   append_nonempty;
   node_t  append_tail;
 
   assign append_queue = i_append_backlog ? queue_t'(BACKLOG_QUEUE) : i_append_queue;
   assign append_nonempty = i_append_backlog ? len_r[BACKLOG_QUEUE] != '0
-                                            : len_r[i_append_queue] != '0;
-  assign append_tail = i_append_backlog ? tail_r[BACKLOG_QUEUE] : tail_r[i_append_queue];
+                                            : len_pad[i_append_queue] != '0;
+  assign append_tail = i_append_backlog ? tail_r[BACKLOG_QUEUE] : tail_pad[i_append_queue];
 
-  // successor of each popped head, with the link written a cycle late
+  // Successor of each popped head, with the link written a cycle late. The
+  // pending link is matched against every head before the pop selects one.
   always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      link_at_head[q] = link_r && link_from_r == head_r[q];
+    end
     for (int k = 0; k < NUM_POPS; k++) begin
-      pop_next[k] = (link_r && link_from_r == i_pop_node[k]) ? link_to_r : next_r[i_pop_node[k]];
+      pop_next[k] = |(i_pop_select[k] & link_at_head) ? link_to_r : next_pad[i_pop_node[k]];
     end
   end
 
@@ -83,7 +102,7 @@ module gsk_sched_queues
           after_pop = pop_next[k];
         end
       end
-      append_hit = i_append_valid && append_queue == queue_t'(q);
+      append_hit = i_append_hit[q];
 
       return_hit = 1'b0;
       pair = 1'b0;
@@ -102,7 +121,21 @@ module gsk_sched_queues
       rest_empty[q] = kept == '0 && !append_hit;
       rest_head[q] = kept == '0 ? i_append_node : after_pop;
 
-      len_nxt[q] = kept + qlen_t'(append_hit) + qlen_t'(return_hit) + qlen_t'(pair);
+      // A pop never meets a return, so the length moves by -1 to +3 and is
+      // selected from sums of the registered length.
+      if (pop_hit) begin
+        len_nxt[q] = append_hit ? len_r[q] : len_r[q] - 1'b1;
+      end else begin
+        case ({
+          append_hit, return_hit, pair
+        })
+          3'b000: len_nxt[q] = len_r[q];
+          3'b100, 3'b010: len_nxt[q] = len_r[q] + 1'b1;
+          3'b110, 3'b011: len_nxt[q] = len_r[q] + qlen_t'(2);
+          3'b111: len_nxt[q] = len_r[q] + qlen_t'(3);
+          default: len_nxt[q] = len_r[q];
+        endcase
+      end
       head_nxt[q] = return_hit ? first : rest_head[q];
       if (!return_hit && rest_empty[q]) begin
         head_nxt[q] = head_r[q];
@@ -144,7 +177,8 @@ module gsk_sched_queues
   // a queue that takes a return is never popped in the same cycle
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      return_rest[p] = len_r[i_return_queue[p]] == '0 ? i_append_node : head_r[i_return_queue[p]];
+      return_rest[p] = len_pad[i_return_queue[p]] == '0 ? i_append_node
+                                                        : head_pad[i_return_queue[p]];
     end
   end
 
@@ -191,7 +225,7 @@ module gsk_sched_queues
   always_comb begin
     leaving = '0;
     for (int k = 0; k < NUM_POPS; k++) begin
-      if (i_pop_valid[k]) begin
+      if (i_pop_valid[k] && i_pop_select[k] != '0) begin
         leaving[i_pop_node[k]] = 1'b1;
       end
     end
@@ -230,6 +264,10 @@ module gsk_sched_queues
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_append_valid |-> !linked_r[i_append_node] || leaving[i_append_node]);
 
+  append_hit_matches_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_append_hit == (i_append_valid ? NUM_QUEUES'(1) << append_queue : '0));
+
   append_queue_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_append_valid |-> int'(append_queue) < NUM_QUEUES);
@@ -259,14 +297,15 @@ module gsk_sched_queues
   end
 
   for (genvar k = 0; k < NUM_POPS; k++) begin : g_pop_check
+    // a pick that is held back pops no queue
     pop_one_queue :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_valid[k] |-> $onehot(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_valid[k] |-> $onehot0(
         i_pop_select[k]
     ));
 
     pop_of_head :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pop_valid[k] |-> (i_pop_select[k] & ~nonempty) == '0
+      i_pop_valid[k] && i_pop_select[k] != '0 |-> (i_pop_select[k] & ~nonempty) == '0
         && i_pop_node[k] == selected_head[k]);
 
     for (genvar other = k + 1; other < NUM_POPS; other++) begin : g_distinct

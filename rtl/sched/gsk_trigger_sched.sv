@@ -33,6 +33,16 @@ module gsk_trigger_sched
     input logic  i_sess_close_valid,
     input sess_t i_sess_close,
 
+    // retry limit and completed removal from the retransmit manager
+    input  logic                     i_halt_valid,
+    input  sess_t                    i_halt,
+    input  logic                     i_release_valid,
+    input  sess_t                    i_release,
+    output logic  [NUM_SESSIONS-1:0] o_wnd_blocked,
+
+    // templates named by queued orders
+    output logic [NUM_TEMPLATES-1:0] o_tpl_held,
+
     // retransmit buffer room
     input block_cnt_t [NUM_PORTS-1:0]    i_free_blocks,
     input block_cnt_t [NUM_SESSIONS-1:0] i_sess_blocks,
@@ -61,71 +71,44 @@ module gsk_trigger_sched
 
   localparam int DONE_COUNT_W = $clog2(DONE_FIFO_DEPTH + 1);
   localparam int NEW_COUNT_W = $clog2(ISSUE_SLOTS + 1);
-  localparam int ACTION_W = $clog2(NUM_QUEUES);
   localparam int DONE_ACTION = NUM_PORTS;
 
   // session table
   logic          [    NUM_SESSIONS-1:0]                   installed_r;
   logic          [    NUM_SESSIONS-1:0]                   closing_r;
-  qlen_t         [    NUM_SESSIONS-1:0]                   drain_r;
   logic          [    NUM_SESSIONS-1:0]                   draining;
   logic          [    NUM_SESSIONS-1:0]                   port_r;
   ent_cnt_t      [    NUM_SESSIONS-1:0]                   entry_cap_r;
   block_cnt_t    [    NUM_SESSIONS-1:0]                   block_cap_r;
   cyc_t          [    NUM_SESSIONS-1:0]                   deadline_r;
   logic                                                   install;
-  logic                                                   remove;
   logic                                                   cmd_r;
   sess_t                                                  cmd_session_r;
 
   // host segment slots
-  logic          [  NUM_HSEG_NODES-1:0]                   hseg_valid_r;
   seg_len_t      [  NUM_HSEG_NODES-1:0]                   hseg_len_r;
   csum_t         [  NUM_HSEG_NODES-1:0]                   hseg_psum_r;
-  logic          [  NUM_HSEG_NODES-1:0]                   hseg_release;
-  logic          [  NUM_HSEG_NODES-1:0]                   free_pend_r;
-  logic          [  NUM_HSEG_NODES-1:0]                   free_first;
+  logic          [       NUM_PORTS-1:0]                   hseg_sent;
+  logic          [       NUM_PORTS-1:0][ HSEG_SLOT_W-1:0] hseg_sent_slot;
   logic                                                   hseg_take;
   node_t                                                  hseg_in_node;
 
   // entry bookkeeping
-  cyc_t          [     NUM_ENTRIES-1:0]                   expiry_r;
-  logic          [     NUM_ENTRIES-1:0]                   expiry_en_r;
   logic          [     NUM_ENTRIES-1:0]                   stale_r;
-  logic          [     NUM_ENTRIES-1:0]                   node_port_r;
-  logic                                                   stamp_r;
-  logic                                                   stamp_counted_r;
-  entry_t                                                 stamp_entry_r;
-  sess_t                                                  stamp_session_r;
-  logic                                                   stamp_port_r;
-  cyc_t                                                   stamp_deadline_r;
   logic                                                   enq_r;
-  logic          [       NUM_PORTS-1:0]                   commit_r;
-  sess_t         [       NUM_PORTS-1:0]                   commit_session_r;
-  logic          [       NUM_PORTS-1:0]                   commit_port_r;
-  ent_cnt_t      [    NUM_SESSIONS-1:0]                   sess_ent_r;
-  ent_cnt_t      [    NUM_SESSIONS-1:0]                   sess_ent_nxt;
-  logic          [    NUM_SESSIONS-1:0]                   sess_room_r;
-  logic          [    NUM_SESSIONS-1:0]                   sess_room2_r;
-  logic                                                   sess_fits;
-  ent_cnt_t      [       NUM_PORTS-1:0]                   port_load;
-  ent_cnt_t                                               total_load;
-  ent_cnt_t      [       NUM_PORTS-1:0]                   port_ent_r;
-  ent_cnt_t      [       NUM_PORTS-1:0]                   port_ent_nxt;
-  ent_cnt_t                                               total_ent_r;
-  ent_cnt_t                                               total_ent_nxt;
+  logic          [       NUM_PORTS-1:0]                   sent_valid;
 
   // queues
   logic                                                   append_valid;
   node_t                                                  append_node;
   sess_t                                                  append_session;
-  logic                                                   append_capped;
-  logic                                                   append_fits;
   logic                                                   append_entry;
   logic          [        NUM_POPS-1:0]                   pop_valid;
   logic          [        NUM_POPS-1:0][  NUM_QUEUES-1:0] pop_select;
   node_t         [        NUM_POPS-1:0]                   pop_node;
   logic                                                   append_backlog;
+  logic          [    NUM_SESSIONS-1:0]                   over_cap;
+  logic          [      NUM_QUEUES-1:0]                   append_hit;
   logic          [       NUM_PORTS-1:0]                   return_valid;
   queue_t        [       NUM_PORTS-1:0]                   return_queue;
   node_t         [       NUM_PORTS-1:0]                   return_first;
@@ -138,7 +121,6 @@ module gsk_trigger_sched
   head_info_t    [    NUM_SESSIONS-1:0]                   head_info;
   head_kind_e                                             backlog_kind;
   node_why_e     [     NUM_ENTRIES-1:0]                   node_why;
-  node_fresh_t   [       NUM_NODES-1:0]                   node_fresh;
   seq_t          [    NUM_SESSIONS-1:0]                   issue_nxt;
   seq_t          [    NUM_SESSIONS-1:0]                   usable;
   logic          [    NUM_SESSIONS-1:0]                   token_ok;
@@ -148,9 +130,20 @@ module gsk_trigger_sched
   logic          [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_uncertain;
   logic          [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_poisoned;
   logic          [    NUM_SESSIONS-1:0]                   uncertain;
-  logic          [    NUM_SESSIONS-1:0]                   sess_fresh_r;
   logic          [    NUM_SESSIONS-1:0]                   poisoned;
   logic          [    NUM_SESSIONS-1:0]                   event_now;
+  logic          [    NUM_SESSIONS-1:0]                   event_other;
+  logic          [    NUM_SESSIONS-1:0]                   enq_head;
+  logic          [    NUM_SESSIONS-1:0]                   enq_kill_r;
+  logic                                                   enq_send;
+  logic          [    NUM_SESSIONS-1:0]                   head_send;
+  // verilator lint_off UNUSEDSIGNAL
+  // the kind and copy of the enqueued entry are used inside the head module
+  head_info_t                                             enq_info;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                                   enq_stale;
+  logic          [    NUM_SESSIONS-1:0]                   cap_wait;
+  head_info_t    [    NUM_SESSIONS-1:0]                   head_info_nxt;
   logic          [    NUM_SESSIONS-1:0]                   disturb;
   logic          [    NUM_SESSIONS-1:0]                   disturb_r;
   logic          [    NUM_SESSIONS-1:0]                   hold_r;
@@ -159,6 +152,7 @@ module gsk_trigger_sched
   logic          [    NUM_SESSIONS-1:0]                   send_ok;
   logic          [    NUM_SESSIONS-1:0]                   wnd_blocked;
   logic          [    NUM_SESSIONS-1:0]                   wnd_blocked_r;
+  logic          [    NUM_SESSIONS-1:0]                   cap_wait_r;
   logic          [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] ready_r;
   logic          [      NUM_QUEUES-1:0]                   act_r;
   logic          [      NUM_QUEUES-1:0]                   act_nxt;
@@ -166,8 +160,9 @@ module gsk_trigger_sched
   // per port issue
   logic          [       NUM_PORTS-1:0]                   pick_valid;
   logic          [       NUM_PORTS-1:0]                   pick_try;
-  logic          [       NUM_PORTS-1:0]                   pick_fresh;
   logic          [       NUM_PORTS-1:0]                   pick_fire;
+  logic          [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] pick_block;
+  logic          [    NUM_SESSIONS-1:0]                   failing;
   logic          [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] pick_grant;
   sess_t         [       NUM_PORTS-1:0]                   pick_session;
   node_t         [       NUM_PORTS-1:0]                   pick_node;
@@ -181,24 +176,25 @@ module gsk_trigger_sched
   logic          [       NUM_PORTS-1:0]                   end_failed;
   abort_reason_e [       NUM_PORTS-1:0]                   end_reason;
   logic          [       NUM_PORTS-1:0]                   end_pair;
+  logic          [       NUM_PORTS-1:0]                   end_second_issued;
   tx_req_t       [       NUM_PORTS-1:0]                   end_second;
   logic          [       NUM_PORTS-1:0]                   end_commit;
   logic          [       NUM_PORTS-1:0]                   end_rollback;
-  logic          [       NUM_PORTS-1:0]                   end_refund;
   sess_t         [       NUM_PORTS-1:0]                   end_session;
   node_t         [       NUM_PORTS-1:0]                   end_node;
   sess_t         [       NUM_PORTS-1:0]                   issue_session;
   seq_t          [       NUM_PORTS-1:0]                   offer_seq;
   seg_len_t      [       NUM_PORTS-1:0]                   offer_len;
   seq_t          [       NUM_PORTS-1:0]                   end_seq;
+  entry_t        [       NUM_PORTS-1:0]                   end_entry;
 
   // head actions, chosen in one cycle and carried out in the next
-  logic                                                   action_valid;
   logic          [      NUM_QUEUES-1:0]                   action_grant;
-  logic          [        ACTION_W-1:0]                   action_idx;
   logic                                                   action_take;
-  action_t                                                action_pick;
+  // verilator lint_off UNUSEDSIGNAL
+  // the session and port of an action are read inside its module
   action_t                                                action_r;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                                   action_fire;
   logic                                                   action_counted;
   logic                                                   move_fire;
@@ -213,68 +209,35 @@ module gsk_trigger_sched
   logic          [       SST_COUNT-1:0][ STAT_PEND_W-1:0] stat_pend_r;
   logic          [       SST_COUNT-1:0][ STAT_PEND_W-1:0] stat_events;
 
-  // session commands
   assign install = i_sess_cmd_valid && i_sess_cmd.op == SCMD_INSTALL;
-  assign remove  = i_sess_cmd_valid && i_sess_cmd.op == SCMD_REMOVE;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cmd_r <= 1'b0;
-    end else begin
-      cmd_r <= i_sess_cmd_valid;
-    end
-    cmd_session_r <= i_sess_cmd.session;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      installed_r <= '0;
-      closing_r <= '0;
-      drain_r <= '0;
-      port_r <= '0;
-      entry_cap_r <= '0;
-      block_cap_r <= '0;
-      deadline_r <= '0;
-    end else begin
-      for (int s = 0; s < NUM_SESSIONS; s++) begin
-        qlen_t gone;
-        gone = '0;
-        if (pop_valid[POP_ACTION] && pop_select[POP_ACTION][s]) begin
-          gone = gone + 1'b1;
-        end
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          if (end_commit[p] && end_session[p] == sess_t'(s)) begin
-            gone = gone + 1'b1;
-          end
-        end
-        if (draining[s]) begin
-          drain_r[s] <= drain_r[s] - gone;
-        end
-        if (i_sess_close_valid && i_sess_close == sess_t'(s)) begin
-          closing_r[s] <= 1'b1;
-        end
-        if (i_sess_cmd_valid && i_sess_cmd.session == sess_t'(s)) begin
-          if (install) begin
-            installed_r[s] <= 1'b1;
-            closing_r[s] <= 1'b0;
-            port_r[s] <= i_sess_cmd.cfg.port;
-            entry_cap_r[s] <= i_sess_cmd.cfg.entry_cap;
-            block_cap_r[s] <= i_sess_cmd.cfg.block_cap;
-            deadline_r[s] <= i_sess_cmd.cfg.deadline;
-          end else if (remove) begin
-            installed_r[s] <= 1'b0;
-            drain_r[s] <= queue_len[s] + qlen_t'(flight_r[s]) - gone;
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < NUM_SESSIONS; s++) begin
-      draining[s] = drain_r[s] != '0;
-    end
-  end
+  gsk_sched_session u_session (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_sess_cmd_valid  (i_sess_cmd_valid),
+      .i_sess_cmd        (i_sess_cmd),
+      .i_sess_close_valid(i_sess_close_valid),
+      .i_sess_close      (i_sess_close),
+      .i_halt_valid      (i_halt_valid),
+      .i_halt            (i_halt),
+      .i_release_valid   (i_release_valid),
+      .i_release         (i_release),
+      .i_action_pop      (action_fire),
+      .i_action_queue    (action_r.queue_id),
+      .i_commit          (end_commit),
+      .i_commit_session  (end_session),
+      .i_queue_len       (queue_len[NUM_SESSIONS-1:0]),
+      .i_flight          (flight_r),
+      .o_installed       (installed_r),
+      .o_closing         (closing_r),
+      .o_draining        (draining),
+      .o_port            (port_r),
+      .o_entry_cap       (entry_cap_r),
+      .o_block_cap       (block_cap_r),
+      .o_deadline        (deadline_r),
+      .o_cmd             (cmd_r),
+      .o_cmd_session     (cmd_session_r)
+  );
 
   // appends in priority order
   assign move_fire = action_fire && action_r.kind == HEAD_MOVE;
@@ -304,144 +267,81 @@ module gsk_trigger_sched
     end
   end
 
-  // caps apply to sessions that can still send
-  assign append_capped = append_entry && installed_r[append_session]
-      && !closing_r[append_session] && !draining[append_session];
-
-  // The counts take an append one cycle late, so the append of the last cycle
-  // is added here.
+  // queue of the append, decoded per source and session in parallel with the
+  // priority choice among the sources
   always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      port_load[p] = port_ent_r[p] + ent_cnt_t'(stamp_counted_r && stamp_port_r == 1'(p));
+    append_hit = '0;
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      logic entry_to;
+      logic hseg_to;
+      entry_to = (i_enq_valid && i_enq.session == sess_t'(s))
+          || (move_fire && !i_enq_valid && action_r.session == sess_t'(s));
+      hseg_to = hseg_take && i_hseg.session == sess_t'(s);
+      append_hit[s] = (entry_to && !over_cap[s]) || hseg_to;
+      append_hit[BACKLOG_QUEUE] = append_hit[BACKLOG_QUEUE] || (entry_to && over_cap[s]);
     end
-    total_load = total_ent_r + ent_cnt_t'(stamp_counted_r);
-    sess_fits = (stamp_counted_r && stamp_session_r == append_session)
-        ? sess_room2_r[append_session] : sess_room_r[append_session];
   end
 
-  assign append_fits = sess_fits
-      && port_load[port_r[append_session]] < i_port_entry_cap[port_r[append_session]]
-      && total_load < ent_cnt_t'(NUM_ENTRIES) - ent_cnt_t'(i_entry_reserve);
-  assign append_backlog = append_capped && !append_fits;
-
-  // the arrival cycle comes from the dedup front a cycle after the append
-  assign o_arrival_entry = append_node[ENTRY_W-1:0];
-
-  // The deadline is added a cycle after the append, and the entry is not
-  // stale in between.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stamp_r <= 1'b0;
-      stamp_counted_r <= 1'b0;
       enq_r <= 1'b0;
     end else begin
-      stamp_r <= append_valid && append_entry;
-      stamp_counted_r <= append_valid && append_entry && !append_backlog;
       enq_r <= i_enq_valid;
     end
-    stamp_entry_r   <= append_node[ENTRY_W-1:0];
-    stamp_session_r <= append_session;
-    stamp_port_r    <= port_r[append_session];
-    stamp_deadline_r <= deadline_r[append_session];
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      expiry_en_r <= '0;
-      stale_r <= '0;
-    end else begin
-      for (int e = 0; e < NUM_ENTRIES; e++) begin
-        stale_r[e] <= expiry_en_r[e] && cyc_before(expiry_r[e], i_cycle);
-      end
-      if (stamp_r) begin
-        expiry_en_r[stamp_entry_r] <= stamp_deadline_r != '0;
-      end
-      if (append_valid && append_entry) begin
-        expiry_en_r[append_node[ENTRY_W-1:0]] <= 1'b0;
-        stale_r[append_node[ENTRY_W-1:0]] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (stamp_r) begin
-      expiry_r[stamp_entry_r] <= i_arrival + stamp_deadline_r;
-    end
-    if (append_valid && append_entry) begin
-      node_port_r[append_node[ENTRY_W-1:0]] <= port_r[append_session];
-    end
-  end
-
-  // entry counts behind the caps; an entry counts until its order is sent or
-  // it leaves its session queue by a head action
+  // an entry counts until its order is sent or a head action takes it off
+  // its session queue
   assign action_counted = action_fire && action_r.queue_id != queue_t'(BACKLOG_QUEUE)
       && int'(action_r.node) < NUM_ENTRIES && action_r.kind != HEAD_DROP;
 
-  always_comb begin
-    sess_ent_nxt  = sess_ent_r;
-    port_ent_nxt  = port_ent_r;
-    total_ent_nxt = total_ent_r;
-    if (stamp_counted_r) begin
-      sess_ent_nxt[stamp_session_r] = sess_ent_nxt[stamp_session_r] + 1'b1;
-      port_ent_nxt[stamp_port_r] = port_ent_nxt[stamp_port_r] + 1'b1;
-      total_ent_nxt = total_ent_nxt + 1'b1;
-    end
-    if (action_counted) begin
-      sess_ent_nxt[action_r.queue_id[SESS_W-1:0]] = sess_ent_nxt[action_r.queue_id[SESS_W-1:0]] - 1'b1;
-      port_ent_nxt[node_port_r[action_r.node[ENTRY_W-1:0]]] =
-          port_ent_nxt[node_port_r[action_r.node[ENTRY_W-1:0]]] - 1'b1;
-      total_ent_nxt = total_ent_nxt - 1'b1;
-    end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (commit_r[p]) begin
-        sess_ent_nxt[commit_session_r[p]] = sess_ent_nxt[commit_session_r[p]] - 1'b1;
-        port_ent_nxt[commit_port_r[p]] = port_ent_nxt[commit_port_r[p]] - 1'b1;
-        total_ent_nxt = total_ent_nxt - 1'b1;
-      end
-    end
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_sent
+    assign sent_valid[p] = end_commit[p] && !end_slot[p].req.is_hseg;
   end
 
-  // a sent entry leaves the counts a cycle late, which only delays room
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      commit_r <= '0;
-    end else begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        commit_r[p] <= end_commit[p] && !end_slot[p].req.is_hseg;
-      end
-    end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      commit_session_r[p] <= end_session[p];
-      commit_port_r[p] <= node_port_r[end_slot[p].req.entry];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sess_ent_r   <= '0;
-      port_ent_r   <= '0;
-      total_ent_r  <= '0;
-      sess_room_r  <= '0;
-      sess_room2_r <= '0;
-    end else begin
-      sess_ent_r  <= sess_ent_nxt;
-      port_ent_r  <= port_ent_nxt;
-      total_ent_r <= total_ent_nxt;
-      for (int s = 0; s < NUM_SESSIONS; s++) begin
-        ent_cnt_t cap;
-        cap = (install && i_sess_cmd.session == sess_t'(s)) ? i_sess_cmd.cfg.entry_cap
-                                                             : entry_cap_r[s];
-        sess_room_r[s]  <= sess_ent_nxt[s] < cap;
-        sess_room2_r[s] <= sess_ent_nxt[s] + 1'b1 < cap;
-      end
-    end
-  end
+  gsk_sched_entries u_entries (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cycle          (i_cycle),
+      .i_port_entry_cap (i_port_entry_cap),
+      .i_entry_reserve  (i_entry_reserve),
+      .i_install_valid  (install),
+      .i_install_session(i_sess_cmd.session),
+      .i_install_cap    (i_sess_cmd.cfg.entry_cap),
+      .i_installed      (installed_r),
+      .i_closing        (closing_r),
+      .i_draining       (draining),
+      .i_port           (port_r),
+      .i_entry_cap      (entry_cap_r),
+      .i_deadline       (deadline_r),
+      .i_ent_status     (i_ent_status),
+      .i_enq_valid      (i_enq_valid),
+      .i_enq_entry      (i_enq.entry),
+      .i_enq_session    (i_enq.session),
+      .i_append_valid   (append_valid),
+      .i_append_entry   (append_entry),
+      .i_append_slot    (append_node[ENTRY_W-1:0]),
+      .i_append_session (append_session),
+      .o_append_backlog (append_backlog),
+      .o_over_cap       (over_cap),
+      .i_leave_valid    (action_counted),
+      .i_leave_session  (action_r.queue_id[SESS_W-1:0]),
+      .i_leave_entry    (action_r.node[ENTRY_W-1:0]),
+      .i_sent_valid     (sent_valid),
+      .i_sent_session   (end_session),
+      .i_sent_entry     (end_entry),
+      .i_end_valid      (done_push[DONE_ACTION]),
+      .i_end_entry      (action_r.node[ENTRY_W-1:0]),
+      .o_stale          (stale_r),
+      .o_tpl_held       (o_tpl_held),
+      .o_enq_stale      (enq_stale)
+  );
 
   // pops and returns
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      pop_valid[p] = pick_fire[p];
-      pop_select[p] = {1'b0, pick_grant[p]};
+      pop_valid[p] = pick_try[p];
+      pop_select[p] = {1'b0, pick_grant[p] & ~pick_block[p]};
       pop_node[p] = pick_node[p];
       return_valid[p] = end_rollback[p] && !end_slot[p].poison;
       return_queue[p] = queue_t'(end_session[p]);
@@ -462,6 +362,7 @@ module gsk_trigger_sched
       .i_append_node   (append_node),
       .i_append_queue  (queue_t'(append_session)),
       .i_append_backlog(append_backlog),
+      .i_append_hit    (append_hit),
       .i_pop_valid     (pop_valid),
       .i_pop_select    (pop_select),
       .i_pop_node      (pop_node),
@@ -476,25 +377,31 @@ module gsk_trigger_sched
   );
 
   gsk_sched_head u_head (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_spec_en     (i_spec_en),
-      .i_cycle       (i_cycle),
-      .i_ent_status  (i_ent_status),
-      .i_tpl_info    (i_tpl_info),
-      .i_head        (head),
-      .i_len         (queue_len),
-      .i_node_queue  (node_queue),
-      .i_hseg_len    (hseg_len_r),
-      .i_stale       (stale_r),
-      .i_installed   (installed_r),
-      .i_closing     (closing_r),
-      .i_draining    (draining),
-      .i_port        (port_r),
-      .o_head_info   (head_info),
-      .o_backlog_kind(backlog_kind),
-      .o_why         (node_why),
-      .o_fresh       (node_fresh)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_spec_en      (i_spec_en),
+      .i_cycle        (i_cycle),
+      .i_ent_status   (i_ent_status),
+      .i_tpl_info     (i_tpl_info),
+      .i_enq_valid    (i_enq_valid),
+      .i_enq_entry    (i_enq.entry),
+      .i_enq_session  (i_enq.session),
+      .i_head         (head),
+      .i_len          (queue_len),
+      .i_node_queue   (node_queue),
+      .i_hseg_len     (hseg_len_r),
+      .i_stale        (stale_r),
+      .i_installed    (installed_r),
+      .i_closing      (closing_r),
+      .i_draining     (draining),
+      .i_port         (port_r),
+      .o_head_info_nxt(head_info_nxt),
+      .o_enq_send     (enq_send),
+      .o_head_send    (head_send),
+      .o_enq_info     (enq_info),
+      .o_head_info    (head_info),
+      .o_backlog_kind (backlog_kind),
+      .o_why          (node_why)
   );
 
   gsk_sched_window u_window (
@@ -513,8 +420,6 @@ module gsk_trigger_sched
       .i_rollback_valid  (return_valid),
       .i_rollback_session(end_session),
       .i_rollback_seq    (end_seq),
-      .i_refund_valid    (end_refund),
-      .i_refund_session  (end_session),
       .o_upd_valid       (upd_valid),
       .o_upd_session     (upd_session),
       .o_issue_nxt       (issue_nxt),
@@ -522,18 +427,12 @@ module gsk_trigger_sched
       .o_token_ok        (token_ok)
   );
 
-  // The pick check is registered like the ready bits, one status cycle newer
-  // than they are. It still catches an entry found by the exact table,
-  // because such an entry was exact-pending until then and never ready. A
-  // copy that turns bad in the cycle of the pick is cancelled by the MAC.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sess_fresh_r <= '0;
-    end else begin
-      for (int s = 0; s < NUM_SESSIONS; s++) begin
-        node_fresh_t fresh;
-        fresh = node_fresh[head[s]];
-        sess_fresh_r[s] <= fresh.ok && (head_info[s].is_hseg || fresh.copy == head_info[s].copy);
+  // sessions with a frame failing in this cycle
+  always_comb begin
+    failing = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (end_valid[p] && end_failed[p]) begin
+        failing[end_session[p]] = 1'b1;
       end
     end
   end
@@ -572,24 +471,37 @@ module gsk_trigger_sched
   end
 
   // Any change to a session holds its ready and action bits low until the
-  // head information and the usable window behind them have been recomputed.
+  // queue and the usable window behind them have been updated.
   always_comb begin
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       disturb[s] = (i_sess_cmd_valid && i_sess_cmd.session == sess_t'(s))
           || (cmd_r && cmd_session_r == sess_t'(s))
-          || (i_sess_close_valid && i_sess_close == sess_t'(s));
+          || (i_sess_close_valid && i_sess_close == sess_t'(s))
+          || (i_halt_valid && i_halt == sess_t'(s))
+          || (i_release_valid && i_release == sess_t'(s));
       for (int p = 0; p < NUM_PORTS; p++) begin
         disturb[s] = disturb[s] || (pick_try[p] && pick_grant[p][s])
             || (issue_valid[p] && issue_session[p] == sess_t'(s))
             || (end_valid[p] && end_session[p] == sess_t'(s));
       end
-      event_now[s] = disturb[s] || (append_valid && append_session == sess_t'(s))
-          || (upd_valid && upd_session == sess_t'(s))
-          || (action_take && action_grant[s]) || (action_fire && action_r.queue_id == queue_t'(s));
+      event_other[s] = disturb[s] || (upd_valid && upd_session == sess_t'(s))
+          || (action_take && action_grant[s]) || (action_fire && action_r.queue_id == queue_t'(s))
+          || (append_valid && !i_enq_valid && append_session == sess_t'(s));
+      event_now[s] = event_other[s] || (i_enq_valid && i_enq.session == sess_t'(s));
     end
     backlog_event = (append_valid && append_backlog)
         || (action_take && action_grant[BACKLOG_QUEUE])
         || (action_fire && action_r.queue_id == queue_t'(BACKLOG_QUEUE));
+  end
+
+  // An enqueue into an empty queue is its own head in the cycle of the
+  // append, so it can be ready one cycle later. Its stale check is
+  // registered beside the ready bit and stops the pick instead.
+  always_comb begin
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      enq_head[s] = i_enq_valid && i_enq.session == sess_t'(s) && queue_len[s] == '0
+          && !over_cap[s] && enq_send && !event_other[s];
+    end
   end
 
   // readiness, a cycle ahead of the pick
@@ -598,23 +510,41 @@ module gsk_trigger_sched
       // verilator lint_off UNUSEDSIGNAL
       // the kind, length and blocks are enough here
       head_info_t                 info;
+      head_info_t                 last;
       // verilator lint_on UNUSEDSIGNAL
-      logic                       window_fits;
-      logic                       blocks_fit;
-      logic                       quiet;
-      logic       [BLOCK_CNT_W:0] session_blocks;
-      info = head_info[s];
-      quiet = !event_now[s] && !hold_r[s] && !poisoned[s];
-      window_fits = !usable[s][SEQ_W-1] && usable[s] >= seq_t'(info.len);
-      session_blocks = (BLOCK_CNT_W + 1)'(i_sess_blocks[s]) + (BLOCK_CNT_W + 1)'(info.blocks);
-      blocks_fit = block_cnt_t'(info.blocks) <= i_free_blocks[port_r[s]]
-          && session_blocks <= (BLOCK_CNT_W + 1)'(block_cap_r[s]);
-      send_ok[s] = info.kind == HEAD_SEND && quiet && !uncertain[s];
-      wnd_blocked[s] = send_ok[s] && !window_fits;
-      send_ok[s] = send_ok[s] && window_fits && blocks_fit && (info.is_hseg || token_ok[s]);
+      logic                       active;
+      logic                       session_ok;
+      logic                       head_ok;
+      logic                       enq_ok;
+      logic                       last_window;
+      logic                       last_port_room;
+      logic       [BLOCK_CNT_W:0] last_blocks;
+
+      info = head_info_nxt[s];
+      active = installed_r[s] && !closing_r[s] && !draining[s];
+      session_ok = !uncertain[s] && !poisoned[s] && !hold_r[s];
+      head_ok = head_send[s] && (info.is_hseg || token_ok[s]) && !event_now[s] &&
+          fits_window(usable[s], info.len) &&
+          fits_blocks(info.blocks, i_free_blocks[port_r[s]], i_sess_blocks[s], block_cap_r[s]);
+      enq_ok = enq_head[s] && active && token_ok[s] && fits_window(usable[s], enq_info.len) &&
+          fits_blocks(enq_info.blocks, i_free_blocks[port_r[s]], i_sess_blocks[s], block_cap_r[s]);
+      send_ok[s] = session_ok && (head_ok || enq_ok);
+
+      // window and cap waits are reported from the registered head
+      last = head_info[s];
+      last_window = fits_window(usable[s], last.len);
+      last_port_room = block_cnt_t'(last.blocks) <= i_free_blocks[port_r[s]];
+      last_blocks = (BLOCK_CNT_W + 1)'(i_sess_blocks[s]) + (BLOCK_CNT_W + 1)'(last.blocks);
+      wnd_blocked[s] = last.kind == HEAD_SEND && active && !uncertain[s] && !poisoned[s]
+          && (last.is_hseg || token_ok[s]) && !last_window && last_port_room
+          && last_blocks <= (BLOCK_CNT_W + 1)'(block_cap_r[s]);
+      cap_wait[s] = last.kind == HEAD_SEND && active && !uncertain[s] && !poisoned[s]
+          && (last.is_hseg || token_ok[s]) && last_window && last_port_room
+          && last_blocks > (BLOCK_CNT_W + 1)'(block_cap_r[s]);
+
       act_nxt[s] = (info.kind == HEAD_RETIRE || info.kind == HEAD_UNLINK
                     || info.kind == HEAD_MOVE || info.kind == HEAD_DROP)
-          && quiet && flight_r[s] == '0;
+          && !event_now[s] && !hold_r[s] && !poisoned[s] && flight_r[s] == '0;
     end
     act_nxt[BACKLOG_QUEUE] = (backlog_kind == HEAD_RETIRE || backlog_kind == HEAD_UNLINK)
         && !backlog_event && !backlog_hold_r;
@@ -623,18 +553,22 @@ module gsk_trigger_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_r <= '0;
+      enq_kill_r <= '0;
       disturb_r <= '0;
       backlog_hold_r <= 1'b0;
       ready_r <= '0;
       act_r <= '0;
       wnd_blocked_r <= '0;
+      cap_wait_r <= '0;
       port_hold_r <= '0;
     end else begin
       hold_r <= event_now;
+      enq_kill_r <= enq_stale ? enq_head : '0;
       disturb_r <= disturb;
       backlog_hold_r <= backlog_event;
       act_r <= act_nxt;
       wnd_blocked_r <= wnd_blocked;
+      cap_wait_r <= cap_wait;
       port_hold_r <= issue_valid;
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int s = 0; s < NUM_SESSIONS; s++) begin
@@ -643,6 +577,8 @@ module gsk_trigger_sched
       end
     end
   end
+
+  assign o_wnd_blocked = wnd_blocked_r;
 
   // room for every done event that can still arrive
   assign done_room = int'(done_count) <= DONE_FIFO_DEPTH - DONE_FIFO_SPARE;
@@ -680,23 +616,16 @@ module gsk_trigger_sched
     assign status = i_ent_status[pick_node[p][ENTRY_W-1:0]];
     assign info = head_info[grant_idx];
 
-    // The ready bit is two cycles old, so the entry is checked again here in
-    // case the dedup front has switched its copy or dropped it since.
-    assign pick_fresh[p] = |(pick_grant[p] & sess_fresh_r);
-
-    // a frame of the session failing now rolls issue_nxt back under the pick
-    always_comb begin
-      behind_failure = 1'b0;
-      for (int k = 0; k < NUM_PORTS; k++) begin
-        behind_failure = behind_failure || (end_valid[k] && end_failed[k]
-            && end_session[k] == pick_session[p]);
-      end
-    end
+    // A frame of the session failing now rolls issue_nxt back under the
+    // pick, and a stale enqueue is not offered. Both are applied per session,
+    // so the queue pop needs no reduction over the grant.
+    assign pick_block[p] = pick_grant[p] & (failing | enq_kill_r);
+    assign behind_failure = |(pick_grant[p] & failing);
 
     assign can_pick = !o_tx_req_valid[p] && int'(new_count[p]) < ISSUE_SLOTS && !port_hold_r[p]
         && done_room;
     assign pick_try[p] = pick_valid[p] && can_pick;
-    assign pick_fire[p] = pick_try[p] && pick_fresh[p] && !behind_failure;
+    assign pick_fire[p] = pick_try[p] && !(|pick_block[p]);
 
     always_comb begin
       pick_req[p] = '0;
@@ -716,30 +645,31 @@ module gsk_trigger_sched
     end
 
     gsk_sched_port u_port (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_pick_valid   (pick_fire[p]),
-        .i_pick         (pick_req[p]),
-        .o_tx_req_valid (o_tx_req_valid[p]),
-        .o_tx_req       (o_tx_req[p]),
-        .i_grant_valid  (i_grant_valid[p]),
-        .i_grant        (i_grant[p]),
-        .i_tx_start     (i_tx_start[p]),
-        .i_tx_done_valid(i_tx_done_valid[p]),
-        .i_tx_done      (i_tx_done[p]),
-        .i_ns_time      (i_ns_time),
-        .i_ent_status   (i_ent_status),
-        .o_issue_valid  (issue_valid[p]),
-        .o_new_count    (new_count[p]),
-        .o_end_valid    (end_valid[p]),
-        .o_end          (end_slot[p]),
-        .o_end_failed   (end_failed[p]),
-        .o_end_reason   (end_reason[p]),
-        .o_end_pair     (end_pair[p]),
-        .o_end_second   (end_second[p]),
-        .o_uncertain    (port_uncertain[p]),
-        .o_poisoned     (port_poisoned[p]),
-        .o_wire_vrd     (o_wire_vrd[p])
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_pick_valid       (pick_fire[p]),
+        .i_pick             (pick_req[p]),
+        .o_tx_req_valid     (o_tx_req_valid[p]),
+        .o_tx_req           (o_tx_req[p]),
+        .i_grant_valid      (i_grant_valid[p]),
+        .i_grant            (i_grant[p]),
+        .i_tx_start         (i_tx_start[p]),
+        .i_tx_done_valid    (i_tx_done_valid[p]),
+        .i_tx_done          (i_tx_done[p]),
+        .i_ns_time          (i_ns_time),
+        .i_ent_status       (i_ent_status),
+        .o_issue_valid      (issue_valid[p]),
+        .o_new_count        (new_count[p]),
+        .o_end_valid        (end_valid[p]),
+        .o_end              (end_slot[p]),
+        .o_end_failed       (end_failed[p]),
+        .o_end_reason       (end_reason[p]),
+        .o_end_pair         (end_pair[p]),
+        .o_end_second       (end_second[p]),
+        .o_end_second_issued(end_second_issued[p]),
+        .o_uncertain        (port_uncertain[p]),
+        .o_poisoned         (port_poisoned[p]),
+        .o_wire_vrd         (o_wire_vrd[p])
     );
 
     assign issue_session[p] = o_tx_req[p].session;
@@ -748,12 +678,12 @@ module gsk_trigger_sched
     assign offer_len[p] = o_tx_req[p].len;
     assign end_session[p] = end_slot[p].req.session;
     assign end_seq[p] = end_slot[p].req.seq;
+    assign end_entry[p] = end_slot[p].req.entry;
     assign end_node[p] = end_slot[p].req.is_hseg ? hseg_node(
         1'(p), end_slot[p].req.hslot
     ) : node_t'(end_slot[p].req.entry);
     assign end_commit[p] = end_valid[p] && !end_failed[p];
     assign end_rollback[p] = end_valid[p] && end_failed[p];
-    assign end_refund[p] = end_rollback[p] && end_slot[p].issued && !end_slot[p].req.is_hseg;
 
     // done event of the frame
     always_comb begin
@@ -770,84 +700,32 @@ module gsk_trigger_sched
     end
   end
 
-  // head action choice
-  gsk_rr_arb #(
-      .N(NUM_QUEUES)
-  ) u_action_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (act_r),
-      .i_accept   (action_take),
-      .o_valid    (action_valid),
-      .o_grant    (action_grant),
-      .o_grant_idx(action_idx)
+  gsk_sched_action u_action (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_request     (act_r),
+      .i_done_room   (done_room),
+      .i_ns_time     (i_ns_time),
+      .i_enq_valid   (i_enq_valid),
+      .i_head        (head),
+      .i_len         (queue_len),
+      .i_head_info   (head_info),
+      .i_backlog_kind(backlog_kind),
+      .i_why         (node_why),
+      .i_disturb     (disturb_r),
+      .i_disturb_now (disturb),
+      .i_ent_status  (i_ent_status),
+      .i_installed   (installed_r),
+      .i_closing     (closing_r),
+      .i_draining    (draining),
+      .i_port        (port_r),
+      .o_take        (action_take),
+      .o_grant       (action_grant),
+      .o_action      (action_r),
+      .o_fire        (action_fire),
+      .o_done_valid  (done_push[DONE_ACTION]),
+      .o_done        (done_data[DONE_ACTION])
   );
-
-  assign action_take = action_valid && done_room;
-
-  always_comb begin
-    // verilator lint_off UNUSEDSIGNAL
-    // only the session and the active copy are read
-    ent_status_t status;
-    // verilator lint_on UNUSEDSIGNAL
-    sess_t       session;
-    session = action_idx[SESS_W-1:0];
-    action_pick = '0;
-    action_pick.valid = action_take;
-    action_pick.queue_id = queue_t'(action_idx);
-    action_pick.node = head[action_idx];
-    status = i_ent_status[action_pick.node[ENTRY_W-1:0]];
-    action_pick.session = status.session;
-    action_pick.copy = status.active_copy;
-    action_pick.port = port_r[session];
-    if (action_grant[BACKLOG_QUEUE]) begin
-      action_pick.kind = backlog_kind;
-      action_pick.outcome = OUT_BACKLOG;
-    end else begin
-      action_pick.kind = head_info[session].kind;
-      if (draining[session]) begin
-        action_pick.outcome = OUT_REMOVED;
-      end else if (!installed_r[session]) begin
-        action_pick.outcome = OUT_NO_SESSION;
-      end else if (closing_r[session]) begin
-        action_pick.outcome = OUT_CLOSING;
-      end else begin
-        case (node_why[action_pick.node[ENTRY_W-1:0]])
-          WHY_MALFORMED: action_pick.outcome = OUT_MALFORMED;
-          WHY_TPL_OFF: action_pick.outcome = OUT_TPL_DISABLED;
-          default: action_pick.outcome = OUT_STALE;
-        endcase
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      action_r <= '0;
-    end else begin
-      action_r <= action_pick;
-    end
-  end
-
-  // A change to the queue or its session in the cycle of the choice, or an
-  // enqueue that takes the append of a move, drops the action. The queue is
-  // chosen again once its head has been evaluated anew.
-  assign action_fire = action_r.valid && head[action_r.queue_id] == action_r.node
-      && queue_len[action_r.queue_id] != '0
-      && !(action_r.queue_id != queue_t'(BACKLOG_QUEUE) && disturb_r[action_r.queue_id[SESS_W-1:0]])
-      && !(action_r.kind == HEAD_MOVE && i_enq_valid);
-
-  always_comb begin
-    done_push[DONE_ACTION] = action_fire
-        && (action_r.kind == HEAD_RETIRE || action_r.kind == HEAD_UNLINK);
-    done_data[DONE_ACTION] = '0;
-    done_data[DONE_ACTION].kind = action_r.kind == HEAD_RETIRE ? DONE_RETIRE : DONE_UNLINK;
-    done_data[DONE_ACTION].entry = action_r.node[ENTRY_W-1:0];
-    done_data[DONE_ACTION].copy = action_r.copy;
-    done_data[DONE_ACTION].outcome = action_r.outcome;
-    done_data[DONE_ACTION].port = action_r.port;
-    done_data[DONE_ACTION].ts_order = i_ns_time;
-  end
 
   gsk_sched_done_fifo u_done_fifo (
       .i_clk  (i_clk),
@@ -861,48 +739,25 @@ module gsk_trigger_sched
   );
 
   // host segment slots and their release
-  always_comb begin
-    hseg_release = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (end_commit[p] && end_slot[p].req.is_hseg) begin
-        hseg_release[p*HSEG_SLOTS+int'(end_slot[p].req.hslot)] = 1'b1;
-      end
-    end
-    if (action_fire && action_r.kind == HEAD_DROP) begin
-      hseg_release[action_r.node[HSEG_NODE_W-1:0]] = 1'b1;
-    end
-    free_first = free_pend_r & ~(free_pend_r - 1'b1);
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_hseg_end
+    assign hseg_sent[p] = end_commit[p] && end_slot[p].req.is_hseg;
+    assign hseg_sent_slot[p] = end_slot[p].req.hslot;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hseg_valid_r <= '0;
-      free_pend_r <= '0;
-      o_hseg_free_valid <= 1'b0;
-      o_hseg_free <= '0;
-    end else begin
-      hseg_valid_r <= hseg_valid_r & ~hseg_release;
-      if (hseg_take) begin
-        hseg_valid_r[hseg_in_node[HSEG_NODE_W-1:0]] <= 1'b1;
-      end
-      free_pend_r <= (free_pend_r & ~free_first) | hseg_release;
-      o_hseg_free_valid <= free_first != '0;
-      o_hseg_free <= '0;
-      for (int h = 0; h < NUM_HSEG_NODES; h++) begin
-        if (free_first[h]) begin
-          o_hseg_free.port <= (h / HSEG_SLOTS) != 0;
-          o_hseg_free.slot <= HSEG_SLOT_W'(h % HSEG_SLOTS);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (hseg_take) begin
-      hseg_len_r[hseg_in_node[HSEG_NODE_W-1:0]]  <= i_hseg.len;
-      hseg_psum_r[hseg_in_node[HSEG_NODE_W-1:0]] <= i_hseg.psum;
-    end
-  end
+  gsk_sched_hseg u_hseg (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_take      (hseg_take),
+      .i_hseg      (i_hseg),
+      .i_sent_valid(hseg_sent),
+      .i_sent_slot (hseg_sent_slot),
+      .i_drop_valid(action_fire && action_r.kind == HEAD_DROP),
+      .i_drop_node (action_r.node[HSEG_NODE_W-1:0]),
+      .o_len       (hseg_len_r),
+      .o_psum      (hseg_psum_r),
+      .o_free_valid(o_hseg_free_valid),
+      .o_free      (o_hseg_free)
+  );
 
   // statistics, spread over later cycles when several land at once
   always_comb begin
@@ -929,7 +784,8 @@ module gsk_trigger_sched
         default: ;
       endcase
     end
-    stat_events[SST_WND_BLOCK] = STAT_PEND_W'(|(wnd_blocked & ~wnd_blocked_r));
+    stat_events[SST_WND_BLOCK] = STAT_PEND_W'(|wnd_blocked_r);
+    stat_events[SST_CAP_WAIT]  = STAT_PEND_W'(|cap_wait_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -949,33 +805,9 @@ module gsk_trigger_sched
   end
 
 `ifndef SYNTHESIS
-  ent_cnt_t member_total;
-
-  always_comb begin
-    member_total = '0;
-    for (int s = 0; s < NUM_SESSIONS; s++) begin
-      member_total = member_total + sess_ent_r[s];
-    end
-  end
-
-  session_counts_add_up :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    member_total == total_ent_r && port_ent_r[0] + port_ent_r[1] == total_ent_r);
-
-  total_within_table :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(total_ent_r) <= NUM_ENTRIES);
-
-  hseg_slot_free_on_arrival :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hseg_take |-> !hseg_valid_r[hseg_in_node[HSEG_NODE_W-1:0]]);
-
   stat_pending_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stat_pend_r[SST_COMMIT] < '1 && stat_pend_r[SST_ISSUE] < '1);
-
-  move_changes_session :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    move_fire |-> queue_t'(action_r.session) != action_r.queue_id);
 
   action_without_frames :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -983,6 +815,10 @@ module gsk_trigger_sched
       |-> flight_r[action_r.queue_id[SESS_W-1:0]] == '0);
 
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session_check
+    head_send_is_send_kind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_send[s] == (head_info_nxt[s].kind == HEAD_SEND));
+
     frames_in_flight_bounded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(flight_r[s]) <= ISSUE_SLOTS);
   end
@@ -997,6 +833,20 @@ module gsk_trigger_sched
       pick_fire[p] |-> !usable[pick_session[p]][SEQ_W-1]
                        && usable[pick_session[p]] >= seq_t'(pick_req[p].len));
 
+    // only the last issued frame of a session, with the poisoned frame
+    // granted behind it, can roll back
+    rollback_by_aborted_length :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      return_valid[p] |-> issue_nxt[end_session[p]] == end_seq[p] + seq_t'(end_slot[p].req.len)
+        + (end_second_issued[p] ? seq_t'(end_second[p].len) : '0));
+
+    issued_frame_is_certain_behind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_valid[p] |-> !poisoned[issue_session[p]]);
+
+    window_wait_is_never_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (wnd_blocked_r & ready_r[p]) == '0);
+
     ended_frame_was_in_flight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       end_valid[p] && !end_slot[p].poison |-> flight_r[end_session[p]] != '0);
@@ -1004,7 +854,8 @@ module gsk_trigger_sched
     // the backlog has no say in the pick
     ready_session_is_offered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_valid[p] && g_port[p].can_pick && pick_fresh[p] && !g_port[p].behind_failure
+      pick_valid[p] && g_port[p].can_pick && !g_port[p].behind_failure
+        && !(|(pick_grant[p] & enq_kill_r))
         |-> pick_fire[p]);
   end
 `endif

@@ -326,7 +326,7 @@ module tb_gsk_host_if;
       'h980,
       'hA00
   };
-  int counter_size[13] = '{20, 20, DST_COUNT, 5, 11, 3, 7, 4, 17, 17, 8, 8, 9};
+  int counter_size[13] = '{20, 20, DST_COUNT, 5, SST_COUNT, 3, 7, 4, 17, 17, 8, 8, 9};
   localparam int HOST_BLOCK = 12;
 
   // host stream counters
@@ -355,7 +355,7 @@ module tb_gsk_host_if;
       'h4D0,
       'h540,
       'h594,
-      'h62C,
+      'h630,
       'h68C,
       'h71C,
       'h790,

@@ -1,0 +1,175 @@
+module gsk_sched_action
+  import gsk_pkg::*;
+  import gsk_sched_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic [NUM_QUEUES-1:0] i_request,
+    input logic                  i_done_room,
+    input ts_t                   i_ns_time,
+    input logic                  i_enq_valid,
+
+    input node_t       [  NUM_QUEUES-1:0] i_head,
+    input qlen_t       [  NUM_QUEUES-1:0] i_len,
+    input head_info_t  [NUM_SESSIONS-1:0] i_head_info,
+    input head_kind_e                     i_backlog_kind,
+    input node_why_e   [ NUM_ENTRIES-1:0] i_why,
+    input logic        [NUM_SESSIONS-1:0] i_disturb,
+    input logic        [NUM_SESSIONS-1:0] i_disturb_now,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the session and the active copy are read
+    input ent_status_t [ NUM_ENTRIES-1:0] i_ent_status,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input logic [NUM_SESSIONS-1:0] i_installed,
+    input logic [NUM_SESSIONS-1:0] i_closing,
+    input logic [NUM_SESSIONS-1:0] i_draining,
+    input logic [NUM_SESSIONS-1:0] i_port,
+
+    output logic                     o_take,
+    output logic    [NUM_QUEUES-1:0] o_grant,
+    output action_t                  o_action,
+    output logic                     o_fire,
+    output logic                     o_done_valid,
+    output done_t                    o_done
+);
+
+  localparam int ACTION_W = $clog2(NUM_QUEUES);
+
+  logic                    valid;
+  logic    [ ACTION_W-1:0] index;
+  action_t                 pick;
+  action_t                 action_r;
+  choice_t                 choice_r;
+
+  // queues are read through views padded to a power of two
+  node_t   [QUEUE_PAD-1:0] head_pad;
+  qlen_t   [QUEUE_PAD-1:0] len_pad;
+
+  assign head_pad = (QUEUE_PAD * NODE_W)'(i_head);
+  assign len_pad  = (QUEUE_PAD * QLEN_W)'(i_len);
+
+  gsk_rr_arb #(
+      .N(NUM_QUEUES)
+  ) u_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (i_request),
+      .i_accept   (o_take),
+      .o_valid    (valid),
+      .o_grant    (o_grant),
+      .o_grant_idx(index)
+  );
+
+  // One action is chosen every other cycle, so no more than two are on
+  // their way to the done FIFO when its room is checked.
+  assign o_take = valid && i_done_room && !choice_r.valid;
+
+  // choice, then kind and outcome of the chosen head a cycle later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      choice_r <= '0;
+    end else begin
+      choice_r.valid <= o_take;
+      choice_r.backlog <= o_grant[BACKLOG_QUEUE];
+      choice_r.queue_id <= queue_t'(index);
+      choice_r.node <= head_pad[index];
+    end
+  end
+
+  always_comb begin
+    // verilator lint_off UNUSEDSIGNAL
+    // the session and the active copy are read
+    ent_status_t status;
+    // verilator lint_on UNUSEDSIGNAL
+    sess_t       session;
+    session = choice_r.queue_id[SESS_W-1:0];
+    pick = '0;
+    pick.queue_id = choice_r.queue_id;
+    pick.node = choice_r.node;
+    status = i_ent_status[choice_r.node[ENTRY_W-1:0]];
+    pick.session = status.session;
+    pick.copy = status.active_copy;
+    pick.port = i_port[session];
+    if (choice_r.backlog) begin
+      pick.kind = i_backlog_kind;
+      pick.outcome = OUT_BACKLOG;
+    end else begin
+      pick.kind = i_head_info[session].kind;
+      if (i_draining[session]) begin
+        pick.outcome = OUT_REMOVED;
+      end else if (!i_installed[session]) begin
+        pick.outcome = OUT_NO_SESSION;
+      end else if (i_closing[session]) begin
+        pick.outcome = OUT_CLOSING;
+      end else begin
+        case (i_why[choice_r.node[ENTRY_W-1:0]])
+          WHY_MALFORMED: pick.outcome = OUT_MALFORMED;
+          WHY_TPL_OFF: pick.outcome = OUT_TPL_DISABLED;
+          default: pick.outcome = OUT_STALE;
+        endcase
+      end
+    end
+    pick.valid = choice_r.valid && (pick.kind == HEAD_RETIRE || pick.kind == HEAD_UNLINK
+        || pick.kind == HEAD_MOVE || pick.kind == HEAD_DROP)
+        && (choice_r.backlog || !(i_disturb[session] || i_disturb_now[session]));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      action_r <= '0;
+    end else begin
+      action_r <= pick;
+    end
+  end
+
+  assign o_action = action_r;
+
+  // A change to the session between the choice and the action, or an
+  // enqueue that takes the append of a move, drops the action, and the queue
+  // is chosen again once its head has been evaluated anew. Only a pick, a
+  // returned frame or this action can change the head of a queue that holds
+  // an action, and the first two disturb the session.
+  assign o_fire   = action_r.valid && !(action_r.kind == HEAD_MOVE && i_enq_valid);
+
+  always_comb begin
+    o_done_valid = o_fire && (action_r.kind == HEAD_RETIRE || action_r.kind == HEAD_UNLINK);
+    o_done = '0;
+    o_done.kind = action_r.kind == HEAD_RETIRE ? DONE_RETIRE : DONE_UNLINK;
+    o_done.entry = action_r.node[ENTRY_W-1:0];
+    o_done.copy = action_r.copy;
+    o_done.outcome = action_r.outcome;
+    o_done.port = action_r.port;
+    o_done.ts_order = i_ns_time;
+  end
+
+`ifndef SYNTHESIS
+  move_changes_session :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fire && action_r.kind == HEAD_MOVE |-> queue_t'(action_r.session) != action_r.queue_id);
+
+  done_only_on_fire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> o_fire && action_r.valid);
+
+  fired_head_unchanged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fire |-> head_pad[action_r.queue_id] == action_r.node && len_pad[action_r.queue_id] != '0);
+
+  fire_only_for_actions :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fire |-> action_r.kind inside {HEAD_RETIRE, HEAD_UNLINK, HEAD_MOVE, HEAD_DROP});
+
+  take_only_with_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take |-> i_done_room);
+
+  chosen_action_was_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_take |-> |(o_grant & i_request));
+
+  backlog_only_retires_or_unlinks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fire && action_r.queue_id == queue_t'(BACKLOG_QUEUE)
+      |-> action_r.kind == HEAD_RETIRE || action_r.kind == HEAD_UNLINK);
+`endif
+
+endmodule
