@@ -138,20 +138,12 @@ module gsk_toe
   logic           [ NUM_SESSIONS-1:0][           15:0] rcv_wnd;
   logic                                                sess_close_valid;
   sess_t                                               sess_close;
-  logic                                                halt_valid;
-  sess_t                                               halt;
-  logic                                                release_valid;
-  sess_t                                               release_session;
-  // verilator lint_off UNUSEDSIGNAL
-  // read by the retransmit manager and the order builder through their own inputs
-  logic           [ NUM_SESSIONS-1:0]                  wnd_blocked;
-  logic           [NUM_TEMPLATES-1:0]                  tpl_held;
-  // verilator lint_on UNUSEDSIGNAL
   logic                                                sess_rd_valid;
   sess_t                                               sess_rd_session;
   sess_state_t                                         sess_rd_state;
   block_cnt_t     [    NUM_PORTS-1:0]                  free_blocks;
   block_cnt_t     [ NUM_SESSIONS-1:0]                  sess_blocks;
+  logic           [ NUM_SESSIONS-1:0]                  wnd_blocked;
   logic                                                probe_valid;
   sess_t                                               probe;
   logic                                                halt_valid;
@@ -168,9 +160,6 @@ module gsk_toe
   beat_t                                               pay;
   logic                                                pay_first;
   pay_desc_t                                           pay_desc;
-
-  // timers, halts and the drain of closing sessions
-  logic           [ NUM_SESSIONS-1:0]                  wnd_blocked;
 
   // per port transmit
   logic           [    NUM_PORTS-1:0]                  tx_req_valid;
@@ -388,9 +377,6 @@ module gsk_toe
       .o_stat            (sched_stat)
   );
 
-  // the scheduler does not report held templates yet
-  assign tpl_held = '0;
-
   // order builder
   gsk_order_build u_build (
       .i_clk          (i_clk),
@@ -470,9 +456,6 @@ module gsk_toe
       .o_stat           (tcp_tx_stat)
   );
 
-
-  // the scheduler does not report blocked windows yet
-  assign wnd_blocked = '0;
 
   // retransmit manager
   gsk_retx u_retx (
