@@ -15,13 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``xfail: tc_spec_abort_fcs``
-     - An order whose verdict turns bad after issue but before its start
-       character is reported with ``REC_ABORT`` (``ORDER`` time zero) and
-       counted in ``TST_ABORTS``, although no frame started. Every abort
-       report must name a frame that was aborted on the wire. The aborts on
-       the wire, the takeover, the sequence state and the peer's stream are
-       correct.
    * - ``xfail: tc_spec_late_faults``
      - Abort reports and ``TST_ABORTS`` for orders that never started, as
        for ``tc_spec_abort_fcs``.
@@ -127,10 +120,6 @@ Failing tests
        ``DST_DROP`` reads 10 for 5 entries left without a good copy, and the
        5 extra match the late copies that the exact table dropped as
        duplicates.
-   * - ``xfail: tc_quantum_zero``
-     - A write that leaves a DWRR quantum of ``QUANTUM_0`` or ``QUANTUM_1`` at
-       0 answers OKAY and takes effect on both ports, where it must answer
-       SLVERR and change nothing. The class is then never served.
 
 Features not built
 ------------------
