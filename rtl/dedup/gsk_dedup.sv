@@ -122,6 +122,8 @@ module gsk_dedup
   set_t                                          prev_set;
   set_t                                          stby_set;
   gen_tag_t                                      gen_tag;
+  set_t                                          ins_set;
+  gen_tag_t                                      ins_tag;
   logic                                          swap;
   logic                                          init_done;
   logic                                          sweep_done;
@@ -277,7 +279,7 @@ module gsk_dedup
       .i_done_kind         (i_done.kind),
       .i_done_entry        (i_done.entry),
       .i_done_copy         (i_done.copy),
-      .i_done_parity       (gen_tag[0]),
+      .i_done_parity       (ins_tag[0]),
       .o_xrpt_valid        (xrpt_valid),
       .o_xrpt_entry        (xrpt_entry),
       .o_xrpt_copy         (xrpt_copy),
@@ -411,6 +413,8 @@ module gsk_dedup
       .o_prev_set    (prev_set),
       .o_stby_set    (stby_set),
       .o_tag         (gen_tag),
+      .o_ins_set     (ins_set),
+      .o_ins_tag     (ins_tag),
       .o_swap        (swap),
       .o_init_done   (init_done)
   );
@@ -476,9 +480,9 @@ module gsk_dedup
   assign commit_fire = done_fire && (i_done.kind == DONE_SENT || i_done.kind == DONE_RETIRE);
   assign bloom_ins_in.id = ids[i_done.entry];
   assign bloom_ins_in.entry = i_done.entry;
-  assign bloom_ins_in.set = cur_set;
+  assign bloom_ins_in.set = ins_set;
   assign xins_in.entry = i_done.entry;
-  assign xins_in.tag = gen_tag;
+  assign xins_in.tag = ins_tag;
 
   gsk_fifo #(
       .WIDTH($bits(bloom_ins_t)),
@@ -518,7 +522,8 @@ module gsk_dedup
   always_comb begin
     op_enter = '0;
     op_finish = '0;
-    op_enter[gen_tag[0]] = 3'(cmp_valid) + (commit_fire ? 3'd2 : 3'd0);
+    op_enter[gen_tag[0]] = 3'(cmp_valid);
+    op_enter[ins_tag[0]] = op_enter[ins_tag[0]] + (commit_fire ? 3'd2 : 3'd0);
     if (res_valid_r && !res_exact) begin
       op_finish[res_tag_r[0]] = op_finish[res_tag_r[0]] + 1'b1;
     end

@@ -29,6 +29,8 @@ module gsk_dedup_gen
     output set_t     o_prev_set,
     output set_t     o_stby_set,
     output gen_tag_t o_tag,
+    output set_t     o_ins_set,
+    output gen_tag_t o_ins_tag,
     output logic     o_swap,
     output logic     o_init_done
 );
@@ -74,10 +76,16 @@ module gsk_dedup_gen
   // for every operation that sampled the roles before the swap.
   assign drained = drain_r && op_count_r[!tag_r[0]] == '0;
 
-  // closing
+  // Closing. The close is taken from the insert that reaches the count, so
+  // the swap can follow in the next cycle. An insert in the swap cycle
+  // samples the new roles and opens the count of the new generation.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || swap) begin
+    if (!i_rst_n) begin
       ins_count_r <= '0;
+      age_r <= '0;
+      closed_r <= 1'b0;
+    end else if (swap) begin
+      ins_count_r <= INS_CNT_W'(i_insert);
       age_r <= '0;
       closed_r <= 1'b0;
     end else if (init_done_r) begin
@@ -87,7 +95,7 @@ module gsk_dedup_gen
       if (!closed_r) begin
         age_r <= age_r + 1'b1;
       end
-      if (ins_count_r >= INS_CNT_W'(GEN_INSERTS) ||
+      if ((i_insert && !closed_r && ins_count_r == INS_CNT_W'(GEN_INSERTS - 1)) ||
           (i_gen_period != '0 && age_r >= i_gen_period)) begin
         closed_r <= 1'b1;
       end
@@ -167,6 +175,8 @@ module gsk_dedup_gen
   assign o_prev_set = prev_set_r;
   assign o_stby_set = stby_set_r;
   assign o_tag = tag_r;
+  assign o_ins_set = swap ? stby_set_r : cur_set_r;
+  assign o_ins_tag = swap ? tag_r + 1'b1 : tag_r;
   assign o_swap = swap;
   assign o_init_done = init_done_r;
 
@@ -203,6 +213,11 @@ module gsk_dedup_gen
     o_xscrub_valid && !i_xscrub_ready |=> o_xscrub_valid && $stable(
       o_xscrub_tag
   ));
+
+  // every generation that closes on its count holds exactly GEN_INSERTS inserts
+  insert_count_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(ins_count_r) <= GEN_INSERTS && (ins_count_r == INS_CNT_W'(GEN_INSERTS) -> closed_r));
 
   clear_done_when_draining_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear_done |-> !drain_r);
