@@ -313,11 +313,16 @@ module tb_gsk_dedup;
 
   // ---------------------------------------------------------------------
   // exact table, behavioural
-  gen_tag_t xtable      [trig_id_t];
-  xreq_t    xlkp_q      [        $];
-  xreq_t    xins_q      [        $];
+  gen_tag_t xtable         [trig_id_t];
+  xreq_t    xlkp_q         [        $];
+  xreq_t    xins_q         [        $];
   int       scrub_left;
   gen_tag_t scrub_tag_r;
+
+  bit       count_check_on;
+  int       count_inserts;
+  int       count_closes;
+  gen_tag_t count_tag;
 
   function automatic bit tag_live(input gen_tag_t tag, input gen_tag_t cur);
     return tag == cur || tag == cur - 2'd1;
@@ -362,6 +367,17 @@ module tb_gsk_dedup;
         xlkp_rsp_valid  <= 1'b1;
         xlkp_rsp.entry  <= request.req.entry;
         xlkp_rsp.result <= result;
+      end
+      if (xins_valid && xins_ready && count_check_on) begin
+        if (xins.cur_tag != count_tag) begin
+          if (count_inserts != GEN_INSERTS) begin
+            $fatal(1, "generation of tag %0d closed after %0d inserts", count_tag, count_inserts);
+          end
+          count_closes++;
+          count_inserts = 0;
+          count_tag = xins.cur_tag;
+        end
+        count_inserts++;
       end
       if (xins_q.size() != 0 && cycle >= xins_q[0].due) begin
         xreq_t request;
@@ -1152,6 +1168,44 @@ module tb_gsk_dedup;
     check_outcomes("false positives");
   endtask
 
+  // Closes by count alone, with dones in bursts so that commits land in the
+  // cycles around each close. Every generation must hold exactly
+  // GEN_INSERTS exact inserts, counted by the tag they carry.
+  task automatic phase_count_closes(input int generations);
+    int total;
+    gen_period <= '0;
+    spec_pct = 0;
+    count_check_on = 1'b1;
+    count_inserts = 0;
+    count_closes = 0;
+    count_tag = gen_tag;
+    total = 0;
+    while (total < generations * GEN_INSERTS + 100) begin
+      int burst;
+      burst = $urandom_range(60, 40);
+      sched_run = 0;
+      for (int index = 0; index < burst; index += 2) begin
+        send_trigger(random_id(), 1, 0, 0, 0, 1, 0);
+        send_trigger(random_id(), 0, 1, 0, $urandom_range(8, 0), 1, 1);
+      end
+      wait_feeds_idle();
+      repeat (20) @(posedge clk);
+      sched_run = 1;
+      drain();
+      total = 0;
+      foreach (commits[id]) total += commits[id];
+    end
+    count_check_on = 1'b0;
+    if (count_closes != total / GEN_INSERTS || count_inserts != total % GEN_INSERTS ||
+        stat_count[DST_SWAP] != count_closes) begin
+      $fatal(1, "count closes: %0d commits, %0d closes, %0d swaps, %0d inserts in the open one",
+             total, count_closes, stat_count[DST_SWAP], count_inserts);
+    end
+    $display("count closes: %0d commits, %0d closes", total, count_closes);
+    spec_pct = 30;
+    check_outcomes("count closes");
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("test=%s", test_name));
@@ -1172,6 +1226,7 @@ module tb_gsk_dedup;
     arrival_entry = '0;
     fld_rd_copy = 1'b0;
     fp_count_on = 1'b0;
+    count_check_on = 1'b0;
     feed_free[0] = 0;
     feed_free[1] = 0;
     fork
@@ -1180,7 +1235,12 @@ module tb_gsk_dedup;
     join_none
     reset_dut(4);
 
-    if (test_name == "fp") begin
+    if (test_name == "count") begin
+      phase_count_closes(3);
+      if (checks_outcome == 0 || checks_enq == 0 || checks_trig == 0 || checks_latency == 0) begin
+        $fatal(1, "not every check ran");
+      end
+    end else if (test_name == "fp") begin
       phase_false_positives();
       if (checks_outcome == 0 || checks_enq == 0 || checks_trig == 0 || checks_latency == 0) begin
         $fatal(1, "not every check ran");
