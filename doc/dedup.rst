@@ -208,6 +208,14 @@ the tag about to be reused only. On the swap the standby set becomes current,
 the current set becomes previous, the previous set becomes standby, and the
 generation tag (``o_gen_tag``) increments modulo 4.
 
+The close is registered from the commit that brings the count to 4,096, so
+the swap can come in the next cycle. A commit accepted in the swap cycle
+samples the new roles (the standby set and the next tag) and is the first
+insert of the new generation. A generation that closes on its count without
+waiting therefore holds exactly 4,096 inserts. Commits accepted while a close
+waits for the clear or the scrub still go into the closing generation and are
+not counted for the next one.
+
 Every Bloom lookup (with its exact lookup, if any), Bloom insert and exact
 insert is counted when it starts, by the parity of the tag it sampled, and
 uncounted when it has finished with the arrays. After a swap the clear of the
@@ -388,6 +396,10 @@ listed below.
        handshake
    * - false positives (``+test=fp``)
      - random unique IDs on both feeds, 4,096 per generation, five generations
+   * - count closes (``+test=count``)
+     - closes by count only, dones in bursts of 40 to 60 so that commits
+       fall in the cycles around every close, three generations, each of
+       which must carry exactly 4,096 exact inserts by tag
 
 The false-positive phase prints ``FIGURE bloom_exact_path_fraction`` and fails
 above 0.1 %. It counts first copies from the first swap on, when the previous
