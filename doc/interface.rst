@@ -523,6 +523,162 @@ it is reported as ``OUT_POSSIBLE_DUP``. A commit that finds both buckets full
 still stands and marks both buckets, so no later copy of that ID is sent
 within the window.
 
+Hashes
+~~~~~~
+
+The Bloom filter and the exact table index the 64-bit trigger ID with H3
+hashes. The ID is taken as one 64-bit number, byte 0 of the payload in bits
+63:56 and byte 7 in bits 7:0. Each hash has a matrix of 64-bit rows, one row
+per hash bit, and bit ``j`` of the hash is the parity (XOR of all bits) of
+the ID ANDed with row ``j``. Every hash is linear over GF(2), so IDs with
+chosen indices in several hashes at once can be found by solving the linear
+system of their rows.
+
+The Bloom filter has four hashes of 15 bits, one per partition ``k`` (0 to
+3). Bits 14:7 of hash ``k`` select one of 256 rows of 128 bits in partition
+``k`` of a set, and bits 6:0 select the bit in that row. An ID is present in
+a set when its four bits are set in the set's four partitions, and a lookup
+hits when the ID is present in the set of the current or of the previous
+generation.
+
+The exact table has two hashes of 11 bits, one per bank ``b`` (0 and 1).
+Hash ``b`` is the index of the ID's bucket in bank ``b``. A way is live when
+it is valid and its tag is that of the current or the previous generation. An
+insert goes to the bank whose bucket has more free (not live) ways, bank 0
+when both have the same number, and takes the lowest free way. The bucket
+pair of an ID is therefore full after eight commits, within two
+generations, of other IDs that share both of its bucket indices.
+
+The matrices are drawn from Python's ``random.Random`` seeded with the
+integer ``0x6B5E2026``, one ``getrandbits(64)`` per row, in this order:
+rows 0 to 14 of Bloom hashes 0, 1, 2 and 3, then rows 0 to 10 of exact
+hashes 0 and 1. ``rtl/common/gen_hash_pkg.py`` writes them into
+``gsk_hash_pkg`` and the tables below list them in hexadecimal.
+
+.. list-table:: Bloom hash rows
+   :header-rows: 1
+
+   * - Row
+     - Hash 0
+     - Hash 1
+     - Hash 2
+     - Hash 3
+   * - 0
+     - ``b84bf8a9df3300b8``
+     - ``e7b14cb3b0f26d6e``
+     - ``d5e3d64ab12a5786``
+     - ``ddbc744182a30b5b``
+   * - 1
+     - ``98aed7176197fade``
+     - ``9924ad71622d70f8``
+     - ``5a4cf932ea44e114``
+     - ``515f98511bc603dc``
+   * - 2
+     - ``873260b9c8f0b40a``
+     - ``88c5736fd5cbc8a2``
+     - ``a8a58222eef06adf``
+     - ``b6aa2c4acec58415``
+   * - 3
+     - ``21f59bd159d8ec20``
+     - ``cbdc2919ff3c8cee``
+     - ``7da881926451888a``
+     - ``e864855ed6c6f567``
+   * - 4
+     - ``97b7a305a150d124``
+     - ``d387f34c57ea7b53``
+     - ``ff379a2b75332d5d``
+     - ``1e1c31800e59da76``
+   * - 5
+     - ``57db3efe963397cc``
+     - ``c7e9535b9a7bbc5b``
+     - ``39c89bb02a368544``
+     - ``c119536359e200df``
+   * - 6
+     - ``6a83f937c6d5bfb7``
+     - ``adb103ce47464531``
+     - ``8cad834641d1a057``
+     - ``982475395494bde0``
+   * - 7
+     - ``f781dbf872b1410a``
+     - ``168a96b53486d2e4``
+     - ``98bf14c0b890e856``
+     - ``78b576086cc1b06d``
+   * - 8
+     - ``4fd98ab5822d7de7``
+     - ``c0c7336c8939f83e``
+     - ``bbb3dfe9a3a51267``
+     - ``c4e0e12e635feffe``
+   * - 9
+     - ``f7cef3b958980f0e``
+     - ``4502e5020947e409``
+     - ``e80fc3c20ee39550``
+     - ``f1fd88b053bf2d79``
+   * - 10
+     - ``b1dcfcf3a0c2d72b``
+     - ``92ce5b22e61c5188``
+     - ``41cf9048c403a805``
+     - ``1949aae81154e094``
+   * - 11
+     - ``6d0ca95ce49717f0``
+     - ``13cf98e88a9d4323``
+     - ``b5e27f9da258b547``
+     - ``b1484714c497b01c``
+   * - 12
+     - ``621473183c3efd07``
+     - ``09da14a28364ef14``
+     - ``74164230086c22c9``
+     - ``1be680f027706c17``
+   * - 13
+     - ``2c1729c8bdbc3f04``
+     - ``d97424f54606cdaa``
+     - ``156ad7f76db2ba06``
+     - ``9b0625df6bf35b48``
+   * - 14
+     - ``01f9f0f59bcc92c9``
+     - ``b52c23f9b22cfb16``
+     - ``2133e83be84f233f``
+     - ``e6599a9863af129d``
+
+.. list-table:: Exact-table hash rows
+   :header-rows: 1
+
+   * - Row
+     - Bank 0
+     - Bank 1
+   * - 0
+     - ``110b653641be612d``
+     - ``2b816a9eb2917004``
+   * - 1
+     - ``aca12d2a1a3fbe8f``
+     - ``b210f82ad8f7d26e``
+   * - 2
+     - ``d84399ff332f16aa``
+     - ``5f6d9f8bd55cae5d``
+   * - 3
+     - ``09414262e4260862``
+     - ``0b768b35381a8f8c``
+   * - 4
+     - ``a8abea76094e6081``
+     - ``a3180a2beee9848e``
+   * - 5
+     - ``4307761b7828e191``
+     - ``ebafd62ade84ecec``
+   * - 6
+     - ``a148825fb5ab54fa``
+     - ``520dbbbfdf32c78e``
+   * - 7
+     - ``e49906d70e565678``
+     - ``3a71505ace1c52b4``
+   * - 8
+     - ``8dceaa444f9c57b2``
+     - ``a2153607ad7b8d9e``
+   * - 9
+     - ``5cbe5bec165ea0fc``
+     - ``4d4e4ae40ca0370d``
+   * - 10
+     - ``8ccd660ac1069245``
+     - ``79065abaa2042fef``
+
 Outcomes
 ~~~~~~~~
 
