@@ -203,11 +203,11 @@ Weaknesses
        speculation tests allow the duplicate ACKs this shows in the packet
        check.
    * - Exact-table buckets
-     - The specification does not define the exact table's bank hashes, so
-       no top-level test fills a bucket pair. ``OUT_EXACT_FULL`` and
+     - The specification defines the Bloom and exact-table hashes, but no
+       top-level test fills a bucket pair yet. ``OUT_EXACT_FULL`` and
        ``OUT_POSSIBLE_DUP`` are not tested at the top level, and
-       ``tc_model_same_cycle_copies`` cannot force a Bloom false positive on
-       the first copy.
+       ``tc_model_same_cycle_copies`` does not force a Bloom false positive
+       on the first copy.
    * - Byte 11 to the dedup front
      - The number of cycles from byte 11 on the feed pins to the dedup
        front's generation sample is not specified. Late copies in
