@@ -120,7 +120,8 @@ Dedup front to exact table
 
 Lookups and inserts use ``valid``/``ready``, each carrying the ID, the entry
 and the current generation tag sampled when the operation entered the dedup
-pipeline. A response pulse returns the entry index. An insert response means
+pipeline. An insert whose commit is accepted in the cycle of a swap carries
+the new tag. A response pulse returns the entry index. An insert response means
 the write has landed, so a lookup issued after it sees the ID. Lookups are
 answered in order, and so are inserts. ``i_scrub_valid`` with a tag starts
 the scrub of every entry and overflow mark carrying that tag. ``o_scrub_busy``
