@@ -28,29 +28,20 @@ Failing tests
        exported block counts, so the retransmit manager never sees a segment
        wait. The session itself stops at its cap and the other sessions keep
        sending, as the test checks.
-   * - ``xfail: tc_spec_abort_fcs``
+   * - ``xfail: tc_spec_late_faults``
      - An order whose verdict turns bad after issue but before its start
        character is reported with ``REC_ABORT`` (``ORDER`` time zero) and
-       counted in ``TST_ABORTS``, although no frame started. Every abort
-       report must name a frame that was aborted on the wire. The aborts on
-       the wire, the takeover, the sequence state and the peer's stream are
-       correct.
-   * - ``xfail: tc_spec_late_faults``
-     - Abort reports and ``TST_ABORTS`` for orders that never started, as
-       for ``tc_spec_abort_fcs``.
-   * - ``xfail: tc_spec_skew``
-     - Abort reports and ``TST_ABORTS`` for orders that never started, as
-       for ``tc_spec_abort_fcs``.
+       counted in ``TST_ABORTS``, although no frame started (9 of 48 abort
+       reports with seed 1). Every abort report must name a frame that was
+       aborted on the wire. The aborts on the wire, the takeover, the
+       sequence state and the peer's stream are correct.
    * - ``xfail: tc_model_takeover_session``
      - Abort reports and ``TST_ABORTS`` for orders that never started, as
-       for ``tc_spec_abort_fcs``. The takeover order leaves on the good
+       for ``tc_spec_late_faults``. The takeover order leaves on the good
        copy's session.
-   * - ``xfail: tc_model_drop_late_copy``
-     - Abort reports and ``TST_ABORTS`` for orders that never started, as
-       for ``tc_spec_abort_fcs``. Every late copy gets its order.
    * - ``xfail: tc_model_abort_ack``
      - Abort reports and ``TST_ABORTS`` for orders that never started, as
-       for ``tc_spec_abort_fcs``. No aborted frame carries the TCP
+       for ``tc_spec_late_faults``. No aborted frame carries the TCP
        acknowledgment field either. The order starts 19 cycles after the
        last patch byte (``tm_latency``), and the bad verdict then arrives
        within a few cycles of the start character, before the TCP header
@@ -59,19 +50,14 @@ Failing tests
        therefore not reached.
    * - ``xfail: tc_spec_random``
      - Abort reports and ``TST_ABORTS`` for orders that never started, as
-       for ``tc_spec_abort_fcs`` (353 of 434 reports with seed 1). The three
-       dedup invariants hold over the run.
+       for ``tc_spec_late_faults`` (185 of 426 reports with seed 1). The
+       three dedup invariants hold over the run.
    * - ``xfail: tc_remove_during_speculation``
      - A remove that arrives while an order of the session is issued
        speculatively fires the retransmit manager's assertion
        ``no_new_segment_while_removed`` and stops the simulation. The
        specification lets the frame on the wire commit before the removal
        proceeds.
-   * - ``xfail: tc_spec_swap_two_counts``
-     - With seed 2 the second generation close does not come at the
-       8,192nd commit (``DST_COMMIT`` 8,192, ``DST_SWAP`` 1), so a copy after
-       the window of an ID from before the first close is dropped. Seeds 1
-       and 3 close at the 8,192nd commit.
 
 Features not built
 ------------------
