@@ -423,5 +423,20 @@ set is full.
    * - ``dedup_bloom_fp_vl``, Verilator
      - 2
      - 7 Bloom hits in 16,383 first copies (0.0427 %)
+   * - ``dedup_count_close``, simulator
+     - 1
+     - pass, 12,398 commits, three closes of 4,096 inserts each
+   * - ``dedup_count_close_vl``, Verilator
+     - 2
+     - pass
 
-Synthesis and timing of the unit have not been run yet.
+The hash definitions of the specification are checked by two tests of the
+exact-table folder. ``exact_hash`` (and ``exact_hash_vl`` under Verilator)
+draws the rows with its own Mersenne Twister as the specification describes
+them, computes every hash from the ID's bits column by column, and compares
+the results and the Bloom row and bit split with ``gsk_hash_pkg`` and
+``gsk_dedup_pkg`` for the zero and all-ones IDs, every single-bit ID and its
+complement, and 20,000 random IDs. ``exact_hash_doc`` compares the row tables
+of the specification with the package.
+
+``make synth-dedup`` gives +431 ps before placement (``doc/synthesis.rst``).
