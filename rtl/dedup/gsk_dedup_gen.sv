@@ -78,7 +78,9 @@ module gsk_dedup_gen
 
   // Closing. The close is taken from the insert that reaches the count, so
   // the swap can follow in the next cycle. An insert in the swap cycle
-  // samples the new roles and opens the count of the new generation.
+  // samples the new roles and opens the count of the new generation. The
+  // age restarts at 2, as it is first seen in the cycle after the swap and
+  // the close is registered, which puts swaps exactly i_gen_period apart.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ins_count_r <= '0;
@@ -86,7 +88,7 @@ module gsk_dedup_gen
       closed_r <= 1'b0;
     end else if (swap) begin
       ins_count_r <= INS_CNT_W'(i_insert);
-      age_r <= '0;
+      age_r <= 32'd2;
       closed_r <= 1'b0;
     end else if (init_done_r) begin
       if (i_insert && !closed_r) begin
