@@ -1206,6 +1206,35 @@ module tb_gsk_dedup;
     check_outcomes("count closes");
   endtask
 
+  // Closes by period alone, with light traffic. After the first close the
+  // tag must change exactly every gen_period cycles.
+  longint swap_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n && gen_tag != gen_tag_seen) begin
+      swap_cycles.push_back(cycle);
+    end
+  end
+
+  task automatic phase_period_closes(input int period, input int closes);
+    gen_period <= 32'(period);
+    swap_cycles.delete();
+    while (swap_cycles.size() < closes + 1) begin
+      send_trigger(random_id(), 1, pct(50), 0, $urandom_range(8, 0), 1, 1);
+      repeat ($urandom_range(80, 20)) @(posedge clk);
+    end
+    for (int index = 1; index < swap_cycles.size(); index++) begin
+      if (swap_cycles[index] - swap_cycles[index-1] != period) begin
+        $fatal(1, "period closes: swaps at cycles %0d and %0d with a period of %0d",
+               swap_cycles[index-1], swap_cycles[index], period);
+      end
+    end
+    gen_period <= '0;
+    drain();
+    $display("period closes: %0d swaps %0d cycles apart", swap_cycles.size(), period);
+    check_outcomes("period closes");
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("test=%s", test_name));
@@ -1237,6 +1266,7 @@ module tb_gsk_dedup;
 
     if (test_name == "count") begin
       phase_count_closes(3);
+      phase_period_closes(1000, 5);
       if (checks_outcome == 0 || checks_enq == 0 || checks_trig == 0 || checks_latency == 0) begin
         $fatal(1, "not every check ran");
       end
