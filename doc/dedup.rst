@@ -212,7 +212,8 @@ The close is registered from the commit that brings the count to 4,096, so
 the swap can come in the next cycle. A commit accepted in the swap cycle
 samples the new roles (the standby set and the next tag) and is the first
 insert of the new generation. A generation that closes on its count without
-waiting therefore holds exactly 4,096 inserts. Commits accepted while a close
+waiting therefore holds exactly 4,096 inserts, and swaps by period that do
+not wait are exactly ``i_gen_period`` cycles apart. Commits accepted while a close
 waits for the clear or the scrub still go into the closing generation and are
 not counted for the next one.
 
@@ -399,7 +400,9 @@ listed below.
    * - count closes (``+test=count``)
      - closes by count only, dones in bursts of 40 to 60 so that commits
        fall in the cycles around every close, three generations, each of
-       which must carry exactly 4,096 exact inserts by tag
+       which must carry exactly 4,096 exact inserts by tag, then closes by a
+       period of 1,000 cycles, which must change the tag exactly every
+       1,000 cycles
 
 The false-positive phase prints ``FIGURE bloom_exact_path_fraction`` and fails
 above 0.1 %. It counts first copies from the first swap on, when the previous
