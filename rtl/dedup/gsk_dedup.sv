@@ -76,6 +76,7 @@ module gsk_dedup
   logic                                          cmp_valid_r;
   logic                                          cmp_feed_r;
   trig_hdr_t                                     cmp_hdr_r;
+  trig_id_t                                      cmp_id_nxt;
   bloom_hashes_t                                 cmp_hash_r;
   logic          [           NUM_FEEDS-1:0]      fld_hold;
   logic                                          fld_late_valid_r;
@@ -213,6 +214,16 @@ module gsk_dedup
     end
   end
 
+  always_comb begin
+    if (skid_valid_r) begin
+      cmp_id_nxt = skid_hdr_r.id;
+    end else if (hdr_take[0]) begin
+      cmp_id_nxt = i_hdr[0].id;
+    end else begin
+      cmp_id_nxt = i_hdr[1].id;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (skid_valid_r) begin
       cmp_hdr_r  <= skid_hdr_r;
@@ -257,6 +268,7 @@ module gsk_dedup
       .i_cmp_valid         (cmp_valid),
       .i_cmp_feed          (cmp_feed),
       .i_cmp_id            (cmp_hdr.id),
+      .i_next_id           (cmp_id_nxt),
       .i_cmp_copy          (copy_hdr),
       .i_cmp_parity        (gen_tag[0]),
       .o_cmp_kind          (cmp_kind),

@@ -9,6 +9,7 @@ module gsk_dedup_table
     input  logic      i_cmp_valid,
     input  logic      i_cmp_feed,
     input  trig_id_t  i_cmp_id,
+    input  trig_id_t  i_next_id,
     input  copy_hdr_t i_cmp_copy,
     input  logic      i_cmp_parity,
     output cmp_kind_e o_cmp_kind,
@@ -129,6 +130,8 @@ module gsk_dedup_table
   vec_t                          free_vec;
 
   // compare
+  vec_t                          id_equal_r;
+  logic                          next_is_cmp;
   vec_t                          match;
   vec_t                          idle;
   vec_t                          feed_present;
@@ -179,11 +182,22 @@ module gsk_dedup_table
   vec_t                          xins_vec;
   vec_t                          landed_vec;
 
+  // The IDs are compared a cycle early, with the ID that enters the compare
+  // register. An entry allocated in that cycle is compared with the ID it is
+  // given, so a copy right behind its first copy still meets it.
+  assign next_is_cmp = i_cmp_id == i_next_id;
+
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      id_equal_r[entry] <= alloc_vec[entry] ? next_is_cmp : id_r[entry] == i_next_id;
+    end
+  end
+
   // compare against every live entry
   always_comb begin
     for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
       idle[entry] = !status_r[entry].busy;
-      match[entry] = status_r[entry].busy && !status_r[entry].dead && id_r[entry] == i_cmp_id;
+      match[entry] = status_r[entry].busy && !status_r[entry].dead && id_equal_r[entry];
       feed_present[entry] = status_r[entry].copy[i_cmp_feed].present;
     end
   end
@@ -525,6 +539,7 @@ module gsk_dedup_table
 `ifndef SYNTHESIS
   vec_t dead_vec;
   vec_t busy_vec;
+  vec_t id_equal_now;
   vec_t done_seen_r;
   vec_t landed_seen_r;
   vec_t xins_seen_r;
@@ -549,6 +564,7 @@ module gsk_dedup_table
       busy_vec[entry] = status_r[entry].busy;
       alive_copy_vec[entry] = copy_alive(status_r[entry].copy[status_r[entry].active_copy]);
       live_vec[entry] = status_r[entry].busy && !status_r[entry].dead;
+      id_equal_now[entry] = id_r[entry] == i_cmp_id;
     end
     for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
       twin_vec[entry] = 1'b0;
@@ -698,6 +714,11 @@ module gsk_dedup_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (!cur_valid_r[0] || status_r[cur_entry_r[0]].busy) &&
         (!cur_valid_r[1] || status_r[cur_entry_r[1]].busy));
+  // the early compare agrees with a compare of the registers themselves
+  compare_ahead_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cmp_valid |-> (id_equal_r & busy_vec) == (id_equal_now & busy_vec));
+
 `endif
 
 endmodule
