@@ -45,7 +45,10 @@ events are not, so ``fields_in`` and the field store follow one cycle after
 the event.
 
 In the compare stage the ID is compared with every entry that is busy and not
-dead. The outcome is decided in the same cycle:
+dead. The 64 ID comparisons are made a cycle early, on the ID that enters the
+compare register, and registered as one equality bit per entry. An entry
+allocated in that same cycle takes the comparison with the ID it is given
+instead. The outcome is decided in the compare cycle:
 
 .. list-table::
    :header-rows: 1
