@@ -108,10 +108,10 @@ Timing
    * - Feed receive to dedup front
      - The header event leaves feed receive from logic on its delineation
        register rather than from a register, and the dedup front hashes the
-       ID before its compare register. The path crosses the unit boundary,
-       so the unit runs time it only against the 960 ps port budgets. The
-       full design has not been synthesized since the dedup front moved its
-       compare register.
+       ID and compares it with the 64 entry IDs before its compare register.
+       The path crosses the unit boundary, so the unit runs time it only
+       against the 960 ps port budgets. The full design has not been
+       synthesized since the dedup front moved its compare register.
    * - Full design
      - Synthesis of the full design meets 312.5 MHz at the slow corner with
        only +28 ps before placement, so layout may open the scheduler's and

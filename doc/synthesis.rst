@@ -132,15 +132,20 @@ Feed receive, the dedup front and the exact table must each keep at least
 Unit              Make target             Cells    Worst slack
 ================  ======================  =======  ============
 feed receive      ``make synth-feed_rx``  12,206   +748
-dedup front       ``make synth-dedup``    102,818  +431
+dedup front       ``make synth-dedup``    104,295  +374
 exact table       ``make synth-exact``    5,363    +1,225
 ================  ======================  =======  ============
 
 The dedup front reached its figure from +139 by choosing the header to
 compare on input, so that the compare starts from a register, by writing the
 copy words a cycle after the compare, and by registering the takeover pick
-before its header read. Its worst path is now the compare of a header with
-the 64 entry IDs into the status of the allocated entry. The takeover header
+before its header read. The compare of a header with the 64 entry IDs into
+the status of the allocated entry then limited it, and swung between +82 and
++431 with small changes elsewhere in the unit. The 64 ID comparisons are now
+made a cycle early, on the ID that enters the compare register, so the
+compare cycle starts from one equality bit per entry. The worst path now runs
+from the entry status through the exact-table report pick into the report
+store's read. The takeover header
 store (64 x 41 bits) and the arrival store (64 x 24 bits) are below 4,096
 bits and are built from flip-flops.
 
