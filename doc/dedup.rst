@@ -445,4 +445,4 @@ the results and the Bloom row and bit split with ``gsk_hash_pkg`` and
 complement, and 20,000 random IDs. ``exact_hash_doc`` compares the row tables
 of the specification with the package.
 
-``make synth-dedup`` gives +431 ps before placement (``doc/synthesis.rst``).
+``make synth-dedup`` gives +374 ps before placement (``doc/synthesis.rst``).
