@@ -332,6 +332,10 @@ Each module ends with concurrent assertions. Among them:
 
 * no two live entries hold the same ID, and a dead entry never matches or
   attaches,
+* the early ID compare agrees with a compare of the entry registers in every
+  compare cycle,
+* the insert count of a generation never passes 4,096 and the generation is
+  closed when it reaches it,
 * an entry is committed at most once between its allocation and its release,
 * a committed ID that has left the compare is found by the Bloom lookup of a
   copy that allocates a new entry within 256 cycles (two swaps are at least
