@@ -432,7 +432,7 @@ set is full.
      - 2 Bloom hits in 16,384 first copies (0.0122 %)
    * - ``dedup_bloom_fp_vl``, Verilator
      - 2
-     - 7 Bloom hits in 16,383 first copies (0.0427 %)
+     - 2 Bloom hits in 16,384 first copies (0.0122 %)
    * - ``dedup_count_close``, simulator
      - 1
      - pass, 12,398 commits, three closes of 4,096 inserts each
