@@ -16,21 +16,19 @@ Failing tests
    * - Test
      - Reason
    * - ``xfail: tc_spec_late_faults``
-     - Abort reports and ``TST_ABORTS`` for orders that never started, as
-       for ``tc_spec_abort_fcs``.
-   * - ``xfail: tc_spec_skew``
-     - Abort reports and ``TST_ABORTS`` for orders that never started, as
-       for ``tc_spec_abort_fcs``.
+     - An order whose verdict turns bad after issue but before its start
+       character is reported with ``REC_ABORT`` (``ORDER`` time zero) and
+       counted in ``TST_ABORTS``, although no frame started (9 of 48 abort
+       reports with seed 1). Every abort report must name a frame that was
+       aborted on the wire. The aborts on the wire, the takeover, the
+       sequence state and the peer's stream are correct.
    * - ``xfail: tc_model_takeover_session``
      - Abort reports and ``TST_ABORTS`` for orders that never started, as
-       for ``tc_spec_abort_fcs``. The takeover order leaves on the good
+       for ``tc_spec_late_faults``. The takeover order leaves on the good
        copy's session.
-   * - ``xfail: tc_model_drop_late_copy``
-     - Abort reports and ``TST_ABORTS`` for orders that never started, as
-       for ``tc_spec_abort_fcs``. Every late copy gets its order.
    * - ``xfail: tc_model_abort_ack``
      - Abort reports and ``TST_ABORTS`` for orders that never started, as
-       for ``tc_spec_abort_fcs``. No aborted frame carries the TCP
+       for ``tc_spec_late_faults``. No aborted frame carries the TCP
        acknowledgment field either. The order starts 19 cycles after the
        last patch byte (``tm_latency``), and the bad verdict then arrives
        within a few cycles of the start character, before the TCP header
@@ -39,19 +37,14 @@ Failing tests
        therefore not reached.
    * - ``xfail: tc_spec_random``
      - Abort reports and ``TST_ABORTS`` for orders that never started, as
-       for ``tc_spec_abort_fcs`` (353 of 434 reports with seed 1). The three
-       dedup invariants hold over the run.
+       for ``tc_spec_late_faults`` (185 of 426 reports with seed 1). The
+       three dedup invariants hold over the run.
    * - ``xfail: tc_remove_during_speculation``
      - A remove that arrives while an order of the session is issued
        speculatively fires the retransmit manager's assertion
        ``no_new_segment_while_removed`` and stops the simulation. The
        specification lets the frame on the wire commit before the removal
        proceeds.
-   * - ``xfail: tc_spec_swap_two_counts``
-     - With seed 2 the second generation close does not come at the
-       8,192nd commit (``DST_COMMIT`` 8,192, ``DST_SWAP`` 1), so a copy after
-       the window of an ID from before the first close is dropped. Seeds 1
-       and 3 close at the 8,192nd commit.
    * - ``xfail: tc_retx_rto_halt``
      - No segment is resent on RTO, so the session never halts and no
        ``SEV_RTO_HALT`` is reported. The remove that follows completes
@@ -191,10 +184,10 @@ Timing
    * - Feed receive to dedup front
      - The header event leaves feed receive from logic on its delineation
        register rather than from a register, and the dedup front hashes the
-       ID before its compare register. The path crosses the unit boundary,
-       so the unit runs time it only against the 960 ps port budgets. The
-       full design has not been synthesized since the dedup front moved its
-       compare register.
+       ID and compares it with the 64 entry IDs before its compare register.
+       The path crosses the unit boundary, so the unit runs time it only
+       against the 960 ps port budgets. The full design has not been
+       synthesized since the dedup front moved its compare register.
      - The trigger scheduler meets 3.2 ns alone with +275 ps (``make
        synth-sched``), short of its +320 ps target. The pick from the
        registered ready bits runs through the round-robin arbiter, the head
@@ -310,11 +303,11 @@ Weaknesses
        speculation tests allow the duplicate ACKs this shows in the packet
        check.
    * - Exact-table buckets
-     - The specification does not define the exact table's bank hashes, so
-       no top-level test fills a bucket pair. ``OUT_EXACT_FULL`` and
+     - The specification defines the Bloom and exact-table hashes, but no
+       top-level test fills a bucket pair yet. ``OUT_EXACT_FULL`` and
        ``OUT_POSSIBLE_DUP`` are not tested at the top level, and
-       ``tc_model_same_cycle_copies`` cannot force a Bloom false positive on
-       the first copy.
+       ``tc_model_same_cycle_copies`` does not force a Bloom false positive
+       on the first copy.
    * - Byte 11 to the dedup front
      - The number of cycles from byte 11 on the feed pins to the dedup
        front's generation sample is not specified. Late copies in
