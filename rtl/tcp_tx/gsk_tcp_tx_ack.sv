@@ -43,6 +43,9 @@ module gsk_tcp_tx_ack
   logic  [NUM_SESSIONS-1:0]                   forced_r;
   logic  [NUM_SESSIONS-1:0]                   force_set;
   logic  [NUM_SESSIONS-1:0]                   force_clear;
+  logic  [NUM_SESSIONS-1:0]                   pure_r;
+  logic  [NUM_SESSIONS-1:0]                   pure_set;
+  logic  [NUM_SESSIONS-1:0]                   pure_clear;
   logic  [NUM_SESSIONS-1:0]                   halted_r;
   logic  [NUM_SESSIONS-1:0]                   probe_r;
   logic  [NUM_SESSIONS-1:0]                   probe_set;
@@ -95,6 +98,38 @@ module gsk_tcp_tx_ack
       forced_r <= (forced_r & ~force_clear) | force_set;
       if (i_install_valid) begin
         forced_r[i_install.session] <= 1'b0;
+      end
+    end
+  end
+
+  // An ACK above snd_nxt or an out-of-order segment is answered with a pure
+  // ACK of its own. A data segment that carries the same acknowledgment
+  // does not clear the request, and a segment offered or on the wire does
+  // not hold it back.
+  always_comb begin
+    pure_set   = '0;
+    pure_clear = '0;
+    if (i_force_valid) begin
+      pure_set[i_force] = 1'b1;
+    end
+    if (i_ack_force_valid) begin
+      pure_set[i_ack_force] = 1'b1;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      pure_clear = pure_clear | granted_now[p];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pure_r <= '0;
+    end else begin
+      pure_r <= (pure_r & ~pure_clear) | pure_set;
+      if (i_halt_valid) begin
+        pure_r[i_halt] <= 1'b0;
+      end
+      if (i_install_valid) begin
+        pure_r[i_install.session] <= 1'b0;
       end
     end
   end
@@ -186,8 +221,8 @@ module gsk_tcp_tx_ack
     end
     held = i_busy[0] | i_busy[1] | offered;
     for (int s = 0; s < NUM_SESSIONS; s++) begin
-      due[s] = i_installed[s] && !halted_r[s] && !held[s] &&
-          (ack_sent_r[s] != i_rcv_nxt[s] || forced_r[s] || probe_r[s]);
+      due[s] = i_installed[s] && !halted_r[s] && (pure_r[s] ||
+          (!held[s] && (ack_sent_r[s] != i_rcv_nxt[s] || forced_r[s] || probe_r[s])));
     end
   end
 
@@ -228,10 +263,11 @@ module gsk_tcp_tx_ack
       pick_offered[p] = 1'b0;
       held_offered[p] = 1'b0;
       for (int q = 0; q < NUM_PORTS; q++) begin
-        if (i_offer_valid[q] && i_offer_session[q] == sess_t'(pick_idx[p])) begin
+        if (i_offer_valid[q] && i_offer_session[q] == sess_t'(pick_idx[p]) &&
+            !pure_r[pick_idx[p]]) begin
           pick_offered[p] = 1'b1;
         end
-        if (i_offer_valid[q] && i_offer_session[q] == pick_r[p]) begin
+        if (i_offer_valid[q] && i_offer_session[q] == pick_r[p] && !pure_r[pick_r[p]]) begin
           held_offered[p] = 1'b1;
         end
       end
@@ -305,7 +341,7 @@ module gsk_tcp_tx_ack
   end
 
   no_due_while_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (due & held) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (due & held & ~pure_r) == '0);
 
   grants_on_own_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

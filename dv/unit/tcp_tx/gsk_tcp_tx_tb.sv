@@ -27,6 +27,7 @@ module gsk_tcp_tx_tb;
     bit [3:0]  wscale;
     bit [31:0] ack_sent;
     bit        forced;
+    bit        pure_due;
     bit        back;
     bit        halted;
     bit        probe;
@@ -321,8 +322,9 @@ module gsk_tcp_tx_tb;
   endfunction
 
   function automatic bit is_due(int s);
-    return model[s].installed && !model[s].halted && !held(s) &&
-        (model[s].ack_sent != rcv_nxt[s] || model[s].forced || model[s].probe);
+    return model[s].installed && !model[s].halted &&
+        (model[s].pure_due ||
+         !held(s) && (model[s].ack_sent != rcv_nxt[s] || model[s].forced || model[s].probe));
   endfunction
 
   function automatic int outstanding(int port);
@@ -479,6 +481,7 @@ module gsk_tcp_tx_tb;
     model[s].wl2 = command.cfg.snd_una;
     model[s].ack_sent = command.cfg.rcv_nxt;
     model[s].forced = 1'b0;
+    model[s].pure_due = 1'b0;
     model[s].back = 1'b0;
     model[s].halted = 1'b0;
     model[s].probe = 1'b0;
@@ -637,6 +640,7 @@ module gsk_tcp_tx_tb;
             $fatal(1, "pure ACK for session %0d, which had no ACK due", s);
           if (model[s].halted) $fatal(1, "pure ACK for halted session %0d", s);
           granted[p].session = s;
+          model[s].pure_due  = 1'b0;
           model_stat[CST_PURE_ACK]++;
           pure_acks_of[s]++;
           last_pure_ack[s]  = granted[p];
@@ -671,7 +675,13 @@ module gsk_tcp_tx_tb;
     // a remove leaves the session installed until its release
     if (sess_cmd_valid && sess_cmd.op == SCMD_INSTALL) model_install(sess_cmd);
     if (release_valid) model[release_session].installed = 1'b0;
-    if (ack_force_valid) model[ack_force].forced = 1'b1;
+    // the pure ACK request of an ACK above snd_nxt is taken where it
+    // leaves the event pipeline
+    if (ack_force_valid) begin
+      model[ack_force].forced   = 1'b1;
+      model[ack_force].pure_due = 1'b1;
+    end
+    if (u_dut.force_valid) model[u_dut.force_session].pure_due = 1'b1;
     if (halt_valid) begin
       model[halt].halted = 1'b1;
       model[halt].probe  = 1'b0;
@@ -1492,6 +1502,7 @@ module gsk_tcp_tx_tb;
         $fatal(1, "pure ACK sent for data that a segment header already acknowledged");
     end
     directed_forced();
+    directed_ahead_segment();
     check_all_readback();
     check_stats();
   endtask
@@ -1532,6 +1543,30 @@ module gsk_tcp_tx_tb;
     if (pure_acks_of[forced_session] != forced_before + 1 ||
         last_pure_ack[forced_session].ack != rcv_nxt[forced_session])
       $fatal(1, "forced ACK was not sent after its grant was held back");
+  endtask
+
+  // An ACK above snd_nxt that arrives while a segment of the session is
+  // offered still gets a pure ACK, although the segment carries the same
+  // acknowledgment.
+  task automatic directed_ahead_segment();
+    int s = 6;
+    int acks_before = pure_acks_of[s];
+    int earlier = model_stat[CST_ACK_AHEAD];
+    frame_c f;
+
+    f = queued_segment(s, 300, 40, 0);
+    while (offer[0] != f) @(negedge clk);
+    send_ack(s, model[s].peer_seq, '0, 8'h10, model[s].nxt + 32'd5000,
+             16'(model[s].wnd >> model[s].wscale));
+    while (!f.ended) @(negedge clk);
+    drain();
+    expect_count(CST_ACK_AHEAD, earlier, "an ACK above snd_nxt with a segment offered");
+    if (pure_acks_of[s] != acks_before + 1 || last_pure_ack[s].ack != rcv_nxt[s])
+      $fatal(
+          1,
+          "ACK above snd_nxt answered only in a data segment, %0d pure ACKs",
+          pure_acks_of[s] - acks_before
+      );
   endtask
 
   function automatic frame_c resend(int s, bit [31:0] seq, int len);
