@@ -82,6 +82,7 @@ module gsk_host_if
     input  logic                             i_hoff_valid,
     output logic                             o_hoff_ready,
     input  hoff_beat_t                       i_hoff,
+    output logic                             o_hoff_idle,
 
     // host transmit: session segments to the scheduler
     output logic                                        o_hseg_valid,
@@ -295,6 +296,7 @@ module gsk_host_if
       .i_hoff_valid     (i_hoff_valid),
       .o_hoff_ready     (o_hoff_ready),
       .i_hoff           (i_hoff),
+      .o_hoff_idle      (o_hoff_idle),
       .o_evt_taken      (evt_taken),
       .o_evt_session    (evt_session),
       .o_evt_kind       (evt_kind),

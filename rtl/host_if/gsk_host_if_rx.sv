@@ -37,6 +37,7 @@ module gsk_host_if_rx
     input  logic                             i_hoff_valid,
     output logic                             o_hoff_ready,
     input  hoff_beat_t                       i_hoff,
+    output logic                             o_hoff_idle,
 
     output logic           o_evt_taken,
     output sess_t          o_evt_session,
@@ -311,7 +312,8 @@ module gsk_host_if_rx
   );
 
   // unacknowledged payload handed back by the retransmit manager
-  logic hoff_mid_r;
+  logic        hoff_mid_r;
+  logic [15:0] unacked_space;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -327,10 +329,7 @@ module gsk_host_if_rx
   ) u_unacked (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      // the retransmit manager waits on ready and needs no space count
-      // verilator lint_off PINCONNECTEMPTY
-      .o_pay_space (),
-      // verilator lint_on PINCONNECTEMPTY
+      .o_pay_space (unacked_space),
       .i_pay_valid (i_hoff_valid),
       .o_pay_ready (o_hoff_ready),
       .i_pay       (i_hoff.beat),
@@ -342,6 +341,10 @@ module gsk_host_if_rx
       .o_body      (body[RR_UNACKED]),
       .i_take      (take[RR_UNACKED])
   );
+
+  // Every unacknowledged record has been framed once the FIFO is empty, so
+  // a session event queued after that follows them on the stream.
+  assign o_hoff_idle = unacked_space == 16'(UNACKED_DEPTH) && !hoff_mid_r;
 
   // framer
   logic                          rr_any;

@@ -54,6 +54,7 @@ module gsk_retx
     output logic       o_hoff_valid,
     input  logic       i_hoff_ready,
     output hoff_beat_t o_hoff,
+    input  logic       i_hoff_idle,
 
     output logic o_init_done,
 
@@ -68,6 +69,7 @@ module gsk_retx
   logic        [NUM_SESSIONS-1:0]                   sess_port_r;
   seq_t        [NUM_SESSIONS-1:0]                   snd_una_r;
   logic        [NUM_SESSIONS-1:0]                   flush_r;
+  logic                                             hoff_idle_r;
   block_cnt_t  [NUM_SESSIONS-1:0]                   block_cap_r;
   block_cnt_t  [NUM_SESSIONS-1:0]                   sess_blocks_r;
 
@@ -524,7 +526,17 @@ module gsk_retx
   end
 
   // A removal completes once every block of the session is back and no
-  // resend of it is queued or on the wire.
+  // resend of it is queued or on the wire. After a handoff it also waits
+  // until the host interface has framed every unacknowledged record,
+  // because SEV_REMOVED takes the priority path and would overtake them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hoff_idle_r <= 1'b0;
+    end else begin
+      hoff_idle_r <= i_hoff_idle && !o_hoff_valid;
+    end
+  end
+
   always_comb begin
     rtx_busy = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -539,7 +551,8 @@ module gsk_retx
     end else begin
       for (int session = 0; session < NUM_SESSIONS; session++) begin
         remove_ready_r[session] <= remove_pend_r[session] && sess_blocks_r[session] == '0
-            && !rtx_busy[session] && !(removed_load && removed_pick[session]);
+            && !rtx_busy[session] && !(removed_load && removed_pick[session])
+            && (hoff_idle_r || !flush_r[session]);
       end
       if (removed_load) begin
         remove_pend_r[removed_pick_idx] <= 1'b0;

@@ -215,6 +215,7 @@ module gsk_toe
   logic                             hoff_valid;
   logic                             hoff_ready;
   hoff_beat_t                       hoff;
+  logic                             hoff_idle;
 
   assign sess_evt_valid[SEV_SRC_TCP_TX] = tcp_tx_evt_valid;
   assign sess_evt[SEV_SRC_TCP_TX] = tcp_tx_evt;
@@ -501,6 +502,7 @@ module gsk_toe
       .o_hoff_valid    (hoff_valid),
       .i_hoff_ready    (hoff_ready),
       .o_hoff          (hoff),
+      .i_hoff_idle     (hoff_idle),
       .o_init_done     (retx_init_done),
       .o_stat          (retx_stat)
   );
@@ -656,6 +658,7 @@ module gsk_toe
       .i_hoff_valid     (hoff_valid),
       .o_hoff_ready     (hoff_ready),
       .i_hoff           (hoff),
+      .o_hoff_idle      (hoff_idle),
       .o_hseg_valid     (hseg_valid),
       .i_hseg_ready     (hseg_ready),
       .o_hseg           (hseg),

@@ -111,6 +111,7 @@ module tb_gsk_retx;
   logic                          hoff_valid;
   logic                          hoff_ready;
   hoff_beat_t                    hoff;
+  logic                          hoff_idle;
 
   gsk_retx dut (
       .i_clk           (clk),
@@ -153,6 +154,7 @@ module tb_gsk_retx;
       .o_hoff_valid    (hoff_valid),
       .i_hoff_ready    (hoff_ready),
       .o_hoff          (hoff),
+      .i_hoff_idle     (hoff_idle),
       .o_init_done     (init_done),
       .o_stat          (stat)
   );
@@ -194,6 +196,7 @@ module tb_gsk_retx;
   segment_t   hoff_expected                [NUM_SESSIONS] [    $];
   int         hoff_beat_index;
   int         hoff_segments;
+  int         host_words                   [           $];
   longint     probe_cycles                 [NUM_SESSIONS] [    $];
   longint     halt_cycles                  [NUM_SESSIONS] [    $];
   int         halt_expected                [           $];
@@ -300,6 +303,7 @@ module tb_gsk_retx;
     released.delete();
     halt_expected.delete();
     hoff_beat_index = 0;
+    host_words.delete();
   endfunction
 
   // timers default to the longest timeout, which never expires in a test
@@ -767,6 +771,10 @@ module tb_gsk_retx;
             || !(int'(sess_evt.session) inside {removed_expected})) begin
           fail($sformatf(
                "unexpected session event %0d for session %0d", sess_evt.kind, sess_evt.session));
+        end else if (int'(sess_evt.session) inside {host_words}) begin
+          fail($sformatf(
+               "removed event of session %0d ahead of its unacknowledged records", sess_evt.session
+               ));
         end else if (sess_evt.seq != snd_una[sess_evt.session]
                      || sess_evt.ack != snd_nxt[sess_evt.session]
                      || !(int'(sess_evt.session) inside {released})) begin
@@ -810,11 +818,17 @@ module tb_gsk_retx;
   end
 
   // handoff to the host, checked byte by byte against the model
+  // The host interface frames the records it took a word at a time, and
+  // reports idle only when every one has left.
   always @(posedge clk) begin
     if (!rst_n) begin
       hoff_ready <= 1'b0;
+      hoff_idle  <= 1'b1;
       hoff_beat_index = 0;
     end else begin
+      if (host_words.size() != 0 && chance(50)) void'(host_words.pop_front());
+      if (hoff_valid && hoff_ready) host_words.push_back(int'(hoff.session));
+      hoff_idle <= host_words.size() == 0;
       if (hoff_valid && hoff_ready) begin
         segment_t expected;
         int first;
