@@ -297,7 +297,7 @@ void expect_removed_state(Bench& bench, int session, uint32_t una, uint32_t nxt)
     return;
   }
   // later peer frames of the session are forwarded raw
-  bench.test.removed_at[session] = removed->cycle - 64;
+  bench.test.removed_at[session] = removed->cycle;
   env.check.expect(removed->seq == una && removed->ack == nxt,
                    where + "SEV_REMOVED carries " + text(removed->seq) + " and " + text(removed->ack) +
                        ", expected snd_una " + text(una) + " and snd_nxt " + text(nxt));
@@ -808,7 +808,8 @@ bool tc_retx_seq_wrap(Env& env) {
   for (int i = 0; i < 5; i++) bench.send_order(victim, 2, 4);
   if (!bench.wait_new_segments(victim, 5, 30000)) return false;
   PeerSession& state = bench.state(victim);
-  env.run_until([&] { return state.rcv_nxt == state.wire_nxt; }, 30 * kTick, "resend across the wrap");
+  env.run_until([&] { return state.rcv_nxt == state.wire_nxt && state.wire_una == state.wire_nxt; }, 30 * kTick,
+                "resend across the wrap");
 
   std::vector<WireFrame> sent = bench.originals(victim);
   bool crossing = false;
