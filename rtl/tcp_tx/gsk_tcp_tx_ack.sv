@@ -104,8 +104,8 @@ module gsk_tcp_tx_ack
 
   // An ACK above snd_nxt or an out-of-order segment is answered with a pure
   // ACK of its own. A data segment that carries the same acknowledgment
-  // does not clear the request, and a segment offered or on the wire does
-  // not hold it back.
+  // does not clear the request, so the pure ACK follows the segment when
+  // one of the session is offered or on the wire.
   always_comb begin
     pure_set   = '0;
     pure_clear = '0;
@@ -263,11 +263,10 @@ module gsk_tcp_tx_ack
       pick_offered[p] = 1'b0;
       held_offered[p] = 1'b0;
       for (int q = 0; q < NUM_PORTS; q++) begin
-        if (i_offer_valid[q] && i_offer_session[q] == sess_t'(pick_idx[p]) &&
-            !pure_r[pick_idx[p]]) begin
+        if (i_offer_valid[q] && i_offer_session[q] == sess_t'(pick_idx[p])) begin
           pick_offered[p] = 1'b1;
         end
-        if (i_offer_valid[q] && i_offer_session[q] == pick_r[p] && !pure_r[pick_r[p]]) begin
+        if (i_offer_valid[q] && i_offer_session[q] == pick_r[p]) begin
           held_offered[p] = 1'b1;
         end
       end

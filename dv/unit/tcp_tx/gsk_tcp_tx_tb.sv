@@ -321,9 +321,17 @@ module gsk_tcp_tx_tb;
     return 1'b0;
   endfunction
 
+  function automatic bit offered(int s);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (tx_req_valid[p] && int'(tx_req[p].session) == s) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // a pure ACK request waits only for a segment of the session that is offered
   function automatic bit is_due(int s);
     return model[s].installed && !model[s].halted &&
-        (model[s].pure_due ||
+        (model[s].pure_due && !offered(s) ||
          !held(s) && (model[s].ack_sent != rcv_nxt[s] || model[s].forced || model[s].probe));
   endfunction
 
