@@ -47,6 +47,7 @@ module gsk_retx_wr
   seg_len_t    [NUM_RECORDS-1:0]                rec_len_r;
   seg_blocks_t [NUM_RECORDS-1:0]                rec_blocks_r;
   csum_t       [NUM_RECORDS-1:0]                rec_psum_r;
+  seq_t        [NUM_RECORDS-1:0]                rec_end_r;
   block_t      [NUM_RECORDS-1:0]                rec_first_r;
   block_t      [NUM_RECORDS-1:0]                rec_last_r;
   seg_blocks_t [NUM_RECORDS-1:0]                rec_taken_r;
@@ -64,6 +65,8 @@ module gsk_retx_wr
   record_t                                      done_ptr_r;
   record_t                                      retire_ptr_r;
   logic        [     RECORD_W:0]                rec_count_r;
+  logic                                         end_fill_r;
+  record_t                                      end_ptr_r;
 
   // payload position of the current record
   logic                                         fresh_r;
@@ -258,11 +261,31 @@ module gsk_retx_wr
     end
   end
 
+  // The segment end is added up in the cycle after the grant, to keep the
+  // adder off the retire path into the session tails. A record cannot
+  // retire that early.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_fill_r <= 1'b0;
+    end else begin
+      end_fill_r <= i_grant_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_grant_valid) begin
+      end_ptr_r <= grant_ptr_r;
+    end
+    if (end_fill_r) begin
+      rec_end_r[end_ptr_r] <= rec_seq_r[end_ptr_r] + seq_t'(rec_len_r[end_ptr_r]);
+    end
+  end
+
   // retire
   assign o_retire_valid = retire;
   assign o_retire_aborted = rec_aborted_r[retire_ptr_r];
   assign o_retire.session = rec_session_r[retire_ptr_r];
-  assign o_retire.seq_end = rec_seq_r[retire_ptr_r] + seq_t'(rec_len_r[retire_ptr_r]);
+  assign o_retire.seq_end = rec_end_r[retire_ptr_r];
   assign o_retire.blocks = rec_blocks_r[retire_ptr_r];
   assign o_retire.taken = rec_taken_r[retire_ptr_r];
   assign o_retire.first_block = rec_first_r[retire_ptr_r];
@@ -304,6 +327,10 @@ module gsk_retx_wr
   committed_segment_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     retire && !o_retire_aborted |-> o_retire.taken == o_retire.blocks);
+
+  end_before_retire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    retire |-> !(end_fill_r && end_ptr_r == retire_ptr_r));
 
   descriptor_row_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
