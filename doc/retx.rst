@@ -178,7 +178,9 @@ the timers run on. When the session is both removed and halted, the reader
 hands each of its unacknowledged segments to the host on ``o_hoff`` in list
 order. Once the last beat has been taken, the walker frees every segment of
 the session. A removal completes when the session holds no block and no
-resend of it is queued or on the wire. The unit then pulses
+resend of it is queued or on the wire. After a handoff it also waits for
+``i_hoff_idle``, because ``SEV_REMOVED`` takes the host interface's priority
+path and would otherwise overtake the last ``REC_UNACKED`` records. The unit then pulses
 ``o_release_valid`` and reports ``SEV_REMOVED`` with the final ``snd_una``
 and ``snd_nxt``. The two ports share ``o_hoff`` a segment at a time.
 
@@ -217,6 +219,9 @@ Ports
    * - ``o_hoff_valid``, ``i_hoff_ready``, ``o_hoff``
      - out
      - unacknowledged payload of a removed, halted session
+   * - ``i_hoff_idle``
+     - in
+     - the host interface has framed every record taken from ``o_hoff``
 
 Counts and timing
 -----------------
@@ -302,7 +307,8 @@ the session lists.
    * - ``drain``
      - remove waits for the acknowledgments, handoff after RST and after the
        retry limit with host stalls, handoffs of both ports at once, release
-       of a halted session with nothing outstanding
+       of a halted session with nothing outstanding, no ``SEV_REMOVED``
+       while the host still frames records of the session
    * - ``pin``
      - segments acknowledged after their selection are resent intact while
        new segments take every free block, and are freed once read

@@ -154,7 +154,7 @@ synthesized alone by ``make synth-retx``.
 ==========  ===================  =======  ========  ======  ============
 Top         Cells                Area     Macros    TNS     Worst slack
 ==========  ===================  =======  ========  ======  ============
-gsk_retx    126,127              141,501  160       0       +353
+gsk_retx    127,471              141,686  160       0       +326
 ==========  ===================  =======  ========  ======  ============
 
 The data RAMs of both ports are now read, so all 32 ``fakeram7_256x256``

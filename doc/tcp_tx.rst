@@ -170,9 +170,9 @@ new segment of the session has been granted.
 ACK-due rules
 -------------
 
-A session is due for a pure ACK when all of these hold:
+A session is due for a pure ACK when it is installed and not halted, and
+either its pure-ACK flag is set or all of these hold:
 
-- it is installed and not halted,
 - ``ack_sent`` differs from ``rcv_nxt``, its forced-ACK flag is set, or a
   probe is pending,
 - no new segment of the session is offered on its port,
@@ -185,6 +185,14 @@ granted, the session is due again once the frame ends. The forced-ACK flag
 is set by an ACK event above ``snd_nxt``, by ``i_ack_force_valid`` and by a
 frame that did not end good. It is cleared by a frame that ends good and
 carries the current ``rcv_nxt``, or by an install.
+
+An ACK event above ``snd_nxt`` and ``i_ack_force_valid`` also set the
+pure-ACK flag, because both must be answered by a pure ACK even when a data
+segment of the session carries the same acknowledgment. The flag is cleared
+only by the grant of a pure ACK to the session, by a halt and by an install.
+A session with the flag set is due while a frame of it is on the wire, and
+the pick still passes it over while a new segment of it is offered, so the
+pure ACK follows that segment.
 
 ``i_probe_valid`` sets the probe flag of a session that is not halted. The
 flag is cleared when a pure ACK or a new segment of the session is granted,
@@ -301,8 +309,9 @@ back, window scale 14, sequence wrap, and these:
 - peer data in the cycle a segment of the session is offered, peer data while
   a segment is on the wire, a pure ACK offered before a segment of its
   session that is granted ahead of it (given to another due session, and
-  repeated once when no other session is due), and a forced ACK held through
-  a long wait for its grant.
+  repeated once when no other session is due), a forced ACK held through
+  a long wait for its grant, and an ACK above ``snd_nxt`` that arrives while
+  a segment of its session is offered (one pure ACK after the segment).
 
 The tests are listed in ``dv/unit/tcp_tx/tests.txt`` and run with
 ``python3 dv/scripts/run_tests.py --list dv/unit/tcp_tx/tests.txt``. Seeds 1
@@ -310,4 +319,4 @@ to 3 run in the simulator (seed 3 with the macro models) and seeds 1 and 4
 under Verilator.
 
 Synthesis of the unit at the slow corner (``make synth-tcp_tx``) gives a
-worst slack of +571 ps against the 3,200 ps cycle, before placement.
+worst slack of +515 ps against the 3,200 ps cycle, before placement.

@@ -240,6 +240,11 @@ signals.
        segment's last beat. The host interface frames each segment as one
        ``REC_UNACKED`` record and never drops it. A segment's blocks return
        to the ring after its last beat is taken.
+   * - ``o_hoff_idle`` of the host interface
+     - host interface to retransmit manager
+     - every ``REC_UNACKED`` record taken from ``o_hoff`` has been framed on
+       the host receive stream. The retransmit manager completes the removal
+       of a handed-off session only while it is high.
    * - ``o_sess_evt_valid`` and ``i_sess_evt_ready`` of TCP receive
      - TCP receive to retransmit manager
      - the retransmit manager takes an ``SEV_RST`` or ``SEV_SYN`` event in
