@@ -65,20 +65,6 @@ Failing tests
        8,192nd commit (``DST_COMMIT`` 8,192, ``DST_SWAP`` 1), so a copy after
        the window of an ID from before the first close is dropped. Seeds 1
        and 3 close at the 8,192nd commit.
-   * - ``xfail: tc_retx_rto_halt``
-     - No segment is resent on RTO, so the session never halts and no
-       ``SEV_RTO_HALT`` is reported. The remove that follows completes
-       without ``REC_UNACKED`` records, and its ``SEV_REMOVED`` carries zero
-       in the ``ACK`` word instead of ``snd_nxt``.
-   * - ``xfail: tc_retx_rto_timing``
-     - No segment is resent on RTO, so neither the backoff nor its return to
-       ``RTO_INIT`` can be measured, and the lost segments never reach the
-       peer.
-   * - ``xfail: tc_retx_fast``
-     - Three duplicate ACKs resend nothing, neither after a burst whose first
-       segment was lost nor after a storm of ten duplicates. The parts that
-       expect no resend on window updates and data-bearing ACKs, and the
-       drop and count of an ACK ahead of ``snd_nxt``, pass.
    * - ``xfail: tc_persist_zero_window``
      - No persist probe leaves while the peer's window is zero. The head
        segment leaves only when the window update arrives.
@@ -86,30 +72,24 @@ Failing tests
      - No persist probe leaves while the window is smaller than the head
        segment, so after the lost update the session never sends again
        (DR-4).
-   * - ``xfail: tc_model_close_drain``
-     - A remove with unacknowledged data completes at once, without a resend
-       or a handoff to the host, and its ``SEV_REMOVED`` carries the old
-       ``snd_una`` and zero as ``ACK``. After a FIN the lost orders are never
-       resent.
-   * - ``xfail: tc_retx_seq_wrap``
-     - The segments lost around the 2^32 wrap, and the lost last segment of
-       a later burst, are never resent.
    * - ``xfail: tc_model_retx_pin``
-     - No segment is resent, so an ACK never meets a resend that waits for
-       the port. Every speculative order that is cancelled before its start
-       character still gives a ``REC_ABORT`` report (8 reports for no aborted
-       frame).
+     - The stimulus does not reach the case. The raw frames from the host
+       reach the port with idle time between them, so the resend waits for
+       at most one of them and leaves before the ACK is released (in the
+       first round it starts 2.05 ticks after the order, and the first raw
+       frame follows it). The pin itself is checked by ``retx_pin``. Every
+       speculative order that is cancelled before its start character
+       still gives a ``REC_ABORT`` report (8 reports for one aborted frame).
    * - ``xfail: tm_throughput_loss``
-     - Segments lost on the port are never resent, so the sessions' streams
-       stop at their first loss and the figures are not meaningful.
+     - With seed 1 the trigger that reaches both feeds near cycle 108,225
+       for session 43 (port 0) is never sent on either port, although the
+       model expects its order. Every later order of the session therefore
+       sits one place earlier in the stream than the model puts it, and its
+       frame differs from the expected one from the TCP checksum (byte 50)
+       on.
    * - ``xfail: tm_throughput_retx``
-     - Segments lost on the port are never resent. Both ports stay at line
-       rate (``make test``), but without a resend in the window.
-   * - ``xfail: tc_retx_random``
-     - Segments lost on the port are never resent, so every session's stream
-       stops at its first loss. An ACK ahead of ``snd_nxt`` that arrives while
-       the session has data segments to send is answered in those segments,
-       not with the pure ACK that the specification asks for.
+     - Order frames of sessions 29 and 43 on port 0 differ from the model
+       from the TCP checksum byte on, as in ``tm_throughput_loss``.
 
 Features not built
 ------------------
@@ -120,18 +100,9 @@ Features not built
 
    * - Feature
      - State
-   * - Retransmission at the top level
-     - The retransmit manager resends on RTO and on the third duplicate ACK
-       and runs the persist timer, but at the top level ``wnd_blocked`` is
-       tied to zero until the scheduler drives it, so no persist probe is
-       sent, and ``probe_valid``, ``halt_valid`` and ``release_valid`` have
-       no reader yet. No top-level test forces a retransmission.
-   * - Session handoff at the top level
-     - ``hoff_ready`` is tied to zero until the host interface takes
-       ``REC_UNACKED`` records, so a removed session that was halted with
-       data outstanding never completes its removal at the top level, and
-       its port's reader stops resending meanwhile. The unit testbench
-       covers the handoff.
+   * - Persist probes at the top level
+     - ``wnd_blocked`` is tied to zero until the scheduler drives it, so no
+       persist probe is sent at the top level.
    * - Coverage, formal, layout
      - Line and branch coverage, the formal proofs, ``make pnr`` and the
        equivalence check of routed netlists have not been run.
@@ -214,11 +185,6 @@ Weaknesses
        net ``tpl_held`` of ``gsk_toe`` is tied to zero until the scheduler
        drives it, so an order that is offered but not yet granted does not
        hold its template.
-   * - Halt and release in TCP receive
-     - The nets ``halt_valid`` and ``release_valid`` of ``gsk_toe`` are tied
-       to zero until the retransmit manager drives them. A removed session
-       therefore stays installed in TCP receive, and keeps receiving, until
-       it is installed again.
    * - Parked ``snd_nxt`` update
      - The ``snd_nxt`` RAM of TCP receive parks an update that meets an
        install of another session. If a second install meets both a parked
