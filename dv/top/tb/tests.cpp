@@ -1265,6 +1265,8 @@ bool tc_window_reorder(Env& env) {
     env.check.expect(wl1 == newer_seq, "session " + std::to_string(session) + ": snd_wl1 reads " +
                                            std::to_string(wl1) + ", expected " +
                                            std::to_string(newer_seq));
+    // the newer segment moves the right edge back
+    test.expected_events[session].push_back({static_cast<int>(gsk::SessionEvent::kWindowBack), 0});
     frames_before[session] = state.data_frames;
   }
 
