@@ -142,11 +142,6 @@ module gsk_toe
   sess_t                                               halt;
   logic                                                release_valid;
   sess_t                                               release_session;
-  // verilator lint_off UNUSEDSIGNAL
-  // read by the retransmit manager and the order builder through their own inputs
-  logic           [ NUM_SESSIONS-1:0]                  wnd_blocked;
-  logic           [NUM_TEMPLATES-1:0]                  tpl_held;
-  // verilator lint_on UNUSEDSIGNAL
   logic                                                sess_rd_valid;
   sess_t                                               sess_rd_session;
   sess_state_t                                         sess_rd_state;
@@ -154,10 +149,6 @@ module gsk_toe
   block_cnt_t     [ NUM_SESSIONS-1:0]                  sess_blocks;
   logic                                                probe_valid;
   sess_t                                               probe;
-  logic                                                halt_valid;
-  sess_t                                               halt;
-  logic                                                release_valid;
-  sess_t                                               release_session;
 
   // host receive sources
   logic           [    NUM_PORTS-1:0]                  port_raw_valid;
@@ -388,9 +379,6 @@ module gsk_toe
       .o_stat            (sched_stat)
   );
 
-  // the scheduler does not report held templates yet
-  assign tpl_held = '0;
-
   // order builder
   gsk_order_build u_build (
       .i_clk          (i_clk),
@@ -469,10 +457,6 @@ module gsk_toe
       .o_rd_state       (sess_rd_state),
       .o_stat           (tcp_tx_stat)
   );
-
-
-  // the scheduler does not report blocked windows yet
-  assign wnd_blocked = '0;
 
   // retransmit manager
   gsk_retx u_retx (
