@@ -700,7 +700,9 @@ no order is offered later than that. An order that was offered in time and
 is then aborted is checked again before it is offered anew, so a trigger
 that turned stale while its order was on the wire, or while the other copy
 took over, is retired as ``OUT_STALE`` once the verdict of its active copy is
-good. ``DEADLINE`` = 0 turns the check off.
+good. The start character is that of the copy whose order is offered, so
+after a takeover the time counts from the takeover copy's own start
+character. ``DEADLINE`` = 0 turns the check off.
 
 Acknowledgments
 ~~~~~~~~~~~~~~~

@@ -98,19 +98,29 @@ count above the template's slots), ``OUT_TPL_DISABLED``, ``OUT_STALE``. A host s
 session is removed, closing or on another port is dropped and its slot is
 released on ``o_hseg_free``.
 
-The age of every entry, ``i_cycle`` less ``arrival_cyc``, is registered for
-the cycle of the offer that a ready bit taken in the next cycle would make.
-The session's deadline is copied to the entry when it is appended to a
-session queue, including a move, and a deadline of zero turns the check off.
-An entry is stale once that age passes its deadline, and the stale bit is
-read by the head three cycles before the offer it can stop. An enqueue that
-goes straight to its ready bit compares the age one cycle sooner, in its own
-cycle, which needs the entry's status one cycle before ``i_enq_valid``, and a
-stale one is stopped at the pick. An
-entry is never offered past its deadline, and one offered exactly at it is
-sent. An order that is aborted returns to the head and meets the stale bit
-again, so a trigger that turned stale on the wire or during a takeover is
-retired.
+The scheduler keeps the arrival cycle of every entry's active copy in a
+register array (64 x 24 bits of flip-flops), loaded through the dedup front's
+read port. An entry is named on ``o_arrival_entry`` in its first busy cycle,
+and again whenever its active copy changes, and ``i_arrival`` is written one
+cycle later. A new entry takes the port ahead of a changed copy. After a copy
+change or a read the head treats the entry as waiting for two cycles, until
+its stale bit has been computed from the new arrival, so a fresh entry is
+never retired and a stale one never offered on the old copy's age.
+
+The age of every entry, ``i_cycle`` less its arrival, is registered for the
+cycle of the offer that a ready bit taken in the next cycle would make. The
+session's deadline is copied to the entry when it is appended to a session
+queue, including a move, and a deadline of zero turns the check off. An
+entry is stale once that age passes its deadline, and the stale bit is read
+by the head three cycles before the offer it can stop. An enqueue that goes
+straight to its ready bit compares its age one cycle sooner, in its own
+cycle. Its arrival is then on ``i_arrival``, because the entry was named one
+cycle before ``i_enq_valid``, and a stale one is stopped at the pick. An
+enqueue whose arrival is not yet known is stopped at the pick as well and is
+offered from its head. An entry is never offered past its deadline, and one
+offered exactly at it is sent. An order that is aborted returns to the head
+and meets the stale bit again, so a trigger that turned stale on the wire or
+during a takeover is retired.
 
 With ``i_spec_en`` a head with an unknown verdict may be sent when
 ``verdict_cyc + 4`` is before ``i_cycle + 6`` plus the cycles from the start

@@ -21,9 +21,13 @@ module gsk_sched_entries
     input cyc_t     [NUM_SESSIONS-1:0] i_deadline,
 
     // verilator lint_off UNUSEDSIGNAL
-    // only the arrival cycle is read
+    // only the busy bit, active copy and template are read
     input ent_status_t [NUM_ENTRIES-1:0] i_ent_status,
     // verilator lint_on UNUSEDSIGNAL
+
+    // arrival cycle of the active copy, one cycle after the entry is named
+    output entry_t o_arrival_entry,
+    input  cyc_t   i_arrival,
 
     input logic   i_enq_valid,
     input entry_t i_enq_entry,
@@ -49,11 +53,28 @@ module gsk_sched_entries
     input entry_t i_end_entry,
 
     output logic [  NUM_ENTRIES-1:0] o_stale,
+    output logic [  NUM_ENTRIES-1:0] o_age_wait,
     output logic [NUM_TEMPLATES-1:0] o_tpl_held,
     output logic                     o_enq_stale
 );
 
   cyc_t                         lead_r;
+  cyc_t                         enq_lead_r;
+  cyc_t     [  NUM_ENTRIES-1:0] arrival_r;
+  logic     [  NUM_ENTRIES-1:0] arrival_copy_r;
+  logic     [  NUM_ENTRIES-1:0] arrival_named_r;
+  logic     [  NUM_ENTRIES-1:0] arrival_ok_r;
+  logic     [  NUM_ENTRIES-1:0] arrival_new;
+  logic     [  NUM_ENTRIES-1:0] arrival_moved;
+  logic     [  NUM_ENTRIES-1:0] arrival_want;
+  logic     [  NUM_ENTRIES-1:0] age_wait_r;
+  logic                         read_valid;
+  entry_t                       read_entry;
+  logic                         read_valid_r;
+  entry_t                       read_entry_r;
+  logic                         enq_hit;
+  logic                         enq_known;
+  cyc_t                         enq_arrival;
   cyc_t     [  NUM_ENTRIES-1:0] age_r;
   cyc_t     [  NUM_ENTRIES-1:0] deadline_r;
   logic     [  NUM_ENTRIES-1:0] deadline_en_r;
@@ -115,19 +136,86 @@ module gsk_sched_entries
     stamp_port_r    <= i_port[i_append_session];
   end
 
-  // The age of every entry is taken at the offer that a ready bit of the
-  // next cycle would make, so a stale bit stops every late offer. An enqueue
-  // that goes straight to its ready bit is offered a cycle sooner.
-  always_ff @(posedge i_clk) begin
-    lead_r <= i_cycle + cyc_t'(STALE_AGE_LEAD_CYCLES + 1);
+  // Arrival reads. A new entry is named in its first busy cycle, ahead of
+  // its enqueue one cycle later, and an entry whose active copy changed is
+  // named again in a cycle without a new entry.
+  always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      age_r[e] <= lead_r - i_ent_status[e].arrival_cyc;
+      arrival_new[e] = i_ent_status[e].busy && !arrival_named_r[e];
+      arrival_moved[e] = i_ent_status[e].busy && arrival_named_r[e]
+          && arrival_copy_r[e] != i_ent_status[e].active_copy;
+    end
+    arrival_want = |arrival_new ? arrival_new : arrival_moved;
+    read_valid = |arrival_want;
+    read_entry = '0;
+    for (int e = NUM_ENTRIES - 1; e >= 0; e--) begin
+      if (arrival_want[e]) begin
+        read_entry = entry_t'(e);
+      end
     end
   end
 
-  assign o_enq_stale = i_enq_valid && i_deadline[i_enq_session] != '0 && cyc_gt(
-      age_r[i_enq_entry], i_deadline[i_enq_session]
-  );
+  assign o_arrival_entry = read_entry;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r <= 1'b0;
+      arrival_named_r <= '0;
+      arrival_ok_r <= '0;
+      age_wait_r <= '0;
+    end else begin
+      read_valid_r <= read_valid;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if (!i_ent_status[e].busy) begin
+          arrival_named_r[e] <= 1'b0;
+          arrival_ok_r[e] <= 1'b0;
+        end else if (read_valid && read_entry == entry_t'(e)) begin
+          arrival_named_r[e] <= 1'b1;
+          arrival_ok_r[e] <= 1'b0;
+        end else if (read_valid_r && read_entry_r == entry_t'(e)) begin
+          arrival_ok_r[e] <= 1'b1;
+        end
+        age_wait_r[e] <= arrival_new[e] || arrival_moved[e]
+            || (read_valid_r && read_entry_r == entry_t'(e));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_entry_r <= read_entry;
+    if (read_valid) begin
+      arrival_copy_r[read_entry] <= i_ent_status[read_entry].active_copy;
+    end
+    if (read_valid_r) begin
+      arrival_r[read_entry_r] <= i_arrival;
+    end
+  end
+
+  // The stale bit of an entry lags its arrival by two cycles, so the head
+  // waits from a copy change or a read until the bit has caught up.
+  assign o_age_wait = age_wait_r;
+
+  // The age of every entry is taken at the offer that a ready bit of the
+  // next cycle would make, so a stale bit stops every late offer. The
+  // arrival being written is bypassed.
+  always_ff @(posedge i_clk) begin
+    lead_r <= i_cycle + cyc_t'(STALE_AGE_LEAD_CYCLES + 1);
+    enq_lead_r <= i_cycle + cyc_t'(STALE_AGE_LEAD_CYCLES);
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      age_r[e] <= lead_r - ((read_valid_r && read_entry_r == entry_t'(e)) ? i_arrival : arrival_r[e]);
+    end
+  end
+
+  // An enqueue that goes straight to its ready bit is offered a cycle
+  // sooner. Its arrival is normally on the read port in this cycle. An
+  // enqueue whose arrival is not known yet is kept off the fast path and
+  // offered from its head once the stale bit holds.
+  assign enq_hit = read_valid_r && read_entry_r == i_enq_entry;
+  assign enq_known = enq_hit || (arrival_ok_r[i_enq_entry]
+      && arrival_copy_r[i_enq_entry] == i_ent_status[i_enq_entry].active_copy);
+  assign enq_arrival = enq_hit ? i_arrival : arrival_r[i_enq_entry];
+  assign o_enq_stale = i_enq_valid && i_deadline[i_enq_session] != '0
+      && (!enq_known || cyc_gt(enq_lead_r - enq_arrival, i_deadline[i_enq_session]));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -283,6 +371,14 @@ module gsk_sched_entries
         i_ent_status[e].tpl
     )]);
   end
+
+  arrival_read_for_busy_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_valid |-> i_ent_status[read_entry].busy);
+
+  enqueue_without_arrival_is_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_enq_valid && !enq_known && i_deadline[i_enq_session] != '0 |-> o_enq_stale);
 
   backlog_only_for_entries :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

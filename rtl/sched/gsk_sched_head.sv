@@ -21,6 +21,7 @@ module gsk_sched_head
     input queue_t   [     NUM_NODES-1:0] i_node_queue,
     input seg_len_t [NUM_HSEG_NODES-1:0] i_hseg_len,
     input logic     [   NUM_ENTRIES-1:0] i_stale,
+    input logic     [   NUM_ENTRIES-1:0] i_age_wait,
 
     input logic [NUM_SESSIONS-1:0] i_installed,
     input logic [NUM_SESSIONS-1:0] i_closing,
@@ -142,7 +143,7 @@ module gsk_sched_head
 
       // as the head of the queue it is enqueued to, which matches its session
       send_queued[e] = !status.dead && !hold && send && why == WHY_NONE;
-      node_send[e] = send_queued[e] && on_queue;
+      node_send[e] = send_queued[e] && on_queue && !i_age_wait[e];
       enq_session[e] = status.session;
 
       node_sum[e].copy = status.active_copy;
@@ -152,7 +153,7 @@ module gsk_sched_head
         node_sum[e].code = NODE_UNLINK;
       end else if (!on_queue) begin
         node_sum[e].code = NODE_MOVE;
-      end else if (hold) begin
+      end else if (hold || i_age_wait[e]) begin
         node_sum[e].code = NODE_WAIT;
       end else if (good && why != WHY_NONE) begin
         node_sum[e].code = NODE_GOOD_OFF;

@@ -95,6 +95,7 @@ module gsk_trigger_sched
 
   // entry bookkeeping
   logic          [     NUM_ENTRIES-1:0]                   stale_r;
+  logic          [     NUM_ENTRIES-1:0]                   age_wait;
   logic                                                   enq_r;
   logic          [       NUM_PORTS-1:0]                   sent_valid;
 
@@ -315,6 +316,8 @@ module gsk_trigger_sched
       .i_entry_cap      (entry_cap_r),
       .i_deadline       (deadline_r),
       .i_ent_status     (i_ent_status),
+      .o_arrival_entry  (o_arrival_entry),
+      .i_arrival        (i_arrival),
       .i_enq_valid      (i_enq_valid),
       .i_enq_entry      (i_enq.entry),
       .i_enq_session    (i_enq.session),
@@ -333,6 +336,7 @@ module gsk_trigger_sched
       .i_end_valid      (done_push[DONE_ACTION]),
       .i_end_entry      (action_r.node[ENTRY_W-1:0]),
       .o_stale          (stale_r),
+      .o_age_wait       (age_wait),
       .o_tpl_held       (o_tpl_held),
       .o_enq_stale      (enq_stale)
   );
@@ -391,6 +395,7 @@ module gsk_trigger_sched
       .i_node_queue   (node_queue),
       .i_hseg_len     (hseg_len_r),
       .i_stale        (stale_r),
+      .i_age_wait     (age_wait),
       .i_installed    (installed_r),
       .i_closing      (closing_r),
       .i_draining     (draining),

@@ -389,6 +389,11 @@ module tb_gsk_trigger_sched;
     return c;
   endfunction
 
+  // the second copy arrives when it becomes present
+  function automatic int copy_arrival(input int e, input int k);
+    return k == 0 ? ent_arrival[e] : plan[e].present1;
+  endfunction
+
   function automatic ent_status_t status_view(input int e);
     ent_status_t st;
     copy_status_t c0;
@@ -659,7 +664,9 @@ module tb_gsk_trigger_sched;
         order_list[enq.session].push_back(int'(enq.entry));
       end
       enq_valid <= 1'b0;
-      if (enq_fifo.size() != 0 && !enq_hold && $urandom_range(99, 0) < 70) begin
+      // the dedup front enqueues an entry after its first busy cycle
+      if (enq_fifo.size() != 0 && !enq_hold && ent_status[enq_fifo[0]].busy
+          && $urandom_range(99, 0) < 70) begin
         int e;
         e = enq_fifo.pop_front();
         enq_valid   <= 1'b1;
@@ -686,6 +693,16 @@ module tb_gsk_trigger_sched;
             if (plan[e].stale_ok && done.outcome == OUT_STALE) begin
               plan[e].fate = FATE_RETIRE;
               plan[e].outcome = OUT_STALE;
+            end
+            if (done.outcome == OUT_STALE) begin
+              int age;
+              age = int'(cyc - cyc_t'(copy_arrival(e, int'(done.copy))));
+              check(age + 2 > sess_deadline[ent_status[e].session], $sformatf(
+                    "entry %0d retired stale %0d cycles after its arrival, deadline %0d",
+                    e,
+                    age,
+                    sess_deadline[ent_status[e].session]
+                    ));
             end
             check(plan[e].fate == FATE_RETIRE && plan[e].outcome == done.outcome, $sformatf(
                   "entry %0d retired %s, expected fate %0d %s",
@@ -728,7 +745,7 @@ module tb_gsk_trigger_sched;
 
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         ent_status[e] <= status_view(e);
-        ent_arrival_r[e] <= ent_busy[e] ? cyc_t'(ent_arrival[e]) : '0;
+        ent_arrival_r[e] <= ent_busy[e] ? cyc_t'(copy_arrival(e, int'(ent_active[e]))) : '0;
       end
     end
   end
@@ -983,7 +1000,7 @@ module tb_gsk_trigger_sched;
           offer_seen[p] = 1'b1;
           if (!r.is_hseg && sess_deadline[r.session] != 0) begin
             int age;
-            age = int'(cyc - ent_status[r.entry].arrival_cyc);
+            age = int'(cyc - cyc_t'(copy_arrival(int'(r.entry), int'(r.copy))));
             last_offer_age[r.session] = age;
             check(age <= sess_deadline[r.session], $sformatf(
                   "session %0d offered an order %0d cycles after its arrival, deadline %0d",
