@@ -25,6 +25,7 @@ module gsk_sched_port
     output logic                                      o_end_valid,
     output issue_slot_t                               o_end,
     output logic                                      o_end_failed,
+    output logic                                      o_end_cancelled,
     output abort_reason_e                             o_end_reason,
     output logic                                      o_end_pair,
     output tx_req_t                                   o_end_second,
@@ -167,6 +168,7 @@ module gsk_sched_port
 
   assign o_end_valid  = done_any && ended.class_id == CLS_NEW;
   assign o_end_failed = i_tx_done.aborted || i_tx_done.cancelled;
+  assign o_end_cancelled = i_tx_done.cancelled;
   assign o_end_reason = i_tx_done.reason;
 
   always_comb begin

@@ -175,6 +175,7 @@ module gsk_trigger_sched
   logic          [       NUM_PORTS-1:0]                   end_valid;
   issue_slot_t   [       NUM_PORTS-1:0]                   end_slot;
   logic          [       NUM_PORTS-1:0]                   end_failed;
+  logic          [       NUM_PORTS-1:0]                   end_cancelled;
   abort_reason_e [       NUM_PORTS-1:0]                   end_reason;
   logic          [       NUM_PORTS-1:0]                   end_pair;
   logic          [       NUM_PORTS-1:0]                   end_second_issued;
@@ -668,6 +669,7 @@ module gsk_trigger_sched
         .o_end_valid        (end_valid[p]),
         .o_end              (end_slot[p]),
         .o_end_failed       (end_failed[p]),
+        .o_end_cancelled    (end_cancelled[p]),
         .o_end_reason       (end_reason[p]),
         .o_end_pair         (end_pair[p]),
         .o_end_second       (end_second[p]),
@@ -690,9 +692,11 @@ module gsk_trigger_sched
     assign end_commit[p] = end_valid[p] && !end_failed[p];
     assign end_rollback[p] = end_valid[p] && end_failed[p];
 
-    // done event of the frame
+    // A frame cancelled before its start character is rolled back like an
+    // aborted one but gives no done event, because only a frame aborted on
+    // the wire is reported to the host.
     always_comb begin
-      done_push[p] = end_valid[p] && !end_slot[p].req.is_hseg;
+      done_push[p] = end_valid[p] && !end_slot[p].req.is_hseg && !end_cancelled[p];
       done_data[p] = '0;
       done_data[p].kind = end_failed[p] ? DONE_ABORT : DONE_SENT;
       done_data[p].entry = end_slot[p].req.entry;
@@ -851,6 +855,10 @@ module gsk_trigger_sched
 
     window_wait_is_never_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (wnd_blocked_r & ready_r[p]) == '0);
+
+    cancelled_frame_fails :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      end_valid[p] && end_cancelled[p] |-> end_failed[p]);
 
     ended_frame_was_in_flight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -907,7 +907,7 @@ module tb_gsk_trigger_sched;
             if (f.fail) begin
               port_free[p] += blocks_of(int'(f.req.len));
               held_blocks[s] -= blocks_of(int'(f.req.len));
-              if (!f.req.is_hseg) begin
+              if (!f.req.is_hseg && f.started) begin
                 ent_aborts[f.req.entry]++;
               end
             end else begin
