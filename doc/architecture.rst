@@ -194,7 +194,8 @@ frame is known and good. A verdict that turns bad before the start cancels
 the frame, and one that turns bad later, or is still open when the FCS is
 due, aborts it. Every granted frame ends with one done pulse in grant order.
 The scheduler turns a good done pulse into a commit and a bad one into a
-rollback.
+rollback. Only an aborted frame is reported to the dedup front as
+``DONE_ABORT``, and a cancelled one is rolled back without a report.
 
 Latency budget
 --------------

@@ -237,9 +237,12 @@ cancelled frame passes a start stamp taken for it to the next frame.
      - ``DONE_SENT`` with seq, port and start time
    * - not aborted, host segment
      - slot released on ``o_hseg_free``
-   * - aborted or cancelled
+   * - aborted
      - ``issue_nxt`` back to the frame's sequence, node returned to the
        front of its queue, ``DONE_ABORT`` with the copy for an order
+   * - cancelled
+     - as for an aborted frame, but without a done event, because the frame
+       never started and the host is not told of it
 
 A frame of the same session that is granted or offered behind a failed frame
 is marked failed as well, and its node goes back to the queue behind the
