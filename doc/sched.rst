@@ -168,7 +168,8 @@ token. A sweep visits one session a cycle and adds ``token_rate`` to its
 credit, up to ``token_burst`` whole tokens, and the bucket is full at
 install. An order is ready only while one whole token is left, and it spends
 that token in the cycle after its grant. An aborted or cancelled order does
-not get it back. A ``token_rate`` of zero turns the throttle off.
+not get it back. A ``token_rate`` of zero never refills the bucket, so such
+a session sends at most ``token_burst`` orders after its install.
 
 Head actions
 ------------

@@ -171,10 +171,10 @@ module gsk_sched_window
     end
   end
 
-  // a zero rate turns the throttle off
+  // a zero rate never refills
   always_comb begin
     for (int s = 0; s < NUM_SESSIONS; s++) begin
-      o_token_ok[s] = rate_r[s] == '0 || credit_r[s][CREDIT_W-1:TOKEN_FRAC_W] != '0;
+      o_token_ok[s] = credit_r[s][CREDIT_W-1:TOKEN_FRAC_W] != '0;
     end
   end
 
@@ -235,7 +235,7 @@ module gsk_sched_window
 
     issued_order_had_token :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      spend_r[p] && rate_r[spend_session_r[p]] != '0 && !install_r
+      spend_r[p] && !install_r
         |-> credit_r[spend_session_r[p]] >= credit_t'(TOKEN_ONE));
 
     rollback_behind_issue_nxt :

@@ -518,8 +518,9 @@ module tb_gsk_trigger_sched;
     cfg.snd_wnd_raw = 16'(window);
     cfg.snd_wscale = 4'd0;
     cfg.mss = 16'd1460;
-    cfg.token_rate = 8'(rate);
-    cfg.token_burst = 8'(burst);
+    // a rate and burst of zero ask for the fastest bucket
+    cfg.token_rate = (rate == 0 && burst == 0) ? 8'd255 : 8'(rate);
+    cfg.token_burst = (rate == 0 && burst == 0) ? 8'd255 : 8'(burst);
     cfg.deadline = cyc_t'(deadline);
     cfg.entry_cap = (ENTRY_W + 1)'(entry_cap);
     cfg.block_cap = block_cnt_t'(install_block_cap);
