@@ -15,39 +15,12 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``xfail: tc_spec_abort_fcs``
-     - An order whose verdict turns bad after issue but before its start
-       character is reported with ``REC_ABORT`` (``ORDER`` time zero) and
-       counted in ``TST_ABORTS``, although no frame started. Every abort
-       report must name a frame that was aborted on the wire. The aborts on
-       the wire, the takeover, the sequence state and the peer's stream are
-       correct.
-   * - ``xfail: tc_spec_late_faults``
-     - Abort reports and ``TST_ABORTS`` for orders that never started, as
-       for ``tc_spec_abort_fcs``.
-   * - ``xfail: tc_spec_skew``
-     - Abort reports and ``TST_ABORTS`` for orders that never started, as
-       for ``tc_spec_abort_fcs``.
-   * - ``xfail: tc_model_takeover_session``
-     - Abort reports and ``TST_ABORTS`` for orders that never started, as
-       for ``tc_spec_abort_fcs``. The takeover order leaves on the good
-       copy's session.
-   * - ``xfail: tc_model_drop_late_copy``
-     - Abort reports and ``TST_ABORTS`` for orders that never started, as
-       for ``tc_spec_abort_fcs``. Every late copy gets its order.
    * - ``xfail: tc_model_abort_ack``
-     - Abort reports and ``TST_ABORTS`` for orders that never started, as
-       for ``tc_spec_abort_fcs``. No aborted frame carries the TCP
-       acknowledgment field either. The order starts 19 cycles after the
-       last patch byte (``tm_latency``), and the bad verdict then arrives
-       within a few cycles of the start character, before the TCP header
-       has left.
-       The case of an acknowledgment that left only in an aborted header is
-       therefore not reached.
-   * - ``xfail: tc_spec_random``
-     - Abort reports and ``TST_ABORTS`` for orders that never started, as
-       for ``tc_spec_abort_fcs`` (353 of 434 reports with seed 1). The three
-       dedup invariants hold over the run.
+     - No aborted frame carries the TCP acknowledgment field. The order
+       starts 19 cycles after the last patch byte (``tm_latency``), and the
+       bad verdict then arrives within a few cycles of the start character,
+       before the TCP header has left. The case of an acknowledgment that
+       left only in an aborted header is therefore not reached.
    * - ``xfail: tc_remove_during_speculation``
      - A remove that arrives while an order of the session is issued
        speculatively fires the retransmit manager's assertion
@@ -95,15 +68,6 @@ Failing tests
        stops at its first loss. An ACK ahead of ``snd_nxt`` that arrives while
        the session has data segments to send is answered in those segments,
        not with the pure ACK that the specification asks for.
-   * - ``xfail: tc_token_rate``
-     - At ``TOKEN_RATE`` 1 and ``TOKEN_BURST`` 1 a backlogged session issues
-       146 orders in 131,072 cycles where the bucket allows 33, because the
-       scheduler adds whole tokens at each 64-cycle visit. With speculation
-       on, an order undone by its bad first copy gets its token back, so 137
-       bad-first pairs issue 274 times where the bucket allows 162. The
-       fastest rate (255, burst 2) is within one token. Each undone order
-       that never reached the wire still gives an abort report and a
-       ``TST_ABORTS`` count.
    * - ``xfail: tc_stale``
      - An order offered to its port keeps waiting for the grant past its
        deadline and is sent up to 105 cycles late behind another session's
