@@ -103,9 +103,10 @@ register array (64 x 24 bits of flip-flops), loaded through the dedup front's
 read port. An entry is named on ``o_arrival_entry`` in its first busy cycle,
 and again whenever its active copy changes, and ``i_arrival`` is written one
 cycle later. A new entry takes the port ahead of a changed copy. After a copy
-change or a read the head treats the entry as waiting for two cycles, until
-its stale bit has been computed from the new arrival, so a fresh entry is
-never retired and a stale one never offered on the old copy's age.
+change or a read the head treats the entry as waiting for three cycles, and
+its stale bit is masked, until the bit has been computed from the new
+arrival. A fresh entry is therefore never retired on the old copy's age, and
+a stale one never offered.
 
 The age of every entry, ``i_cycle`` less its arrival, is registered for the
 cycle of the offer that a ready bit taken in the next cycle would make. The

@@ -63,7 +63,6 @@ module gsk_sched_entries
   cyc_t     [  NUM_ENTRIES-1:0] arrival_r;
   logic     [  NUM_ENTRIES-1:0] arrival_copy_r;
   logic     [  NUM_ENTRIES-1:0] arrival_named_r;
-  logic     [  NUM_ENTRIES-1:0] arrival_ok_r;
   logic     [  NUM_ENTRIES-1:0] arrival_new;
   logic     [  NUM_ENTRIES-1:0] arrival_moved;
   logic     [  NUM_ENTRIES-1:0] arrival_want;
@@ -72,9 +71,11 @@ module gsk_sched_entries
   entry_t                       read_entry;
   logic                         read_valid_r;
   entry_t                       read_entry_r;
+  entry_t                       read_old_entry_r;
+  logic                         read_old_r;
+  sess_t                        read_session_r;
+  cyc_t                         read_deadline_r;
   logic                         enq_hit;
-  logic                         enq_known;
-  cyc_t                         enq_arrival;
   cyc_t     [  NUM_ENTRIES-1:0] age_r;
   cyc_t     [  NUM_ENTRIES-1:0] deadline_r;
   logic     [  NUM_ENTRIES-1:0] deadline_en_r;
@@ -103,7 +104,6 @@ module gsk_sched_entries
   logic     [NUM_TEMPLATES-1:0] held_nxt;
 
   assign append_slot = i_append_slot;
-  assign o_stale = stale_r;
 
   // The cap check of every session is prepared from registered counts, so an
   // append only selects it. The counts take an append one cycle late, so the
@@ -160,29 +160,30 @@ module gsk_sched_entries
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_valid_r <= 1'b0;
+      read_old_r <= 1'b0;
       arrival_named_r <= '0;
-      arrival_ok_r <= '0;
       age_wait_r <= '0;
     end else begin
       read_valid_r <= read_valid;
+      read_old_r <= read_valid_r;
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         if (!i_ent_status[e].busy) begin
           arrival_named_r[e] <= 1'b0;
-          arrival_ok_r[e] <= 1'b0;
         end else if (read_valid && read_entry == entry_t'(e)) begin
           arrival_named_r[e] <= 1'b1;
-          arrival_ok_r[e] <= 1'b0;
-        end else if (read_valid_r && read_entry_r == entry_t'(e)) begin
-          arrival_ok_r[e] <= 1'b1;
         end
         age_wait_r[e] <= arrival_new[e] || arrival_moved[e]
-            || (read_valid_r && read_entry_r == entry_t'(e));
+            || (read_valid_r && read_entry_r == entry_t'(e))
+            || (read_old_r && read_old_entry_r == entry_t'(e));
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     read_entry_r <= read_entry;
+    read_old_entry_r <= read_entry_r;
+    read_session_r <= i_ent_status[read_entry].session;
+    read_deadline_r <= i_deadline[i_ent_status[read_entry].session];
     if (read_valid) begin
       arrival_copy_r[read_entry] <= i_ent_status[read_entry].active_copy;
     end
@@ -191,31 +192,32 @@ module gsk_sched_entries
     end
   end
 
-  // The stale bit of an entry lags its arrival by two cycles, so the head
-  // waits from a copy change or a read until the bit has caught up.
+  // The stale bit of an entry lags its arrival by three cycles, so the head
+  // waits from a copy change or a read until the bit has caught up, and the
+  // bit is masked meanwhile because it may still hold the age of an older
+  // copy or of the entry's last trigger.
   assign o_age_wait = age_wait_r;
+  assign o_stale = stale_r & ~age_wait_r;
 
   // The age of every entry is taken at the offer that a ready bit of the
-  // next cycle would make, so a stale bit stops every late offer. The
-  // arrival being written is bypassed.
+  // next cycle would make, so a stale bit stops every late offer.
   always_ff @(posedge i_clk) begin
     lead_r <= i_cycle + cyc_t'(STALE_AGE_LEAD_CYCLES + 1);
     enq_lead_r <= i_cycle + cyc_t'(STALE_AGE_LEAD_CYCLES);
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      age_r[e] <= lead_r - ((read_valid_r && read_entry_r == entry_t'(e)) ? i_arrival : arrival_r[e]);
+      age_r[e] <= lead_r - arrival_r[e];
     end
   end
 
   // An enqueue that goes straight to its ready bit is offered a cycle
-  // sooner. Its arrival is normally on the read port in this cycle. An
-  // enqueue whose arrival is not known yet is kept off the fast path and
-  // offered from its head once the stale bit holds.
-  assign enq_hit = read_valid_r && read_entry_r == i_enq_entry;
-  assign enq_known = enq_hit || (arrival_ok_r[i_enq_entry]
-      && arrival_copy_r[i_enq_entry] == i_ent_status[i_enq_entry].active_copy);
-  assign enq_arrival = enq_hit ? i_arrival : arrival_r[i_enq_entry];
-  assign o_enq_stale = i_enq_valid && i_deadline[i_enq_session] != '0
-      && (!enq_known || cyc_gt(enq_lead_r - enq_arrival, i_deadline[i_enq_session]));
+  // sooner, and its age is taken from the read port. The entry was named a
+  // cycle before, with the deadline of its session. Any other enqueue with a
+  // deadline is kept off the fast path and offered from its head once the
+  // stale bit holds.
+  assign enq_hit = read_valid_r && read_entry_r == i_enq_entry && read_session_r == i_enq_session;
+  assign o_enq_stale = i_enq_valid && (enq_hit ? read_deadline_r != '0 && cyc_gt(
+      enq_lead_r - i_arrival, read_deadline_r
+  ) : i_deadline[i_enq_session] != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -378,7 +380,7 @@ module gsk_sched_entries
 
   enqueue_without_arrival_is_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_enq_valid && !enq_known && i_deadline[i_enq_session] != '0 |-> o_enq_stale);
+    i_enq_valid && !enq_hit && i_deadline[i_enq_session] != '0 |-> o_enq_stale);
 
   backlog_only_for_entries :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
