@@ -123,6 +123,13 @@ offered exactly at it is sent. An order that is aborted returns to the head
 and meets the stale bit again, so a trigger that turned stale on the wire or
 during a takeover is retired.
 
+An offer that waits for its grant while the port sends other frames is late
+once the entry's stale bit has been set for two cycles of the wait, because
+the bit looks two cycles ahead. A late offer is granted as usual and its
+token is spent, but ``o_wire_vrd`` reports it as known bad, so the MAC
+cancels it before the start character. The frame is rolled back, and its
+entry is retired as ``OUT_STALE`` from the head.
+
 With ``i_spec_en`` a head with an unknown verdict may be sent when
 ``verdict_cyc + 4`` is before ``i_cycle + 6`` plus the cycles from the start
 character to the first FCS byte. The 4 is the abort latency. The 6 covers the

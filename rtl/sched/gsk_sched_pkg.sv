@@ -134,6 +134,7 @@ package gsk_sched_pkg;
     tx_req_t   req;
     logic      issued;
     logic      poison;
+    logic      late;
     logic      started;
     ts_t       ts_order;
   } issue_slot_t;

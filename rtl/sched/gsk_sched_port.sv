@@ -19,6 +19,7 @@ module gsk_sched_port
     input ts_t      i_ns_time,
 
     input ent_status_t [NUM_ENTRIES-1:0] i_ent_status,
+    input logic        [NUM_ENTRIES-1:0] i_stale,
 
     output logic                                      o_issue_valid,
     output logic          [$clog2(ISSUE_SLOTS+1)-1:0] o_new_count,
@@ -40,6 +41,8 @@ module gsk_sched_port
   logic                          offer_valid_r;
   tx_req_t                       offer_r;
   logic                          offer_poison_r;
+  logic        [            1:0] offer_held_r;
+  logic        [            1:0] offer_stale_r;
   issue_slot_t [ISSUE_SLOTS-1:0] slot_r;
   issue_slot_t [ISSUE_SLOTS-1:0] slot_nxt;
   logic        [    COUNT_W-1:0] count_r;
@@ -96,6 +99,22 @@ module gsk_sched_port
     end
   end
 
+  // The stale bit looks two cycles ahead of an offer, so an offer still
+  // held for its grant is late only once the bit has been set for two
+  // cycles of the wait.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_held_r  <= '0;
+      offer_stale_r <= '0;
+    end else if (!offer_valid_r || grant_new) begin
+      offer_held_r  <= '0;
+      offer_stale_r <= '0;
+    end else begin
+      offer_held_r  <= {offer_held_r[0], 1'b1};
+      offer_stale_r <= {offer_stale_r[0], i_stale[offer_r.entry] && !offer_r.is_hseg};
+    end
+  end
+
   always_comb begin
     granted = '0;
     granted.class_id = i_grant.class_id;
@@ -103,6 +122,7 @@ module gsk_sched_port
       granted.req = offer_r;
       granted.poison = offer_poison_r || poison_offer;
       granted.issued = !granted.poison;
+      granted.late = !granted.poison && offer_held_r[1] && offer_stale_r[1];
     end
   end
 
@@ -192,20 +212,23 @@ module gsk_sched_port
       // verilator lint_on UNUSEDSIGNAL
       logic         live;
       logic         poison;
+      logic         late;
       if (i < ISSUE_SLOTS) begin
         req = slot_r[i].req;
         live = COUNT_W'(i) < count_r && slot_r[i].class_id == CLS_NEW;
         poison = slot_r[i].poison;
+        late = slot_r[i].late;
       end else begin
         req = offer_r;
         live = offer_valid_r;
         poison = offer_poison_r;
+        late = 1'b0;
       end
       copy = i_ent_status[req.entry].copy[req.copy];
       if (live && poison) begin
         o_poisoned[req.session] = 1'b1;
       end
-      if (live && !poison && !req.is_hseg && !(copy.vrd_known && copy.vrd_good)) begin
+      if (live && !poison && !req.is_hseg && (late || !(copy.vrd_known && copy.vrd_good))) begin
         o_uncertain[req.session] = 1'b1;
       end
     end
@@ -222,7 +245,8 @@ module gsk_sched_port
     copy = i_ent_status[oldest.req.entry].copy[oldest.req.copy];
     wire_vrd_nxt = '0;
     if (count_nxt != '0 && oldest.class_id == CLS_NEW) begin
-      if (oldest.poison) begin
+      // a frame granted past its deadline is cancelled like a poisoned one
+      if (oldest.poison || oldest.late) begin
         wire_vrd_nxt.known  = 1'b1;
         wire_vrd_nxt.good   = 1'b0;
         wire_vrd_nxt.reason = oldest.req.is_hseg ? VRD_GOOD : copy.vrd_reason;
@@ -286,6 +310,10 @@ module gsk_sched_port
   poisoned_frame_never_sent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_end_valid && ended.poison |-> o_end_failed);
+
+  late_frame_never_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_end_valid && ended.late |-> o_end_failed);
 
   one_frame_poisoned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(poison_offer && poison_slot));

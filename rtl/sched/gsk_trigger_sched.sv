@@ -664,6 +664,7 @@ module gsk_trigger_sched
         .i_tx_done          (i_tx_done[p]),
         .i_ns_time          (i_ns_time),
         .i_ent_status       (i_ent_status),
+        .i_stale            (stale_r),
         .o_issue_valid      (issue_valid[p]),
         .o_new_count        (new_count[p]),
         .o_end_valid        (end_valid[p]),
