@@ -27,13 +27,6 @@ Failing tests
        ``no_new_segment_while_removed`` and stops the simulation. The
        specification lets the frame on the wire commit before the removal
        proceeds.
-   * - ``xfail: tc_persist_zero_window``
-     - No persist probe leaves while the peer's window is zero. The head
-       segment leaves only when the window update arrives.
-   * - ``xfail: tc_model_short_window_persist``
-     - No persist probe leaves while the window is smaller than the head
-       segment, so after the lost update the session never sends again
-       (DR-4).
    * - ``xfail: tc_model_retx_pin``
      - The stimulus does not reach the case. The raw frames from the host
        reach the port with idle time between them, so the resend waits for
