@@ -47,7 +47,8 @@ module gsk_mac_tx
     output logic [XGMII_DW-1:0] o_txd,
     output logic [XGMII_CW-1:0] o_txc,
 
-    output logic [TST_COUNT-1:0] o_stat
+    output logic [TST_COUNT-1:0] o_stat,
+    output logic [          2:0] o_stat_bytes
 );
 
   typedef struct packed {
@@ -140,7 +141,8 @@ module gsk_mac_tx
 
   logic          [            1:0]       done_pipe_r;
   tx_done_t      [            1:0]       done_info_r;
-  logic          [            1:0]       word_pipe_r;
+  logic          [            1:0][ 2:0] bytes_pipe_r;
+  logic          [            2:0]       wire_bytes;
 
   // frame lengths for the deficit
   assign offer_valid = {i_raw_valid, i_ack_valid, i_rtx_valid, i_new_valid};
@@ -491,14 +493,23 @@ module gsk_mac_tx
       .o_txc  (o_txc)
   );
 
+  // frame bytes on the wire, the inverted fcs of an abort included
+  always_comb begin
+    case (kind)
+      K_DATA, K_LAST, K_FCS, K_BADFCS: wire_bytes = 3'd4;
+      K_TAIL: wire_bytes = {1'b0, tail_bytes};
+      default: wire_bytes = '0;
+    endcase
+  end
+
   // done and statistics line up with the terminate on the pins
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      done_pipe_r <= '0;
-      word_pipe_r <= '0;
+      done_pipe_r  <= '0;
+      bytes_pipe_r <= '0;
     end else begin
-      done_pipe_r <= {done_pipe_r[0], finish};
-      word_pipe_r <= {word_pipe_r[0], kind inside {K_DATA, K_LAST, K_FCS, K_TAIL}};
+      done_pipe_r  <= {done_pipe_r[0], finish};
+      bytes_pipe_r <= {bytes_pipe_r[0], wire_bytes};
     end
   end
 
@@ -513,10 +524,12 @@ module gsk_mac_tx
   assign o_tx_done_valid = done_pipe_r[1];
   assign o_tx_done = done_info_r[1];
 
+  // TST_BYTES takes its count from o_stat_bytes
+  assign o_stat_bytes = bytes_pipe_r[1];
+
   always_comb begin
     o_stat = '0;
     o_stat[TST_FRAMES] = o_tx_start;
-    o_stat[TST_BYTES] = word_pipe_r[1];
     if (o_tx_done_valid) begin
       o_stat[TST_ABORTS]   = o_tx_done.aborted && !o_tx_done.cancelled;
       o_stat[TST_UNDERRUN] = o_tx_done.aborted && o_tx_done.reason == ABORT_UNDERRUN;

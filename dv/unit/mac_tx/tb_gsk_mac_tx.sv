@@ -56,6 +56,7 @@ module tb_gsk_mac_tx;
   logic      [   XGMII_DW-1:0]       txd;
   logic      [   XGMII_CW-1:0]       txc;
   logic      [  TST_COUNT-1:0]       stat;
+  logic      [            2:0]       stat_bytes;
 
   always #1.6 clk = !clk;
 
@@ -93,7 +94,8 @@ module tb_gsk_mac_tx;
       .o_tx_done      (tx_done),
       .o_txd          (txd),
       .o_txc          (txc),
-      .o_stat         (stat)
+      .o_stat         (stat),
+      .o_stat_bytes   (stat_bytes)
   );
 
   // reference crc, bit serial
@@ -130,6 +132,8 @@ module tb_gsk_mac_tx;
   bit     track_gaps = 1'b0;
   int     stall_left = 0;
   int     stat_count        [  TST_COUNT];
+  longint byte_count = 0;
+  longint wire_bytes_seen = 0;
   int     starts_seen = 0;
   int     first_offer = -1;
   int     first_grant = -1;
@@ -246,6 +250,7 @@ module tb_gsk_mac_tx;
       // sources are reset with the mac
     end else begin
       for (int i = 0; i < TST_COUNT; i++) stat_count[i] += int'(stat[i]);
+      byte_count += longint'(stat_bytes);
       if (first_offer < 0 && (new_valid || rtx_valid || ack_valid)) first_offer = cycle;
       if (first_grant < 0 && grant_valid) first_grant = cycle;
       if (first_start < 0 && tx_start) first_start = cycle;
@@ -456,11 +461,15 @@ module tb_gsk_mac_tx;
               idle_bytes = 1;
               rx_state   = R_IDLE;
             end else if (c) $fatal(1, "control %h inside a frame", d);
-            else rx_bytes.push_back(d);
+            else begin
+              rx_bytes.push_back(d);
+              wire_bytes_seen++;
+            end
           end
           R_BADFCS: begin
             if (c) $fatal(1, "control where the inverted fcs belongs");
             rx_fcs.push_back(d);
+            wire_bytes_seen++;
             if (lane == 3) rx_state = R_TERM;
           end
           R_TERM: begin
@@ -832,6 +841,9 @@ module tb_gsk_mac_tx;
           stat_count[TST_ABORTS],
           aborts_seen
       );
+    if (byte_count != wire_bytes_seen)
+      $fatal(1, "TST_BYTES counted %0d bytes, %0d on the wire", byte_count, wire_bytes_seen);
+    checks++;
     if (!$test$plusargs("underrun") && stat_count[TST_UNDERRUN] != 0)
       $fatal(1, "%0d underruns counted", stat_count[TST_UNDERRUN]);
 
