@@ -116,7 +116,8 @@ module gsk_host_if
     input logic [CST_COUNT-1:0]                i_tcp_tx_stat,
     input logic [BST_COUNT-1:0]                i_retx_stat,
     input logic [NUM_PORTS-1:0][RST_COUNT-1:0] i_tcp_rx_stat,
-    input logic [NUM_PORTS-1:0][TST_COUNT-1:0] i_mac_stat
+    input logic [NUM_PORTS-1:0][TST_COUNT-1:0] i_mac_stat,
+    input logic [NUM_PORTS-1:0][          2:0] i_mac_bytes
 );
 
   import gsk_host_if_pkg::*;
@@ -382,6 +383,7 @@ module gsk_host_if
       .i_retx_stat    (i_retx_stat),
       .i_tcp_rx_stat  (i_tcp_rx_stat),
       .i_mac_stat     (i_mac_stat),
+      .i_mac_bytes    (i_mac_bytes),
       .i_host_stat    (host_stat),
       .i_rd_block     (stat_block),
       .i_rd_index     (stat_index),

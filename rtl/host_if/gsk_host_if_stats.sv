@@ -14,6 +14,7 @@ module gsk_host_if_stats
     input logic [BST_COUNT-1:0]                i_retx_stat,
     input logic [NUM_PORTS-1:0][RST_COUNT-1:0] i_tcp_rx_stat,
     input logic [NUM_PORTS-1:0][TST_COUNT-1:0] i_mac_stat,
+    input logic [NUM_PORTS-1:0][          2:0] i_mac_bytes,
     input logic [HST_COUNT-1:0]                i_host_stat,
 
     input  logic [ 3:0] i_rd_block,
@@ -31,9 +32,9 @@ module gsk_host_if_stats
   localparam logic [CTR_W-1:0] LAST_COUNTER = CTR_W'(NUM_COUNTERS - 1);
 
   // A counter is flushed at least once per sweep of NUM_COUNTERS cycles, and
-  // host reads can at most double that, so nine bits of pending pulses
-  // cannot overflow.
-  localparam int PEND_W = 9;
+  // host reads can at most double that. TST_BYTES adds up to four a cycle, so
+  // eleven bits of pending count cannot overflow.
+  localparam int PEND_W = 11;
 
   typedef logic [15:0][5:0] block_table_t;
 
@@ -70,10 +71,13 @@ module gsk_host_if_stats
   endfunction
 
   localparam base_table_t BLOCK_BASE = block_bases();
+  localparam int MAC_BLOCK = 10;
 
   // one flat pulse vector in the order of the counter blocks
   logic [NUM_COUNTERS-1:0] pulse;
   logic [NUM_COUNTERS-1:0] pulse_r;
+  logic [   NUM_PORTS-1:0][2:0] mac_bytes_r;
+  logic [NUM_COUNTERS-1:0][2:0] add;
 
   assign pulse = {
     i_host_stat,
@@ -91,8 +95,20 @@ module gsk_host_if_stats
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pulse_r <= '0;
+      mac_bytes_r <= '0;
     end else begin
       pulse_r <= pulse;
+      mac_bytes_r <= i_mac_bytes;
+    end
+  end
+
+  // byte counters take a count, every other counter a pulse
+  always_comb begin
+    for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
+      add[counter] = {2'd0, pulse_r[counter]};
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      add[int'(BLOCK_BASE[MAC_BLOCK+port])+TST_BYTES] = mac_bytes_r[port];
     end
   end
 
@@ -140,9 +156,9 @@ module gsk_host_if_stats
       end
       for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
         if (flush_addr == CTR_W'(counter)) begin
-          pending_r[counter] <= PEND_W'(pulse_r[counter]);
+          pending_r[counter] <= PEND_W'(add[counter]);
         end else begin
-          pending_r[counter] <= pending_r[counter] + PEND_W'(pulse_r[counter]);
+          pending_r[counter] <= pending_r[counter] + PEND_W'(add[counter]);
         end
       end
     end

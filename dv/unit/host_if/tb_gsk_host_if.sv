@@ -139,6 +139,7 @@ module tb_gsk_host_if;
   logic [BST_COUNT-1:0] retx_stat;
   logic [NUM_PORTS-1:0][RST_COUNT-1:0] tcp_rx_stat;
   logic [NUM_PORTS-1:0][TST_COUNT-1:0] mac_stat;
+  logic [NUM_PORTS-1:0][          2:0] mac_bytes;
 
   gsk_host_if dut (
       .i_clk            (clk),
@@ -235,7 +236,8 @@ module tb_gsk_host_if;
       .i_tcp_tx_stat    (tcp_tx_stat),
       .i_retx_stat      (retx_stat),
       .i_tcp_rx_stat    (tcp_rx_stat),
-      .i_mac_stat       (mac_stat)
+      .i_mac_stat       (mac_stat),
+      .i_mac_bytes      (mac_bytes)
   );
 
   // clock, cycle count and watchdog
@@ -580,6 +582,7 @@ module tb_gsk_host_if;
     retx_stat = '0;
     tcp_rx_stat = '0;
     mac_stat = '0;
+    mac_bytes = '0;
     if (stat_random_on && rst_n) begin
       for (int f = 0; f < 2; f++) begin
         for (int i = 0; i < FST_COUNT; i++) feed_stat[f][i] = $urandom % 4 == 0;
@@ -593,6 +596,7 @@ module tb_gsk_host_if;
       for (int p = 0; p < 2; p++) begin
         for (int i = 0; i < RST_COUNT; i++) tcp_rx_stat[p][i] = $urandom % 4 == 0;
         for (int i = 0; i < TST_COUNT; i++) mac_stat[p][i] = $urandom % 4 == 0;
+        mac_bytes[p] = 3'($urandom % 5);
       end
       for (int f = 0; f < 2; f++) begin
         for (int i = 0; i < FST_COUNT; i++) stat_expected[f][i] += feed_stat[f][i];
@@ -605,7 +609,10 @@ module tb_gsk_host_if;
       for (int i = 0; i < BST_COUNT; i++) stat_expected[7][i] += retx_stat[i];
       for (int p = 0; p < 2; p++) begin
         for (int i = 0; i < RST_COUNT; i++) stat_expected[8+p][i] += tcp_rx_stat[p][i];
-        for (int i = 0; i < TST_COUNT; i++) stat_expected[10+p][i] += mac_stat[p][i];
+        // the byte counter takes the byte count and ignores its pulse
+        for (int i = 0; i < TST_COUNT; i++) begin
+          stat_expected[10+p][i] += i == TST_BYTES ? int'(mac_bytes[p]) : int'(mac_stat[p][i]);
+        end
       end
     end
   end
