@@ -200,6 +200,7 @@ module gsk_toe
   logic           [    BST_COUNT-1:0]                  retx_stat;
   logic           [    NUM_PORTS-1:0][  RST_COUNT-1:0] tcp_rx_stat;
   logic           [    NUM_PORTS-1:0][  TST_COUNT-1:0] mac_stat;
+  logic           [    NUM_PORTS-1:0][            2:0] mac_stat_bytes;
 
   assign init_done = dedup_init_done & exact_init_done & retx_init_done;
 
@@ -580,7 +581,8 @@ module gsk_toe
         .o_tx_done      (tx_done[p]),
         .o_txd          (o_port_txd[p]),
         .o_txc          (o_port_txc[p]),
-        .o_stat         (mac_stat[p])
+        .o_stat         (mac_stat[p]),
+        .o_stat_bytes   (mac_stat_bytes[p])
     );
   end
 
@@ -680,7 +682,8 @@ module gsk_toe
       .i_tcp_tx_stat    (tcp_tx_stat),
       .i_retx_stat      (retx_stat),
       .i_tcp_rx_stat    (tcp_rx_stat),
-      .i_mac_stat       (mac_stat)
+      .i_mac_stat       (mac_stat),
+      .i_mac_bytes      (mac_stat_bytes)
   );
 
 endmodule
