@@ -90,8 +90,10 @@ Statistics counters
 
 The 142 counters of the register map (4,544 bits) are kept in a RAM bank of
 256 words of 32 bits behind ``gsk_ram_1r1w``. Pulses from every unit can
-arrive in the same cycle, so each counter has a 9-bit pending count in flops
-that every pulse increments in parallel. These pending counts and one bit
+arrive in the same cycle, so each counter has an 11-bit pending count in
+flops that every pulse increments in parallel. The two ``TST_BYTES`` counters
+add the byte count of their port (``i_mac_bytes``, 0 to 4 a cycle) instead of
+a pulse. These pending counts and one bit
 per counter that records whether its RAM word has been written since reset
 are the only flops of the bank, because they are the only state updated in
 parallel.
@@ -103,7 +105,7 @@ every counter once in 142 cycles, and a host read takes the place of the
 sweep for one cycle and flushes the counter it reads, so the value returned
 includes every pulse up to the cycle of the read. Host reads come at most
 every other cycle, so no counter waits more than 284 cycles between
-flushes, which nine bits cover. A flush of the counter flushed in the cycle
+flushes. That is at most 1,136 bytes, which eleven bits cover. A flush of the counter flushed in the cycle
 before takes the previous sum, because the RAM returns the old word for a
 read of the word being written. A word that has not been written since reset
 reads as zero, which clears the bank without a sweep, so counters read zero

@@ -82,6 +82,18 @@ other aborted order and reported with ``REC_ABORT``. The assertion
 ``no_underrun`` flags every underrun, because a correct neighbour never
 causes one. The underrun test turns that assertion off with ``$assertoff``.
 
+Statistics
+----------
+
+``o_stat`` carries one pulse per transmit counter, aligned with the pins, so
+a done pulse and its counters fall in the cycle of the terminate. Frame bytes
+are counted separately, because up to four leave in one cycle.
+``o_stat_bytes`` gives the number of frame bytes (0 to 4) driven on TXD in
+each cycle, from the destination address to the FCS. The complemented FCS of
+an aborted frame is counted, and the error word and control characters are
+not. ``TST_BYTES`` adds this count, and the ``TST_BYTES`` bit of ``o_stat``
+stays zero.
+
 Verification
 ------------
 
@@ -105,7 +117,8 @@ the following:
 - class shares with all four classes waiting, random classes and verdicts,
   and a reset in mid-traffic,
 - ``TST_FRAMES`` equal to the started frames, ``TST_ABORTS`` to the aborted
-  ones and ``TST_UNDERRUN`` zero,
+  ones, the sum of ``o_stat_bytes`` to the data bytes decoded from TXD and
+  ``TST_UNDERRUN`` zero,
 - with ``+underrun``, a payload source that stalls for 6 cycles inside a
   frame, which must abort with ``ABORT_UNDERRUN`` and count once.
 
