@@ -1245,19 +1245,25 @@ bool tc_host_report_line_rate(Env& env) {
   env.run(2000);
   remove(removed[0]);
   run_to_feeds_end(3000);
-  uint32_t drop_prio_slow = env.read(reg::host_counter(1));
-  uint32_t drop_report_slow = env.read(reg::host_counter(2));
+  // abort reports can be dropped like sent reports, but only for frames aborted on the wire
+  auto wire_aborts = [&] {
+    return env.read(reg::port_tx_counter(0, 6)) + env.read(reg::port_tx_counter(1, 6));
+  };
+  uint32_t drop_sent_slow = env.read(reg::host_counter(1));
+  uint32_t drop_abort_slow = env.read(reg::host_counter(2));
+  uint32_t aborts_slow = wire_aborts();
   uint32_t irq_slow = env.read(reg::kIrqStatus);
   uint32_t overload_slow = env.read(reg::dedup_counter(reg::kDedupOverload));
   uint64_t stop_cycle = env.cycle;
-  std::printf("slow host: prio drops %u, sent-report drops %u, overloads %u, IRQ_STATUS 0x%x\n",
-              drop_prio_slow, drop_report_slow, overload_slow, irq_slow);
-  check.expect(drop_prio_slow == 0, "HST_RX_DROP_PRIO " + text(drop_prio_slow) +
-                                        " while the host drains slowly");
+  std::printf("slow host: sent-report drops %u, abort-report drops %u of %u aborts, overloads %u, "
+              "IRQ_STATUS 0x%x\n",
+              drop_sent_slow, drop_abort_slow, aborts_slow, overload_slow, irq_slow);
+  check.expect(drop_abort_slow <= aborts_slow, "HST_RX_DROP_ABORT " + text(drop_abort_slow) +
+                                                   " for " + text(aborts_slow) + " aborted frames");
   check.expect(overload_slow == 0, "DST_OVERLOAD " + text(overload_slow) +
                                        " while the host drains slowly");
-  check.expect(drop_report_slow > 0, "a host at one beat in ten dropped no sent report");
-  check.expect(((irq_slow >> 3) & 1) == (drop_report_slow > 0 ? 1u : 0u),
+  check.expect(drop_sent_slow > 0, "a host at one beat in ten dropped no sent report");
+  check.expect(((irq_slow >> 3) & 1) == (drop_sent_slow + drop_abort_slow > 0 ? 1u : 0u),
                "IRQ_STATUS.HRX_DROP does not follow the drops");
 
   // the host stops for good while the feeds go on
@@ -1323,20 +1329,22 @@ bool tc_host_report_line_rate(Env& env) {
       overload_reports += !seen.report.compact && seen.report.outcome == gsk::Outcome::kOverload;
     }
   }
-  uint32_t drop_prio = env.read(reg::host_counter(1));
-  uint32_t drop_report = env.read(reg::host_counter(2));
+  uint32_t drop_sent = env.read(reg::host_counter(1));
+  uint32_t drop_abort = env.read(reg::host_counter(2));
+  uint32_t aborts = wire_aborts();
   uint32_t records = env.read(reg::host_counter(0));
   std::printf("unsent %zu (missing %zu), sent %zu (reports %zu, missing %zu), events %zu, overload "
-              "reports %zu of %u, IDs without trace %zu, drops prio %u report %u\n",
+              "reports %zu of %u, IDs without trace %zu, drops sent %u abort %u of %u\n",
               unsent, result.missing.unsent, sent, result.view.compact_reports, result.missing.sent,
-              events, overload_reports, overload, without_trace, drop_prio, drop_report);
+              events, overload_reports, overload, without_trace, drop_sent, drop_abort, aborts);
   check.expect(result.missing.unsent == 0 && events == 2,
                text(result.missing.unsent) + " unsent reports and " + text(2 - events) +
                    " session events lost");
-  check.expect(drop_prio == 0, "HST_RX_DROP_PRIO " + text(drop_prio));
-  check.expect(result.view.compact_reports + drop_report == sent,
-               "sent reports " + text(result.view.compact_reports) + " and HST_RX_DROP_REPORT " +
-                   text(drop_report) + " for " + text(sent) + " orders");
+  check.expect(drop_abort <= aborts,
+               "HST_RX_DROP_ABORT " + text(drop_abort) + " for " + text(aborts) + " aborted frames");
+  check.expect(result.view.compact_reports + drop_sent == sent,
+               "sent reports " + text(result.view.compact_reports) + " and HST_RX_DROP_SENT " +
+                   text(drop_sent) + " for " + text(sent) + " orders");
   check.expect(overload_reports <= overload && without_trace <= overload - overload_reports,
                text(without_trace) + " IDs left no order and no report, with " +
                    text(overload - overload_reports) + " overload reports undelivered");
@@ -1786,8 +1794,8 @@ bool tc_counters(Env& env) {
       {"BST_ROLLBACK", reg::retx_counter(2), 0},
       {"BST_CAP_HIT", reg::retx_counter(3), 0},
       {"HST_RX_RECORDS", reg::host_counter(0), env.host_rx->records.size()},
-      {"HST_RX_DROP_PRIO", reg::host_counter(1), 0},
-      {"HST_RX_DROP_REPORT", reg::host_counter(2), 0},
+      {"HST_RX_DROP_SENT", reg::host_counter(1), 0},
+      {"HST_RX_DROP_ABORT", reg::host_counter(2), 0},
       {"HST_RX_DROP_RAW", reg::host_counter(3), 0},
       {"HST_TX_RECORDS", reg::host_counter(4), hsegs + gsk::kNumPorts},
       {"HST_TX_BAD_TYPE", reg::host_counter(5), 1},
