@@ -1340,8 +1340,8 @@ bool tc_host_report_line_rate(Env& env) {
   check.expect(result.missing.unsent == 0 && events == 2,
                text(result.missing.unsent) + " unsent reports and " + text(2 - events) +
                    " session events lost");
-  check.expect(drop_abort <= aborts,
-               "HST_RX_DROP_ABORT " + text(drop_abort) + " for " + text(aborts) + " aborted frames");
+  check.expect(drop_abort <= aborts, "HST_RX_DROP_ABORT " + text(drop_abort) + " for " +
+                                         text(aborts) + " aborted frames");
   check.expect(result.view.compact_reports + drop_sent == sent,
                "sent reports " + text(result.view.compact_reports) + " and HST_RX_DROP_SENT " +
                    text(drop_sent) + " for " + text(sent) + " orders");
