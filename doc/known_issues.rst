@@ -106,17 +106,15 @@ Failing tests
        triggers behind a spent one-token bucket are sent instead of going
        stale.
    * - ``xfail: tc_host_report_line_rate``
-     - While the host drains one beat in ten, no unsent report is lost and
-       sent reports are dropped and counted as specified. Once the host
-       stops, unsent reports keep their in-flight entries, copies then find
-       no free entry, and the dedup front's four-deep overload report queue
-       overflows, which stops the simulation on the assertion
-       ``overload_has_room`` (cycle 45,000 with seed 1).
+     - Overload reports carry zero in ``ORDER_HI`` and ``ORDER_LO`` instead
+       of the decision time, because the dedup front leaves ``ts_order``
+       of its overload reports at zero. With seed 1 the test fails on the
+       two overload reports that reach the host after it stops. The drops,
+       counters and interrupt bits of the host stream are as specified.
    * - ``xfail: tc_counters``
-     - Of 141 counters checked against the model, four differ. ``TST_BYTES``
-       counts 32-bit words (the sum of each frame's bytes rounded up to a
-       multiple of four) instead of bytes. ``DST_COMMIT`` counts sent orders
-       only (54 of 67 recorded IDs), leaving out IDs recorded by a retirement.
+     - Of 141 counters checked against the model, two differ. ``DST_COMMIT``
+       counts sent orders only (54 of 67 recorded IDs), leaving out IDs
+       recorded by a retirement.
        ``DST_DROP`` reads 10 for 5 entries left without a good copy, and the
        5 extra match the late copies that the exact table dropped as
        duplicates.
