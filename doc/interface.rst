@@ -1828,7 +1828,8 @@ share of first copies that took the exact-table path.
      - frames started
    * - 1
      - ``TST_BYTES``
-     - frame bytes sent, padding and FCS included
+     - frame bytes sent, padding and FCS included (an aborted frame counts
+       the bytes before its error word and its complemented FCS)
    * - 2
      - ``TST_ORDERS``
      - new segments completed without abort
