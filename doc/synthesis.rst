@@ -117,13 +117,16 @@ feed receive, TCP receive, TCP transmit and scheduler gave these worst
 slacks for the units alone: feed receive +751, order builder +700, TCP
 receive +725, TCP transmit +572 and trigger scheduler +136. The other units
 are as first synthesized: dedup front +139, exact table +1,225, retransmit
-manager +189, MAC transmit +256.
+manager +189. MAC transmit, with its byte count for ``TST_BYTES``, gives
++740 with 2,698 cells (``make synth-mac_tx``).
 
 The host interface gave +168 as first synthesized, on the path from the
 trigger report input into the report FIFO. With trigger reports registered
 at its input and the counters in a RAM bank, ``make synth-host_if`` gives
-+544 against a target of at least +320, with 78,088 cells and 70
-``fakeregfile_128x64`` macros (``doc/host_if.rst``).
++377 against a target of at least +320, with 78,625 cells and 70
+``fakeregfile_128x64`` macros (``doc/host_if.rst``). Its worst path runs
+from the read pointer of a port's raw frame descriptors through the skip
+decision into the word count of the raw data FIFO.
 
 Feed receive, the dedup front and the exact table must each keep at least
 +320 ps before placement. Their current figures are these.
