@@ -45,7 +45,10 @@ events are not, so ``fields_in`` and the field store follow one cycle after
 the event.
 
 In the compare stage the ID is compared with every entry that is busy and not
-dead. The outcome is decided in the same cycle:
+dead. The 64 ID comparisons are made a cycle early, on the ID that enters the
+compare register, and registered as one equality bit per entry. An entry
+allocated in that same cycle takes the comparison with the ID it is given
+instead. The outcome is decided in the compare cycle:
 
 .. list-table::
    :header-rows: 1
@@ -208,6 +211,15 @@ the tag about to be reused only. On the swap the standby set becomes current,
 the current set becomes previous, the previous set becomes standby, and the
 generation tag (``o_gen_tag``) increments modulo 4.
 
+The close is registered from the commit that brings the count to 4,096, so
+the swap can come in the next cycle. A commit accepted in the swap cycle
+samples the new roles (the standby set and the next tag) and is the first
+insert of the new generation. A generation that closes on its count without
+waiting therefore holds exactly 4,096 inserts, and swaps by period that do
+not wait are exactly ``i_gen_period`` cycles apart. Commits accepted while a close
+waits for the clear or the scrub still go into the closing generation and are
+not counted for the next one.
+
 Every Bloom lookup (with its exact lookup, if any), Bloom insert and exact
 insert is counted when it starts, by the parity of the tag it sampled, and
 uncounted when it has finished with the arrays. After a swap the clear of the
@@ -320,6 +332,10 @@ Each module ends with concurrent assertions. Among them:
 
 * no two live entries hold the same ID, and a dead entry never matches or
   attaches,
+* the early ID compare agrees with a compare of the entry registers in every
+  compare cycle,
+* the insert count of a generation never passes 4,096 and the generation is
+  closed when it reaches it,
 * an entry is committed at most once between its allocation and its release,
 * a committed ID that has left the compare is found by the Bloom lookup of a
   copy that allocates a new entry within 256 cycles (two swaps are at least
@@ -388,6 +404,12 @@ listed below.
        handshake
    * - false positives (``+test=fp``)
      - random unique IDs on both feeds, 4,096 per generation, five generations
+   * - count closes (``+test=count``)
+     - closes by count only, dones in bursts of 40 to 60 so that commits
+       fall in the cycles around every close, three generations, each of
+       which must carry exactly 4,096 exact inserts by tag, then closes by a
+       period of 1,000 cycles, which must change the tag exactly every
+       1,000 cycles
 
 The false-positive phase prints ``FIGURE bloom_exact_path_fraction`` and fails
 above 0.1 %. It counts first copies from the first swap on, when the previous
@@ -410,6 +432,21 @@ set is full.
      - 2 Bloom hits in 16,384 first copies (0.0122 %)
    * - ``dedup_bloom_fp_vl``, Verilator
      - 2
-     - 7 Bloom hits in 16,383 first copies (0.0427 %)
+     - 2 Bloom hits in 16,384 first copies (0.0122 %)
+   * - ``dedup_count_close``, simulator
+     - 1
+     - pass, 12,398 commits, three closes of 4,096 inserts each
+   * - ``dedup_count_close_vl``, Verilator
+     - 2
+     - pass
 
-Synthesis and timing of the unit have not been run yet.
+The hash definitions of the specification are checked by two tests of the
+exact-table folder. ``exact_hash`` (and ``exact_hash_vl`` under Verilator)
+draws the rows with its own Mersenne Twister as the specification describes
+them, computes every hash from the ID's bits column by column, and compares
+the results and the Bloom row and bit split with ``gsk_hash_pkg`` and
+``gsk_dedup_pkg`` for the zero and all-ones IDs, every single-bit ID and its
+complement, and 20,000 random IDs. ``exact_hash_doc`` compares the row tables
+of the specification with the package.
+
+``make synth-dedup`` gives +374 ps before placement (``doc/synthesis.rst``).

@@ -120,7 +120,8 @@ Dedup front to exact table
 
 Lookups and inserts use ``valid``/``ready``, each carrying the ID, the entry
 and the current generation tag sampled when the operation entered the dedup
-pipeline. A response pulse returns the entry index. An insert response means
+pipeline. An insert whose commit is accepted in the cycle of a swap carries
+the new tag. A response pulse returns the entry index. An insert response means
 the write has landed, so a lookup issued after it sees the ID. Lookups are
 answered in order, and so are inserts. ``i_scrub_valid`` with a tag starts
 the scrub of every entry and overflow mark carrying that tag. ``o_scrub_busy``
@@ -244,6 +245,11 @@ signals.
        segment's last beat. The host interface frames each segment as one
        ``REC_UNACKED`` record and never drops it. A segment's blocks return
        to the ring after its last beat is taken.
+   * - ``o_hoff_idle`` of the host interface
+     - host interface to retransmit manager
+     - every ``REC_UNACKED`` record taken from ``o_hoff`` has been framed on
+       the host receive stream. The retransmit manager completes the removal
+       of a handed-off session only while it is high.
    * - ``o_sess_evt_valid`` and ``i_sess_evt_ready`` of TCP receive
      - TCP receive to retransmit manager
      - the retransmit manager takes an ``SEV_RST`` or ``SEV_SYN`` event in

@@ -76,6 +76,7 @@ module gsk_dedup
   logic                                          cmp_valid_r;
   logic                                          cmp_feed_r;
   trig_hdr_t                                     cmp_hdr_r;
+  trig_id_t                                      cmp_id_nxt;
   bloom_hashes_t                                 cmp_hash_r;
   logic          [           NUM_FEEDS-1:0]      fld_hold;
   logic                                          fld_late_valid_r;
@@ -122,6 +123,8 @@ module gsk_dedup
   set_t                                          prev_set;
   set_t                                          stby_set;
   gen_tag_t                                      gen_tag;
+  set_t                                          ins_set;
+  gen_tag_t                                      ins_tag;
   logic                                          swap;
   logic                                          init_done;
   logic                                          sweep_done;
@@ -211,6 +214,16 @@ module gsk_dedup
     end
   end
 
+  always_comb begin
+    if (skid_valid_r) begin
+      cmp_id_nxt = skid_hdr_r.id;
+    end else if (hdr_take[0]) begin
+      cmp_id_nxt = i_hdr[0].id;
+    end else begin
+      cmp_id_nxt = i_hdr[1].id;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (skid_valid_r) begin
       cmp_hdr_r  <= skid_hdr_r;
@@ -255,6 +268,7 @@ module gsk_dedup
       .i_cmp_valid         (cmp_valid),
       .i_cmp_feed          (cmp_feed),
       .i_cmp_id            (cmp_hdr.id),
+      .i_next_id           (cmp_id_nxt),
       .i_cmp_copy          (copy_hdr),
       .i_cmp_parity        (gen_tag[0]),
       .o_cmp_kind          (cmp_kind),
@@ -277,7 +291,7 @@ module gsk_dedup
       .i_done_kind         (i_done.kind),
       .i_done_entry        (i_done.entry),
       .i_done_copy         (i_done.copy),
-      .i_done_parity       (gen_tag[0]),
+      .i_done_parity       (ins_tag[0]),
       .o_xrpt_valid        (xrpt_valid),
       .o_xrpt_entry        (xrpt_entry),
       .o_xrpt_copy         (xrpt_copy),
@@ -411,6 +425,8 @@ module gsk_dedup
       .o_prev_set    (prev_set),
       .o_stby_set    (stby_set),
       .o_tag         (gen_tag),
+      .o_ins_set     (ins_set),
+      .o_ins_tag     (ins_tag),
       .o_swap        (swap),
       .o_init_done   (init_done)
   );
@@ -476,9 +492,9 @@ module gsk_dedup
   assign commit_fire = done_fire && (i_done.kind == DONE_SENT || i_done.kind == DONE_RETIRE);
   assign bloom_ins_in.id = ids[i_done.entry];
   assign bloom_ins_in.entry = i_done.entry;
-  assign bloom_ins_in.set = cur_set;
+  assign bloom_ins_in.set = ins_set;
   assign xins_in.entry = i_done.entry;
-  assign xins_in.tag = gen_tag;
+  assign xins_in.tag = ins_tag;
 
   gsk_fifo #(
       .WIDTH($bits(bloom_ins_t)),
@@ -518,7 +534,8 @@ module gsk_dedup
   always_comb begin
     op_enter = '0;
     op_finish = '0;
-    op_enter[gen_tag[0]] = 3'(cmp_valid) + (commit_fire ? 3'd2 : 3'd0);
+    op_enter[gen_tag[0]] = 3'(cmp_valid);
+    op_enter[ins_tag[0]] = op_enter[ins_tag[0]] + (commit_fire ? 3'd2 : 3'd0);
     if (res_valid_r && !res_exact) begin
       op_finish[res_tag_r[0]] = op_finish[res_tag_r[0]] + 1'b1;
     end

@@ -95,6 +95,7 @@ module gsk_trigger_sched
 
   // entry bookkeeping
   logic          [     NUM_ENTRIES-1:0]                   stale_r;
+  logic          [     NUM_ENTRIES-1:0]                   age_wait;
   logic                                                   enq_r;
   logic          [       NUM_PORTS-1:0]                   sent_valid;
 
@@ -174,6 +175,7 @@ module gsk_trigger_sched
   logic          [       NUM_PORTS-1:0]                   end_valid;
   issue_slot_t   [       NUM_PORTS-1:0]                   end_slot;
   logic          [       NUM_PORTS-1:0]                   end_failed;
+  logic          [       NUM_PORTS-1:0]                   end_cancelled;
   abort_reason_e [       NUM_PORTS-1:0]                   end_reason;
   logic          [       NUM_PORTS-1:0]                   end_pair;
   logic          [       NUM_PORTS-1:0]                   end_second_issued;
@@ -315,6 +317,8 @@ module gsk_trigger_sched
       .i_entry_cap      (entry_cap_r),
       .i_deadline       (deadline_r),
       .i_ent_status     (i_ent_status),
+      .o_arrival_entry  (o_arrival_entry),
+      .i_arrival        (i_arrival),
       .i_enq_valid      (i_enq_valid),
       .i_enq_entry      (i_enq.entry),
       .i_enq_session    (i_enq.session),
@@ -333,6 +337,7 @@ module gsk_trigger_sched
       .i_end_valid      (done_push[DONE_ACTION]),
       .i_end_entry      (action_r.node[ENTRY_W-1:0]),
       .o_stale          (stale_r),
+      .o_age_wait       (age_wait),
       .o_tpl_held       (o_tpl_held),
       .o_enq_stale      (enq_stale)
   );
@@ -391,6 +396,7 @@ module gsk_trigger_sched
       .i_node_queue   (node_queue),
       .i_hseg_len     (hseg_len_r),
       .i_stale        (stale_r),
+      .i_age_wait     (age_wait),
       .i_installed    (installed_r),
       .i_closing      (closing_r),
       .i_draining     (draining),
@@ -658,11 +664,13 @@ module gsk_trigger_sched
         .i_tx_done          (i_tx_done[p]),
         .i_ns_time          (i_ns_time),
         .i_ent_status       (i_ent_status),
+        .i_stale            (stale_r),
         .o_issue_valid      (issue_valid[p]),
         .o_new_count        (new_count[p]),
         .o_end_valid        (end_valid[p]),
         .o_end              (end_slot[p]),
         .o_end_failed       (end_failed[p]),
+        .o_end_cancelled    (end_cancelled[p]),
         .o_end_reason       (end_reason[p]),
         .o_end_pair         (end_pair[p]),
         .o_end_second       (end_second[p]),
@@ -685,9 +693,11 @@ module gsk_trigger_sched
     assign end_commit[p] = end_valid[p] && !end_failed[p];
     assign end_rollback[p] = end_valid[p] && end_failed[p];
 
-    // done event of the frame
+    // A frame cancelled before its start character is rolled back like an
+    // aborted one but gives no done event, because only a frame aborted on
+    // the wire is reported to the host.
     always_comb begin
-      done_push[p] = end_valid[p] && !end_slot[p].req.is_hseg;
+      done_push[p] = end_valid[p] && !end_slot[p].req.is_hseg && !end_cancelled[p];
       done_data[p] = '0;
       done_data[p].kind = end_failed[p] ? DONE_ABORT : DONE_SENT;
       done_data[p].entry = end_slot[p].req.entry;
@@ -846,6 +856,10 @@ module gsk_trigger_sched
 
     window_wait_is_never_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (wnd_blocked_r & ready_r[p]) == '0);
+
+    cancelled_frame_fails :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      end_valid[p] && end_cancelled[p] |-> end_failed[p]);
 
     ended_frame_was_in_flight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
