@@ -123,10 +123,9 @@ manager +189. MAC transmit, with its byte count for ``TST_BYTES``, gives
 The host interface gave +168 as first synthesized, on the path from the
 trigger report input into the report FIFO. With trigger reports registered
 at its input and the counters in a RAM bank, ``make synth-host_if`` gives
-+377 against a target of at least +320, with 78,625 cells and 70
++488 against a target of at least +320, with 78,552 cells and 70
 ``fakeregfile_128x64`` macros (``doc/host_if.rst``). Its worst path runs
-from the read pointer of a port's raw frame descriptors through the skip
-decision into the word count of the raw data FIFO.
+from ``i_hrx_tready`` into the word count of a feed's raw data FIFO.
 
 Feed receive, the dedup front and the exact table must each keep at least
 +320 ps before placement. Their current figures are these.
