@@ -148,6 +148,7 @@ module gsk_dedup
   copy_hdr_t                                     tko_rd_data;
   logic                                          takeover;
   logic                                          dup_exact;
+  logic                                          drop;
   trig_id_t      [         NUM_ENTRIES-1:0]      ids;
   logic          [         NUM_ENTRIES-1:0]      op_parity;
   ent_status_t   [         NUM_ENTRIES-1:0]      status;
@@ -303,6 +304,7 @@ module gsk_dedup
       .i_tko_rd_data       (tko_rd_data),
       .o_takeover          (takeover),
       .o_dup_exact         (dup_exact),
+      .o_drop              (drop),
       .o_ids               (ids),
       .o_op_parity         (op_parity),
       .o_status            (status)
@@ -597,9 +599,9 @@ module gsk_dedup
     stat_nxt[DST_BLOOM_HIT] = res_exact;
     stat_nxt[DST_DUP_EXACT] = dup_exact;
     stat_nxt[DST_TAKEOVER] = takeover;
-    stat_nxt[DST_COMMIT] = done_fire && i_done.kind == DONE_SENT;
+    stat_nxt[DST_COMMIT] = commit_fire;
     stat_nxt[DST_RETIRE] = done_fire && i_done.kind == DONE_RETIRE;
-    stat_nxt[DST_DROP] = done_fire && i_done.kind == DONE_UNLINK;
+    stat_nxt[DST_DROP] = drop;
     stat_nxt[DST_SWAP] = swap;
     stat_nxt[DST_EXACT_FULL] = xrpt_accept && xrpt_outcome == OUT_EXACT_FULL;
     stat_nxt[DST_POSSIBLE_DUP] = xrpt_accept && xrpt_outcome == OUT_POSSIBLE_DUP;

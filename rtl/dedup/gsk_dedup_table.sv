@@ -57,6 +57,7 @@ module gsk_dedup_table
 
     output logic o_takeover,
     output logic o_dup_exact,
+    output logic o_drop,
 
     output trig_id_t    [NUM_ENTRIES-1:0] o_ids,
     output logic        [NUM_ENTRIES-1:0] o_op_parity,
@@ -119,6 +120,8 @@ module gsk_dedup_table
   vec_t                          xlkp_out_nxt;
   vec_t                          unlinked_r;
   vec_t                          unlinked_nxt;
+  vec_t                          outcome_r;
+  vec_t                          outcome_nxt;
   vec_t                          bloom_landed_r;
   vec_t                          bloom_landed_nxt;
   vec_t                          xins_landed_r;
@@ -341,6 +344,10 @@ module gsk_dedup_table
   assign o_dup_exact = i_xrsp_valid && i_xrsp.result == EXACT_FOUND &&
       status_r[i_xrsp.entry].busy && !status_r[i_xrsp.entry].dead;
 
+  // An entry killed by the exact table or by its own report has had its
+  // outcome, so its unlink is not a drop.
+  assign o_drop = i_done_fire && i_done_kind == DONE_UNLINK && !outcome_r[i_done_entry];
+
   // next state of every entry
   always_comb begin
     status_nxt = status_r;
@@ -348,6 +355,7 @@ module gsk_dedup_table
     xrpt_nxt = xrpt_r;
     xlkp_out_nxt = xlkp_out_r;
     unlinked_nxt = unlinked_r;
+    outcome_nxt = outcome_r;
     bloom_landed_nxt = bloom_landed_r;
     xins_landed_nxt = xins_landed_r;
     tko_pend_nxt = tko_pend_r;
@@ -371,6 +379,7 @@ module gsk_dedup_table
         xrpt_nxt[entry] = XRPT_NONE;
         xlkp_out_nxt[entry] = 1'b0;
         unlinked_nxt[entry] = 1'b0;
+        outcome_nxt[entry] = 1'b0;
         bloom_landed_nxt[entry] = 1'b0;
         xins_landed_nxt[entry] = 1'b0;
         tko_pend_nxt[entry] = 1'b0;
@@ -407,13 +416,17 @@ module gsk_dedup_table
         xlkp_out_nxt[entry] = 1'b0;
         case (i_xrsp.result)
           EXACT_NEW: status_nxt[entry].exact_pend = 1'b0;
-          EXACT_FOUND: status_nxt[entry].dead = 1'b1;
+          EXACT_FOUND: begin
+            outcome_nxt[entry] = !status_r[entry].dead;
+            status_nxt[entry].dead = 1'b1;
+          end
           EXACT_FULL: xrpt_nxt[entry] = XRPT_FULL;
           default: xrpt_nxt[entry] = XRPT_POSSIBLE_DUP;
         endcase
       end
 
       if (xrpt_take[entry]) begin
+        outcome_nxt[entry] = 1'b1;
         status_nxt[entry].dead = 1'b1;
         xrpt_nxt[entry] = XRPT_NONE;
       end
@@ -472,6 +485,7 @@ module gsk_dedup_table
         committed_nxt[entry] = 1'b0;
         xrpt_nxt[entry] = XRPT_NONE;
         unlinked_nxt[entry] = 1'b0;
+        outcome_nxt[entry] = 1'b0;
         bloom_landed_nxt[entry] = 1'b0;
         xins_landed_nxt[entry] = 1'b0;
         tko_pend_nxt[entry] = 1'b0;
@@ -503,6 +517,7 @@ module gsk_dedup_table
       xrpt_r <= '{default: XRPT_NONE};
       xlkp_out_r <= '0;
       unlinked_r <= '0;
+      outcome_r <= '0;
       bloom_landed_r <= '0;
       xins_landed_r <= '0;
       tko_pend_r <= '0;
@@ -515,6 +530,7 @@ module gsk_dedup_table
       xrpt_r <= xrpt_nxt;
       xlkp_out_r <= xlkp_out_nxt;
       unlinked_r <= unlinked_nxt;
+      outcome_r <= outcome_nxt;
       bloom_landed_r <= bloom_landed_nxt;
       xins_landed_r <= xins_landed_nxt;
       tko_pend_r <= tko_pend_nxt;
@@ -691,6 +707,10 @@ module gsk_dedup_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_done_fire && i_done_kind == DONE_ABORT |-> status_r[i_done_entry].busy &&
         status_r[i_done_entry].copy[i_done_copy].present);
+
+  outcome_only_on_dead_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (outcome_r & ~dead_vec) == '0);
 
   exact_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
