@@ -176,6 +176,9 @@ module tb_gsk_dedup;
   int         checks_outcome;
   int         checks_scrub;
   longint     stat_count          [DST_COUNT];
+  longint     stat_base           [DST_COUNT];
+  longint     done_commits;
+  longint     done_retires;
   longint     fp_new;
   longint     fp_hit;
   bit         fp_count_on;
@@ -447,6 +450,8 @@ module tb_gsk_dedup;
     id = u_dut.u_table.id_r[accepted.entry];
     case (accepted.kind)
       DONE_SENT, DONE_RETIRE: begin
+        done_commits++;
+        done_retires += accepted.kind == DONE_RETIRE;
         commits[id]++;
         committed_ids[id] = 1'b1;
         gen_at_commit[id] = generation;
@@ -838,6 +843,9 @@ module tb_gsk_dedup;
     overloads.delete();
     may_drop.delete();
     overload_reports = 0;
+    done_commits = 0;
+    done_retires = 0;
+    stat_base = stat_count;
     overload_base = stat_count[DST_OVERLOAD];
     ovl_drop_base = stat_count[DST_OVL_DROP];
     xreports.delete();
@@ -913,7 +921,25 @@ module tb_gsk_dedup;
              stat_count[DST_OVERLOAD] - overload_base, overload_reports,
              stat_count[DST_OVL_DROP] - ovl_drop_base, dropped);
     end
+    check_entry_counters(phase);
     $display("%s: %0d ids checked", phase, commits.size());
+  endtask
+
+  // every allocated entry ends as a commit, an exact-table duplicate, an
+  // exact-table report or a drop, and is counted once
+  task automatic check_entry_counters(input string phase);
+    longint delta[DST_COUNT];
+    foreach (delta[index]) delta[index] = stat_count[index] - stat_base[index];
+    if (delta[DST_COMMIT] != done_commits || delta[DST_RETIRE] != done_retires) begin
+      $fatal(1, "%s: DST_COMMIT %0d and DST_RETIRE %0d for %0d commits and %0d retires", phase,
+             delta[DST_COMMIT], delta[DST_RETIRE], done_commits, done_retires);
+    end
+    if (delta[DST_NEW] != delta[DST_COMMIT] + delta[DST_DUP_EXACT] + delta[DST_EXACT_FULL] +
+        delta[DST_POSSIBLE_DUP] + delta[DST_DROP]) begin
+      $fatal(1, "%s: %0d entries allocated, %0d commits, %0d exact duplicates, %0d full, %0d possible duplicates, %0d drops",
+             phase, delta[DST_NEW], delta[DST_COMMIT], delta[DST_DUP_EXACT],
+             delta[DST_EXACT_FULL], delta[DST_POSSIBLE_DUP], delta[DST_DROP]);
+    end
   endtask
 
   task automatic phase_skews();
