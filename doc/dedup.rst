@@ -146,6 +146,14 @@ done is accepted. ``DONE_UNLINK`` frees a dead entry, or marks it to be freed
 when its exact lookup answers if that lookup is still outstanding.
 ``DONE_ABORT`` only sends an abort report.
 
+``DST_COMMIT`` counts every ``DONE_SENT`` and ``DONE_RETIRE``, because a
+retired ID is recorded as well. ``DST_DROP`` counts a ``DONE_UNLINK`` only
+for an entry that died with no good copy left. An entry killed by
+``EXACT_FOUND`` (counted in ``DST_DUP_EXACT``) or by its own full or overflow
+report (``DST_EXACT_FULL``, ``DST_POSSIBLE_DUP``) carries a flag that keeps
+its unlink out of ``DST_DROP``. Every allocated entry is therefore counted
+exactly once in one of these five counters.
+
 ``o_done_ready`` is low while an exact-table report is being taken, while a
 report FIFO could not take one more record, or while either insert queue (4
 deep) is full.
@@ -337,6 +345,8 @@ Each module ends with concurrent assertions. Among them:
 * the insert count of a generation never passes 4,096 and the generation is
   closed when it reaches it,
 * an entry is committed at most once between its allocation and its release,
+* the flag that keeps an unlink out of ``DST_DROP`` is set only on a dead
+  entry,
 * a committed ID that has left the compare is found by the Bloom lookup of a
   copy that allocates a new entry within 256 cycles (two swaps are at least
   that far apart),
@@ -363,7 +373,10 @@ transaction-level reference model. It checks that every ID with a good copy
 gets exactly one commit or one report (overloads and full-bucket reports
 aside), that no ID commits twice inside its window, every report field, every
 abort report, the field store contents and the arrival cycles read back at
-random. Every
+random. After every phase it checks ``DST_COMMIT`` and ``DST_RETIRE``
+against the dones it sent, and ``DST_NEW`` against the sum of
+``DST_COMMIT``, ``DST_DUP_EXACT``, ``DST_EXACT_FULL``, ``DST_POSSIBLE_DUP``
+and ``DST_DROP``. Every
 enqueue must come exactly three cycles after its header and every
 ``fields_in`` exactly one cycle after its fields event (one more for a feed
 B copy behind feed A). Its phases are
@@ -449,4 +462,4 @@ the results and the Bloom row and bit split with ``gsk_hash_pkg`` and
 complement, and 20,000 random IDs. ``exact_hash_doc`` compares the row tables
 of the specification with the package.
 
-``make synth-dedup`` gives +374 ps before placement (``doc/synthesis.rst``).
+``make synth-dedup`` gives +572 ps before placement (``doc/synthesis.rst``).
