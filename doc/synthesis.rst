@@ -132,7 +132,7 @@ Feed receive, the dedup front and the exact table must each keep at least
 Unit              Make target             Cells    Worst slack
 ================  ======================  =======  ============
 feed receive      ``make synth-feed_rx``  12,206   +748
-dedup front       ``make synth-dedup``    104,295  +374
+dedup front       ``make synth-dedup``    105,427  +572
 exact table       ``make synth-exact``    5,363    +1,225
 ================  ======================  =======  ============
 
