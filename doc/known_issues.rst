@@ -106,13 +106,9 @@ Failing tests
        overflows, which stops the simulation on the assertion
        ``overload_has_room`` (cycle 45,000 with seed 1).
    * - ``xfail: tc_counters``
-     - Of 141 counters checked against the model, four differ. ``TST_BYTES``
+     - Of 141 counters checked against the model, two differ. ``TST_BYTES``
        counts 32-bit words (the sum of each frame's bytes rounded up to a
-       multiple of four) instead of bytes. ``DST_COMMIT`` counts sent orders
-       only (54 of 67 recorded IDs), leaving out IDs recorded by a retirement.
-       ``DST_DROP`` reads 10 for 5 entries left without a good copy, and the
-       5 extra match the late copies that the exact table dropped as
-       duplicates.
+       multiple of four) instead of bytes.
 
 Features not built
 ------------------
