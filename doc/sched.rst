@@ -98,19 +98,37 @@ count above the template's slots), ``OUT_TPL_DISABLED``, ``OUT_STALE``. A host s
 session is removed, closing or on another port is dropped and its slot is
 released on ``o_hseg_free``.
 
-The age of every entry, ``i_cycle`` less ``arrival_cyc``, is registered for
-the cycle of the offer that a ready bit taken in the next cycle would make.
-The session's deadline is copied to the entry when it is appended to a
-session queue, including a move, and a deadline of zero turns the check off.
-An entry is stale once that age passes its deadline, and the stale bit is
-read by the head three cycles before the offer it can stop. An enqueue that
-goes straight to its ready bit compares the age one cycle sooner, in its own
-cycle, which needs the entry's status one cycle before ``i_enq_valid``, and a
-stale one is stopped at the pick. An
-entry is never offered past its deadline, and one offered exactly at it is
-sent. An order that is aborted returns to the head and meets the stale bit
-again, so a trigger that turned stale on the wire or during a takeover is
-retired.
+The scheduler keeps the arrival cycle of every entry's active copy in a
+register array (64 x 24 bits of flip-flops), loaded through the dedup front's
+read port. An entry is named on ``o_arrival_entry`` in its first busy cycle,
+and again whenever its active copy changes, and ``i_arrival`` is written one
+cycle later. A new entry takes the port ahead of a changed copy. After a copy
+change or a read the head treats the entry as waiting for three cycles, and
+its stale bit is masked, until the bit has been computed from the new
+arrival. A fresh entry is therefore never retired on the old copy's age, and
+a stale one never offered.
+
+The age of every entry, ``i_cycle`` less its arrival, is registered for the
+cycle of the offer that a ready bit taken in the next cycle would make. The
+session's deadline is copied to the entry when it is appended to a session
+queue, including a move, and a deadline of zero turns the check off. An
+entry is stale once that age passes its deadline, and the stale bit is read
+by the head three cycles before the offer it can stop. An enqueue that goes
+straight to its ready bit compares its age one cycle sooner, in its own
+cycle. Its arrival is then on ``i_arrival``, because the entry was named one
+cycle before ``i_enq_valid``, and a stale one is stopped at the pick. An
+enqueue whose arrival is not yet known is stopped at the pick as well and is
+offered from its head. An entry is never offered past its deadline, and one
+offered exactly at it is sent. An order that is aborted returns to the head
+and meets the stale bit again, so a trigger that turned stale on the wire or
+during a takeover is retired.
+
+An offer that waits for its grant while the port sends other frames is late
+once the entry's stale bit has been set for two cycles of the wait, because
+the bit looks two cycles ahead. A late offer is granted as usual and its
+token is spent, but ``o_wire_vrd`` reports it as known bad, so the MAC
+cancels it before the start character. The frame is rolled back, and its
+entry is retired as ``OUT_STALE`` from the head.
 
 With ``i_spec_en`` a head with an unknown verdict may be sent when
 ``verdict_cyc + 4`` is before ``i_cycle + 6`` plus the cycles from the start
@@ -158,7 +176,8 @@ token. A sweep visits one session a cycle and adds ``token_rate`` to its
 credit, up to ``token_burst`` whole tokens, and the bucket is full at
 install. An order is ready only while one whole token is left, and it spends
 that token in the cycle after its grant. An aborted or cancelled order does
-not get it back. A ``token_rate`` of zero turns the throttle off.
+not get it back. A ``token_rate`` of zero never refills the bucket, so such
+a session sends at most ``token_burst`` orders after its install.
 
 Head actions
 ------------
@@ -227,9 +246,12 @@ cancelled frame passes a start stamp taken for it to the next frame.
      - ``DONE_SENT`` with seq, port and start time
    * - not aborted, host segment
      - slot released on ``o_hseg_free``
-   * - aborted or cancelled
+   * - aborted
      - ``issue_nxt`` back to the frame's sequence, node returned to the
        front of its queue, ``DONE_ABORT`` with the copy for an order
+   * - cancelled
+     - as for an aborted frame, but without a done event, because the frame
+       never started and the host is not told of it
 
 A frame of the same session that is granted or offered behind a failed frame
 is marked failed as well, and its node goes back to the queue behind the

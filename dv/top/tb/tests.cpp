@@ -783,7 +783,7 @@ bool tc_axil_errors(Env& env) {
   // unmapped addresses, including holes inside blocks
   const uint32_t holes[] = {0x00C, 0x02C, 0x03C, 0x040, 0x0FC, 0x104, 0x114, 0x120, 0x130,
                             0x17C, 0x1A4, 0x1BC, 0x1E4, 0x1FC, 0x200, 0x3FC, 0x450, 0x47C,
-                            0x4D0, 0x540, 0x594, 0x62C, 0x68C, 0x71C, 0x790, 0x844, 0x8C4,
+                            0x4D0, 0x540, 0x594, 0x630, 0x68C, 0x71C, 0x790, 0x844, 0x8C4,
                             0x920, 0x9A0, 0xA24, 0xB00, 0x1200, 0x2004, 0x2008, 0x200C,
                             0x2040, 0x3800, 0x4000, 0x18800, 0x20000, 0x3FFFC};
   uint32_t ctrl = env.read(reg::kCtrl);
@@ -1265,6 +1265,8 @@ bool tc_window_reorder(Env& env) {
     env.check.expect(wl1 == newer_seq, "session " + std::to_string(session) + ": snd_wl1 reads " +
                                            std::to_string(wl1) + ", expected " +
                                            std::to_string(newer_seq));
+    // the newer segment moves the right edge back
+    test.expected_events[session].push_back({static_cast<int>(gsk::SessionEvent::kWindowBack), 0});
     frames_before[session] = state.data_frames;
   }
 
