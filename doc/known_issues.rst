@@ -36,15 +36,18 @@ Failing tests
        speculative order that is cancelled before its start character
        still gives a ``REC_ABORT`` report (8 reports for one aborted frame).
    * - ``xfail: tm_throughput_loss``
-     - With seed 1 the trigger that reaches both feeds near cycle 108,225
-       for session 43 (port 0) is never sent on either port, although the
-       model expects its order. Every later order of the session therefore
-       sits one place earlier in the stream than the model puts it, and its
-       frame differs from the expected one from the TCP checksum (byte 50)
-       on.
+     - The load keeps 60 entries queued at times, so with ``ENTRY_RESERVE``
+       at 4 a new trigger is over its cap and is retired as ``OUT_BACKLOG``
+       with its report, as specified (with seed 1 the session 1 trigger
+       allocated at cycle 102,953 is the first). The reference model never
+       predicts ``OUT_BACKLOG`` and expects the order, so every later order
+       of the session sits one place earlier than the model puts it and
+       differs from the TCP checksum (byte 50) on. Every trigger has its
+       outcome (4,882 host records for 4,882 first copies).
    * - ``xfail: tm_throughput_retx``
-     - Order frames of sessions 29 and 43 on port 0 differ from the model
-       from the TCP checksum byte on, as in ``tm_throughput_loss``.
+     - Order frames of sessions 1 and 15 on port 0 differ from the model
+       from the TCP checksum byte on, because the model does not predict the
+       ``OUT_BACKLOG`` retirements, as in ``tm_throughput_loss``.
    * - ``xfail: tc_stale``
      - An order offered to its port keeps waiting for the grant past its
        deadline and is sent up to 105 cycles late behind another session's
