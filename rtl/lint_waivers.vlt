@@ -3,8 +3,6 @@
 // a unit linted alone reads only some of the shared package constants
 lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 
-// arrival times come with the header event, so the nanosecond counter is not read by the dedup front
-lint_off -rule UNUSEDSIGNAL -file "*/gsk_dedup.sv" -match "*i_ns_time*"
 // the exact table counts its own overflowing inserts
 lint_off -rule UNUSEDSIGNAL -file "*/gsk_dedup.sv" -match "*i_xins_rsp*"
 

@@ -320,6 +320,7 @@ module gsk_dedup
     ovl_rpt.outcome = OUT_OVERLOAD;
     ovl_rpt.feed = cmp_feed;
     ovl_rpt.ts_arrival = cmp_hdr.ts_arrival;
+    ovl_rpt.ts_order = i_ns_time;
   end
 
   always_comb begin
@@ -556,6 +557,7 @@ module gsk_dedup
   gsk_dedup_report u_report (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_ns_time        (i_ns_time),
       .i_ovl_valid      (cmp_kind == CMP_OVERLOAD),
       .i_ovl            (ovl_rpt),
       .o_ovl_drop       (ovl_drop),

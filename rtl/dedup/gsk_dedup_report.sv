@@ -5,6 +5,8 @@ module gsk_dedup_report
     input logic i_clk,
     input logic i_rst_n,
 
+    input ts_t i_ns_time,
+
     // overload, straight from the compare
     input  logic      i_ovl_valid,
     input  trig_rpt_t i_ovl,
@@ -104,7 +106,7 @@ module gsk_dedup_report
       p1_outcome_r <= i_xrpt_outcome;
       p1_port_r <= 1'b0;
       p1_seq_r <= '0;
-      p1_ts_order_r <= '0;
+      p1_ts_order_r <= i_ns_time;
     end else begin
       p1_outcome_r <= i_done.kind == DONE_SENT ? OUT_SENT : i_done.outcome;
       p1_port_r <= i_done.port;
