@@ -56,12 +56,6 @@ Failing tests
        ``OUT_STALE``. A ``TOKEN_RATE`` of 0 turns the throttle off, so
        triggers behind a spent one-token bucket are sent instead of going
        stale.
-   * - ``xfail: tc_host_report_line_rate``
-     - Overload reports carry zero in ``ORDER_HI`` and ``ORDER_LO`` instead
-       of the decision time, because the dedup front leaves ``ts_order``
-       of its overload reports at zero. With seed 1 the test fails on the
-       two overload reports that reach the host after it stops. The drops,
-       counters and interrupt bits of the host stream are as specified.
 
 Features not built
 ------------------
