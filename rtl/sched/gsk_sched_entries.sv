@@ -59,7 +59,6 @@ module gsk_sched_entries
 );
 
   cyc_t                         lead_r;
-  cyc_t                         enq_lead_r;
   cyc_t     [  NUM_ENTRIES-1:0] arrival_r;
   logic     [  NUM_ENTRIES-1:0] arrival_copy_r;
   logic     [  NUM_ENTRIES-1:0] arrival_named_r;
@@ -74,7 +73,12 @@ module gsk_sched_entries
   entry_t                       read_old_entry_r;
   logic                         read_old_r;
   sess_t                        read_session_r;
-  cyc_t                         read_deadline_r;
+  cyc_t                         read_deadline;
+  logic                         read_deadline_on_r;
+  logic                         read_deadline_huge_r;
+  cyc_t                         enq_limit_r;
+  cyc_t     [ NUM_SESSIONS-1:0] sess_limit_r;
+  cyc_t                         enq_margin;
   logic                         enq_hit;
   cyc_t     [  NUM_ENTRIES-1:0] age_r;
   cyc_t     [  NUM_ENTRIES-1:0] deadline_r;
@@ -179,11 +183,23 @@ module gsk_sched_entries
     end
   end
 
+  assign read_deadline = i_deadline[i_ent_status[read_entry].session];
+
+  // Latest fresh arrival of each session for an enqueue two cycles on, kept
+  // per session so that the read of the new entry only selects it.
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      sess_limit_r[s] <= i_cycle + cyc_t'(STALE_AGE_LEAD_CYCLES + 1) - i_deadline[s];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     read_entry_r <= read_entry;
     read_old_entry_r <= read_entry_r;
     read_session_r <= i_ent_status[read_entry].session;
-    read_deadline_r <= i_deadline[i_ent_status[read_entry].session];
+    read_deadline_on_r <= read_deadline != '0;
+    read_deadline_huge_r <= read_deadline[CYC_W-1:CYC_W-2] != '0;
+    enq_limit_r <= sess_limit_r[i_ent_status[read_entry].session];
     if (read_valid) begin
       arrival_copy_r[read_entry] <= i_ent_status[read_entry].active_copy;
     end
@@ -203,7 +219,6 @@ module gsk_sched_entries
   // next cycle would make, so a stale bit stops every late offer.
   always_ff @(posedge i_clk) begin
     lead_r <= i_cycle + cyc_t'(STALE_AGE_LEAD_CYCLES + 1);
-    enq_lead_r <= i_cycle + cyc_t'(STALE_AGE_LEAD_CYCLES);
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       age_r[e] <= lead_r - arrival_r[e];
     end
@@ -211,13 +226,15 @@ module gsk_sched_entries
 
   // An enqueue that goes straight to its ready bit is offered a cycle
   // sooner, and its age is taken from the read port. The entry was named a
-  // cycle before, with the deadline of its session. Any other enqueue with a
-  // deadline is kept off the fast path and offered from its head once the
-  // stale bit holds.
+  // cycle before, with the deadline of its session, so the latest fresh
+  // arrival is ready and the check is a sign test. The age of a new entry
+  // is a few cycles, so a deadline of 2^22 cycles or more never stops it.
+  // Any other enqueue with a deadline is kept off the fast path and offered
+  // from its head once the stale bit holds.
   assign enq_hit = read_valid_r && read_entry_r == i_enq_entry && read_session_r == i_enq_session;
-  assign o_enq_stale = i_enq_valid && (enq_hit ? read_deadline_r != '0 && cyc_gt(
-      enq_lead_r - i_arrival, read_deadline_r
-  ) : i_deadline[i_enq_session] != '0);
+  assign enq_margin = enq_limit_r - i_arrival;
+  assign o_enq_stale = i_enq_valid && (enq_hit ? read_deadline_on_r && !read_deadline_huge_r
+      && !enq_margin[CYC_W-1] && enq_margin != '0 : i_deadline[i_enq_session] != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -135,7 +135,9 @@ module gsk_trigger_sched
   logic          [    NUM_SESSIONS-1:0]                   event_now;
   logic          [    NUM_SESSIONS-1:0]                   event_other;
   logic          [    NUM_SESSIONS-1:0]                   enq_head;
-  logic          [    NUM_SESSIONS-1:0]                   enq_kill_r;
+  logic          [    NUM_SESSIONS-1:0]                   enq_head_r;
+  logic                                                   enq_stale_r;
+  logic          [    NUM_SESSIONS-1:0]                   enq_kill;
   logic                                                   enq_send;
   logic          [    NUM_SESSIONS-1:0]                   head_send;
   // verilator lint_off UNUSEDSIGNAL
@@ -559,7 +561,8 @@ module gsk_trigger_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_r <= '0;
-      enq_kill_r <= '0;
+      enq_head_r <= '0;
+      enq_stale_r <= 1'b0;
       disturb_r <= '0;
       backlog_hold_r <= 1'b0;
       ready_r <= '0;
@@ -569,7 +572,8 @@ module gsk_trigger_sched
       port_hold_r <= '0;
     end else begin
       hold_r <= event_now;
-      enq_kill_r <= enq_stale ? enq_head : '0;
+      enq_head_r <= enq_head;
+      enq_stale_r <= enq_stale;
       disturb_r <= disturb;
       backlog_hold_r <= backlog_event;
       act_r <= act_nxt;
@@ -585,6 +589,10 @@ module gsk_trigger_sched
   end
 
   assign o_wnd_blocked = wnd_blocked_r;
+
+  // the stale check of an enqueue is registered as one bit to keep it off
+  // the fan-out to the sessions
+  assign enq_kill = enq_stale_r ? enq_head_r : '0;
 
   // room for every done event that can still arrive
   assign done_room = int'(done_count) <= DONE_FIFO_DEPTH - DONE_FIFO_SPARE;
@@ -625,7 +633,7 @@ module gsk_trigger_sched
     // A frame of the session failing now rolls issue_nxt back under the
     // pick, and a stale enqueue is not offered. Both are applied per session,
     // so the queue pop needs no reduction over the grant.
-    assign pick_block[p] = pick_grant[p] & (failing | enq_kill_r);
+    assign pick_block[p] = pick_grant[p] & (failing | enq_kill);
     assign behind_failure = |(pick_grant[p] & failing);
 
     assign can_pick = !o_tx_req_valid[p] && int'(new_count[p]) < ISSUE_SLOTS && !port_hold_r[p]
@@ -869,7 +877,7 @@ module gsk_trigger_sched
     ready_session_is_offered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pick_valid[p] && g_port[p].can_pick && !g_port[p].behind_failure
-        && !(|(pick_grant[p] & enq_kill_r))
+        && !(|(pick_grant[p] & enq_kill))
         |-> pick_fire[p]);
   end
 `endif
