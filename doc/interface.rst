@@ -702,7 +702,9 @@ that turned stale while its order was on the wire, or while the other copy
 took over, is retired as ``OUT_STALE`` once the verdict of its active copy is
 good. The start character is that of the copy whose order is offered, so
 after a takeover the time counts from the takeover copy's own start
-character. ``DEADLINE`` = 0 turns the check off.
+character. An order offered in time that is still waiting for its port 16
+cycles after its deadline, behind other frames, is not sent and is retired
+as ``OUT_STALE`` in the same way. ``DEADLINE`` = 0 turns the check off.
 
 Acknowledgments
 ~~~~~~~~~~~~~~~

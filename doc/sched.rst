@@ -123,12 +123,15 @@ offered exactly at it is sent. An order that is aborted returns to the head
 and meets the stale bit again, so a trigger that turned stale on the wire or
 during a takeover is retired.
 
-An offer that waits for its grant while the port sends other frames is late
-once the entry's stale bit has been set for two cycles of the wait, because
-the bit looks two cycles ahead. A late offer is granted as usual and its
-token is spent, but ``o_wire_vrd`` reports it as known bad, so the MAC
-cancels it before the start character. The frame is rolled back, and its
-entry is retired as ``OUT_STALE`` from the head.
+An order can wait at its port after the offer, first for the grant and then
+for the start, while the port sends other frames. The offer and every
+granted frame count the cycles of that wait in which the entry's stale bit
+is set, and at ``LATE_COUNT`` (18, the 16 cycles of ``LATE_WAIT_CYCLES``
+plus the two by which the bit leads) the frame is late. A late frame keeps
+its grant and its spent token, but ``o_wire_vrd`` reports it as known bad,
+so the MAC cancels it before the start character. It is rolled back like
+any cancelled frame, and its entry is retired as ``OUT_STALE`` from the
+head.
 
 With ``i_spec_en`` a head with an unknown verdict may be sent when
 ``verdict_cyc + 4`` is before ``i_cycle + 6`` plus the cycles from the start

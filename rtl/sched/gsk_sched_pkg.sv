@@ -47,6 +47,13 @@ package gsk_sched_pkg;
   // cycle in which it is read.
   localparam int STALE_AGE_LEAD_CYCLES = 3;
 
+  // An order offered in time may wait this long past its deadline for its
+  // start before it is dropped. The stale bit is counted, which leads the
+  // age by two cycles.
+  localparam int LATE_WAIT_CYCLES = 16;
+  localparam int LATE_COUNT = LATE_WAIT_CYCLES + 2;
+  localparam int LATE_W = $clog2(LATE_COUNT + 1);
+
   localparam int PREAMBLE_BYTES = 8;
   localparam int FRAME_FIXED_BYTES = PREAMBLE_BYTES + ETH_HDR_BYTES + IP_HDR_BYTES + TCP_HDR_BYTES;
   localparam int MIN_PAYLOAD_BYTES = 6;
@@ -135,6 +142,7 @@ package gsk_sched_pkg;
     logic      issued;
     logic      poison;
     logic      late;
+    logic [LATE_W-1:0] late_wait;
     logic      started;
     ts_t       ts_order;
   } issue_slot_t;

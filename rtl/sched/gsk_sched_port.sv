@@ -41,8 +41,8 @@ module gsk_sched_port
   logic                          offer_valid_r;
   tx_req_t                       offer_r;
   logic                          offer_poison_r;
-  logic        [            1:0] offer_held_r;
-  logic        [            1:0] offer_stale_r;
+  logic        [     LATE_W-1:0] offer_wait_r;
+  logic        [     LATE_W-1:0] offer_wait;
   issue_slot_t [ISSUE_SLOTS-1:0] slot_r;
   issue_slot_t [ISSUE_SLOTS-1:0] slot_nxt;
   logic        [    COUNT_W-1:0] count_r;
@@ -99,19 +99,20 @@ module gsk_sched_port
     end
   end
 
-  // The stale bit looks two cycles ahead of an offer, so an offer still
-  // held for its grant is late only once the bit has been set for two
-  // cycles of the wait.
+  // cycles the offer has waited with its stale bit set
+  always_comb begin
+    offer_wait = offer_wait_r;
+    if (offer_valid_r && !offer_r.is_hseg && i_stale[offer_r.entry]
+        && offer_wait != LATE_W'(LATE_COUNT)) begin
+      offer_wait = offer_wait + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      offer_held_r  <= '0;
-      offer_stale_r <= '0;
-    end else if (!offer_valid_r || grant_new) begin
-      offer_held_r  <= '0;
-      offer_stale_r <= '0;
+    if (!i_rst_n || !offer_valid_r || grant_new) begin
+      offer_wait_r <= '0;
     end else begin
-      offer_held_r  <= {offer_held_r[0], 1'b1};
-      offer_stale_r <= {offer_stale_r[0], i_stale[offer_r.entry] && !offer_r.is_hseg};
+      offer_wait_r <= offer_wait;
     end
   end
 
@@ -122,7 +123,8 @@ module gsk_sched_port
       granted.req = offer_r;
       granted.poison = offer_poison_r || poison_offer;
       granted.issued = !granted.poison;
-      granted.late = !granted.poison && offer_held_r[1] && offer_stale_r[1];
+      granted.late_wait = offer_wait;
+      granted.late = !granted.poison && offer_wait == LATE_W'(LATE_COUNT);
     end
   end
 
@@ -153,6 +155,18 @@ module gsk_sched_port
 
     if (poison_slot) begin
       slot_nxt[1].poison = 1'b1;
+    end
+
+    // a granted order that waits too long for the wire is dropped
+    for (int i = 0; i < ISSUE_SLOTS; i++) begin
+      if (COUNT_W'(i) < count_r && slot_nxt[i].class_id == CLS_NEW && !slot_nxt[i].req.is_hseg
+          && !slot_nxt[i].started && !slot_nxt[i].poison && i_stale[slot_nxt[i].req.entry]) begin
+        if (slot_nxt[i].late_wait == LATE_W'(LATE_COUNT)) begin
+          slot_nxt[i].late = 1'b1;
+        end else begin
+          slot_nxt[i].late_wait = slot_nxt[i].late_wait + 1'b1;
+        end
+      end
     end
 
     if (done_any) begin
