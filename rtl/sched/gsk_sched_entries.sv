@@ -73,11 +73,12 @@ module gsk_sched_entries
   entry_t                       read_old_entry_r;
   logic                         read_old_r;
   sess_t                        read_session_r;
-  cyc_t                         read_deadline;
   logic                         read_deadline_on_r;
   logic                         read_deadline_huge_r;
   cyc_t                         enq_limit_r;
   cyc_t     [ NUM_SESSIONS-1:0] sess_limit_r;
+  logic     [ NUM_SESSIONS-1:0] sess_on_r;
+  logic     [ NUM_SESSIONS-1:0] sess_huge_r;
   cyc_t                         enq_margin;
   logic                         enq_hit;
   cyc_t     [  NUM_ENTRIES-1:0] age_r;
@@ -183,13 +184,13 @@ module gsk_sched_entries
     end
   end
 
-  assign read_deadline = i_deadline[i_ent_status[read_entry].session];
-
   // Latest fresh arrival of each session for an enqueue two cycles on, kept
   // per session so that the read of the new entry only selects it.
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       sess_limit_r[s] <= i_cycle + cyc_t'(STALE_AGE_LEAD_CYCLES + 1) - i_deadline[s];
+      sess_on_r[s] <= i_deadline[s] != '0;
+      sess_huge_r[s] <= i_deadline[s][CYC_W-1:CYC_W-2] != '0;
     end
   end
 
@@ -197,8 +198,8 @@ module gsk_sched_entries
     read_entry_r <= read_entry;
     read_old_entry_r <= read_entry_r;
     read_session_r <= i_ent_status[read_entry].session;
-    read_deadline_on_r <= read_deadline != '0;
-    read_deadline_huge_r <= read_deadline[CYC_W-1:CYC_W-2] != '0;
+    read_deadline_on_r <= sess_on_r[i_ent_status[read_entry].session];
+    read_deadline_huge_r <= sess_huge_r[i_ent_status[read_entry].session];
     enq_limit_r <= sess_limit_r[i_ent_status[read_entry].session];
     if (read_valid) begin
       arrival_copy_r[read_entry] <= i_ent_status[read_entry].active_copy;
