@@ -166,23 +166,28 @@ register into the pending walk bits, followed by the data RAM read into the
 acknowledged check of the selected segment (+357) and the retiring segment
 into the session tails (+423). The full design has not been synthesized
 again with this unit.
-=======
 The trigger scheduler was synthesized again by ``make synth-sched`` after
-its split into modules, the two-cycle offer and its retiming. Its target
-for the unit alone is a worst setup slack of +320 ps before placement.
+its split into modules, the two-cycle offer and its retiming, and again
+after the arrival of every entry moved into the scheduler. Its target for
+the unit alone is a worst setup slack of +320 ps before placement.
 
 ===================  =======  ======  ===========  ======  ============
 Top                  Cells    Area    Register     TNS     Worst slack
                                       memories
 ===================  =======  ======  ===========  ======  ============
-gsk_trigger_sched    280,069  37,165  1 (912 b)    0       +275
+gsk_trigger_sched    293,415  39,119  1 (912 b)    0       +110
 ===================  =======  ======  ===========  ======  ============
 
-The target is missed by 45 ps. The three worst paths of that run are the
-pick from a ready bit into the popped queue's head (+275, 40 cells), the
-enqueue into the node's queue tag (+279, 16 cells) and the enqueue into the
-ready bits (+314, 25 cells). The full design has not been synthesized again
-with this scheduler.
+The target is missed by 210 ps. The worst paths now start at the entry
+status input and end at the arrival read: the naming of a new or switched
+entry on ``o_arrival_entry`` (+110), the session limit that the named entry
+selects for its enqueue (+159) and the range bit of its deadline (+205).
+The output path counts the port budgets of both units, and the entry must
+be named in its first busy cycle for the enqueue to keep its fast path. The
+queue returns from ``i_tx_done_valid`` follow (+214). The queue heads, which
+the pick into the popped queue's head limited to +275 in the earlier run,
+now have +495 at worst. The full design has not been synthesized again with
+this scheduler.
 
 In ``gsk_retx`` the data RAM of each order port (``u_data_ram``, 4,096 x
 256 bits) is written but never read, so synthesis removes its 32
