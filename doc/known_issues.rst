@@ -21,6 +21,11 @@ Failing tests
        bad verdict then arrives within a few cycles of the start character,
        before the TCP header has left. The case of an acknowledgment that
        left only in an aborted header is therefore not reached.
+   * - ``xfail: tc_spec_random``
+     - With seed 1 the random stimulus places a duplicate copy (cycle 79,571)
+       within the close margin of its dedup window, and the model rejects
+       the run as ambiguous stimulus. No check of the block fails. The abort
+       reports match the model's aborts.
    * - ``xfail: tc_remove_during_speculation``
      - A remove that arrives while an order of the session is issued
        speculatively fires the retransmit manager's assertion
@@ -68,14 +73,6 @@ Failing tests
        stops at its first loss. An ACK ahead of ``snd_nxt`` that arrives while
        the session has data segments to send is answered in those segments,
        not with the pure ACK that the specification asks for.
-   * - ``xfail: tc_stale``
-     - An order offered to its port keeps waiting for the grant past its
-       deadline and is sent up to 105 cycles late behind another session's
-       long orders. A takeover copy whose first copy was issued
-       speculatively is sent after its deadline instead of being retired as
-       ``OUT_STALE``. A ``TOKEN_RATE`` of 0 turns the throttle off, so
-       triggers behind a spent one-token bucket are sent instead of going
-       stale.
    * - ``xfail: tc_host_report_line_rate``
      - While the host drains one beat in ten, no unsent report is lost and
        sent reports are dropped and counted as specified. Once the host
@@ -107,10 +104,9 @@ Features not built
      - State
    * - Retransmission at the top level
      - The retransmit manager resends on RTO and on the third duplicate ACK
-       and runs the persist timer, but at the top level ``wnd_blocked`` is
-       tied to zero until the scheduler drives it, so no persist probe is
-       sent, and ``probe_valid``, ``halt_valid`` and ``release_valid`` have
-       no reader yet. No top-level test forces a retransmission.
+       and runs the persist timer from the scheduler's ``wnd_blocked``, but
+       ``probe_valid``, ``halt_valid`` and ``release_valid`` have no reader
+       yet. No top-level test forces a retransmission.
    * - Session handoff at the top level
      - ``hoff_ready`` is tied to zero until the host interface takes
        ``REC_UNACKED`` records, so a removed session that was halted with
@@ -159,10 +155,10 @@ Timing
    * - Path
      - State
    * - Scheduler
-     - The trigger scheduler meets 3.2 ns alone with +136 ps, less than the
-       margin the full design needs. Its remaining paths are the enqueue
-       choice between session queue and backlog, the head action arbiter,
-       and the token update from a grant.
+     - The trigger scheduler meets 3.2 ns alone with +110 ps (``make
+       synth-sched``), short of its +320 ps target. The worst paths run from
+       the entry status input through the naming of a new entry to
+       ``o_arrival_entry`` and to the session limit of its enqueue check.
    * - Feed receive to dedup front
      - The header event leaves feed receive from logic on its delineation
        register rather than from a register, and the dedup front hashes the
@@ -170,12 +166,6 @@ Timing
        so the unit runs time it only against the 960 ps port budgets. The
        full design has not been synthesized since the dedup front moved its
        compare register.
-     - The trigger scheduler meets 3.2 ns alone with +275 ps (``make
-       synth-sched``), short of its +320 ps target. The pick from the
-       registered ready bits runs through the round-robin arbiter, the head
-       select and the next-pointer read into the popped queue's head in one
-       cycle, and the enqueue reaches the node's queue tag and the ready
-       bits from the 960 ps input budget.
    * - Full design
      - Synthesis of the full design meets 312.5 MHz at the slow corner with
        only +28 ps before placement, so layout may open the scheduler's and
@@ -221,18 +211,15 @@ Weaknesses
        number and acknowledgment as the last window update is taken for an
        overtaken update. Its smaller window is ignored, so the block may send
        beyond the new edge until a newer update arrives.
-   * - Token bucket
-     - The scheduler adds ``TOKEN_RATE`` whole tokens to a session at each
-       visit of its 64-cycle sweep and gives a token back when an order
-       aborts, while the specification gives sixty-fourths of a token per
-       visit and no refund. The slowest throttle that can be programmed is
-       therefore about 4.9 million orders a second.
+   * - Deadline origin
+     - The dedup front's arrival cycle is that of the header compare, not
+       of the copy's start character, so the scheduler counts ``DEADLINE``
+       from a point later by the cycles from the start character to the
+       compare. An order can therefore be offered that many cycles past its
+       deadline. No test measures the offset.
    * - Template in use
      - A template counts as in use from the grant of an order to its last
-       payload read, and while the scheduler holds it (``i_tpl_held``). The
-       net ``tpl_held`` of ``gsk_toe`` is tied to zero until the scheduler
-       drives it, so an order that is offered but not yet granted does not
-       hold its template.
+       payload read, and while the scheduler holds it (``i_tpl_held``).
    * - Halt and release in TCP receive
      - The nets ``halt_valid`` and ``release_valid`` of ``gsk_toe`` are tied
        to zero until the retransmit manager drives them. A removed session
