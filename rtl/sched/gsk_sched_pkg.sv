@@ -137,14 +137,14 @@ package gsk_sched_pkg;
 
   // every granted frame of a port, any class, in grant order
   typedef struct packed {
-    tx_class_e class_id;
-    tx_req_t   req;
-    logic      issued;
-    logic      poison;
-    logic      late;
+    tx_class_e         class_id;
+    tx_req_t           req;
+    logic              issued;
+    logic              poison;
+    logic              late;
     logic [LATE_W-1:0] late_wait;
-    logic      started;
-    ts_t       ts_order;
+    logic              started;
+    ts_t               ts_order;
   } issue_slot_t;
 
   function automatic node_t hseg_node(input logic port, input logic [HSEG_SLOT_W-1:0] slot);

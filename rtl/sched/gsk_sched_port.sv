@@ -200,7 +200,7 @@ module gsk_sched_port
     end
   end
 
-  assign o_end_valid  = done_any && ended.class_id == CLS_NEW;
+  assign o_end_valid = done_any && ended.class_id == CLS_NEW;
   assign o_end_failed = i_tx_done.aborted || i_tx_done.cancelled;
   assign o_end_cancelled = i_tx_done.cancelled;
   assign o_end_reason = i_tx_done.reason;
