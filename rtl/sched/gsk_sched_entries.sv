@@ -64,7 +64,6 @@ module gsk_sched_entries
   logic     [  NUM_ENTRIES-1:0] arrival_named_r;
   logic     [  NUM_ENTRIES-1:0] arrival_new;
   logic     [  NUM_ENTRIES-1:0] arrival_moved;
-  logic     [  NUM_ENTRIES-1:0] arrival_want;
   logic     [  NUM_ENTRIES-1:0] age_wait_r;
   logic                         read_valid;
   entry_t                       read_entry;
@@ -141,6 +140,23 @@ module gsk_sched_entries
     stamp_port_r    <= i_port[i_append_session];
   end
 
+  // lowest set bit, found by a balanced tree to keep the read port shallow
+  function automatic entry_t first_entry(input logic [NUM_ENTRIES-1:0] bits);
+    logic   [NUM_ENTRIES-1:0] any;
+    entry_t [NUM_ENTRIES-1:0] index;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      any[e]   = bits[e];
+      index[e] = '0;
+    end
+    for (int level = 0; level < ENTRY_W; level++) begin
+      for (int n = 0; n < (NUM_ENTRIES >> (level + 1)); n++) begin
+        index[n] = any[2*n] ? index[2*n] : (index[2*n+1] | entry_t'(1 << level));
+        any[n]   = any[2*n] || any[2*n+1];
+      end
+    end
+    return index[0];
+  endfunction
+
   // Arrival reads. A new entry is named in its first busy cycle, ahead of
   // its enqueue one cycle later, and an entry whose active copy changed is
   // named again in a cycle without a new entry.
@@ -150,14 +166,8 @@ module gsk_sched_entries
       arrival_moved[e] = i_ent_status[e].busy && arrival_named_r[e]
           && arrival_copy_r[e] != i_ent_status[e].active_copy;
     end
-    arrival_want = |arrival_new ? arrival_new : arrival_moved;
-    read_valid = |arrival_want;
-    read_entry = '0;
-    for (int e = NUM_ENTRIES - 1; e >= 0; e--) begin
-      if (arrival_want[e]) begin
-        read_entry = entry_t'(e);
-      end
-    end
+    read_valid = |arrival_new || |arrival_moved;
+    read_entry = |arrival_new ? first_entry(arrival_new) : first_entry(arrival_moved);
   end
 
   assign o_arrival_entry = read_entry;
@@ -170,7 +180,7 @@ module gsk_sched_entries
       age_wait_r <= '0;
     end else begin
       read_valid_r <= read_valid;
-      read_old_r <= read_valid_r;
+      read_old_r   <= read_valid_r;
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         if (!i_ent_status[e].busy) begin
           arrival_named_r[e] <= 1'b0;
