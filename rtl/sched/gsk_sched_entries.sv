@@ -72,6 +72,8 @@ module gsk_sched_entries
   entry_t                       read_old_entry_r;
   logic                         read_old_r;
   sess_t                        read_session_r;
+  sess_t                        new_session;
+  logic                         read_single_r;
   logic                         read_deadline_on_r;
   logic                         read_deadline_huge_r;
   cyc_t                         enq_limit_r;
@@ -204,13 +206,31 @@ module gsk_sched_entries
     end
   end
 
+  // The session of a single new entry is taken from the new bits
+  // themselves, not from the encoded entry, to keep the enqueue limit short.
+  // More than one new entry leaves the enqueue off the fast path.
+  always_comb begin
+    new_session = '0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      new_session = new_session | (arrival_new[e] ? i_ent_status[e].session : '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_single_r <= 1'b0;
+    end else begin
+      read_single_r <= $onehot(arrival_new);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     read_entry_r <= read_entry;
     read_old_entry_r <= read_entry_r;
-    read_session_r <= i_ent_status[read_entry].session;
-    read_deadline_on_r <= sess_on_r[i_ent_status[read_entry].session];
-    read_deadline_huge_r <= sess_huge_r[i_ent_status[read_entry].session];
-    enq_limit_r <= sess_limit_r[i_ent_status[read_entry].session];
+    read_session_r <= new_session;
+    read_deadline_on_r <= sess_on_r[new_session];
+    read_deadline_huge_r <= sess_huge_r[new_session];
+    enq_limit_r <= sess_limit_r[new_session];
     if (read_valid) begin
       arrival_copy_r[read_entry] <= i_ent_status[read_entry].active_copy;
     end
@@ -242,7 +262,7 @@ module gsk_sched_entries
   // is a few cycles, so a deadline of 2^22 cycles or more never stops it.
   // Any other enqueue with a deadline is kept off the fast path and offered
   // from its head once the stale bit holds.
-  assign enq_hit = read_valid_r && read_entry_r == i_enq_entry && read_session_r == i_enq_session;
+  assign enq_hit = read_single_r && read_entry_r == i_enq_entry && read_session_r == i_enq_session;
   assign enq_margin = enq_limit_r - i_arrival;
   assign o_enq_stale = i_enq_valid && (enq_hit ? read_deadline_on_r && !read_deadline_huge_r
       && !enq_margin[CYC_W-1] && enq_margin != '0 : i_deadline[i_enq_session] != '0);
