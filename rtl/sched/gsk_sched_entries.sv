@@ -77,6 +77,7 @@ module gsk_sched_entries
   logic                         read_deadline_on_r;
   logic                         read_deadline_huge_r;
   cyc_t                         enq_limit_r;
+  cyc_t                         limit_lead_r;
   cyc_t     [ NUM_SESSIONS-1:0] sess_limit_r;
   logic     [ NUM_SESSIONS-1:0] sess_on_r;
   logic     [ NUM_SESSIONS-1:0] sess_huge_r;
@@ -199,8 +200,9 @@ module gsk_sched_entries
   // Latest fresh arrival of each session for an enqueue two cycles on, kept
   // per session so that the read of the new entry only selects it.
   always_ff @(posedge i_clk) begin
+    limit_lead_r <= i_cycle + cyc_t'(STALE_AGE_LEAD_CYCLES + 2);
     for (int s = 0; s < NUM_SESSIONS; s++) begin
-      sess_limit_r[s] <= i_cycle + cyc_t'(STALE_AGE_LEAD_CYCLES + 1) - i_deadline[s];
+      sess_limit_r[s] <= limit_lead_r - i_deadline[s];
       sess_on_r[s] <= i_deadline[s] != '0;
       sess_huge_r[s] <= i_deadline[s][CYC_W-1:CYC_W-2] != '0;
     end
