@@ -154,11 +154,6 @@ Timing
 
    * - Path
      - State
-   * - Scheduler
-     - The trigger scheduler meets 3.2 ns alone with +110 ps (``make
-       synth-sched``), short of its +320 ps target. The worst paths run from
-       the entry status input through the naming of a new entry to
-       ``o_arrival_entry`` and to the session limit of its enqueue check.
    * - Feed receive to dedup front
      - The header event leaves feed receive from logic on its delineation
        register rather than from a register, and the dedup front hashes the

@@ -175,19 +175,19 @@ the unit alone is a worst setup slack of +320 ps before placement.
 Top                  Cells    Area    Register     TNS     Worst slack
                                       memories
 ===================  =======  ======  ===========  ======  ============
-gsk_trigger_sched    293,415  39,119  1 (912 b)    0       +110
+gsk_trigger_sched    292,962  39,077  1 (912 b)    0       +350
 ===================  =======  ======  ===========  ======  ============
 
-The target is missed by 210 ps. The worst paths now start at the entry
-status input and end at the arrival read: the naming of a new or switched
-entry on ``o_arrival_entry`` (+110), the session limit that the named entry
-selects for its enqueue (+159) and the range bit of its deadline (+205).
-The output path counts the port budgets of both units, and the entry must
-be named in its first busy cycle for the enqueue to keep its fast path. The
-queue returns from ``i_tx_done_valid`` follow (+214). The queue heads, which
-the pick into the popped queue's head limited to +275 in the earlier run,
-now have +495 at worst. The full design has not been synthesized again with
-this scheduler.
+The worst paths are the enqueue into the deadline enable of its entry
+(+350), the MAC's done into the next pointers of a returned frame (+380)
+and the pick from a ready bit into the popped queue's head (+486), which
+limited the earlier run to +275. The arrival read was brought to this
+figure by a balanced tree for the named entry, by selecting the enqueue's
+session limit from the new-entry bits, and by keeping the limit and its
+range bits per session. Between runs of successive versions, paths whose logic
+was not changed moved by more than 100 ps, so the margin over the target is
+small. The full design has not been synthesized again with this
+scheduler.
 
 In ``gsk_retx`` the data RAM of each order port (``u_data_ram``, 4,096 x
 256 bits) is written but never read, so synthesis removes its 32
