@@ -173,23 +173,28 @@ register into the pending walk bits, followed by the data RAM read into the
 acknowledged check of the selected segment (+357) and the retiring segment
 into the session tails (+423). The full design has not been synthesized
 again with this unit.
-=======
 The trigger scheduler was synthesized again by ``make synth-sched`` after
-its split into modules, the two-cycle offer and its retiming. Its target
-for the unit alone is a worst setup slack of +320 ps before placement.
+its split into modules, the two-cycle offer and its retiming, and again
+after the arrival of every entry moved into the scheduler. Its target for
+the unit alone is a worst setup slack of +320 ps before placement.
 
 ===================  =======  ======  ===========  ======  ============
 Top                  Cells    Area    Register     TNS     Worst slack
                                       memories
 ===================  =======  ======  ===========  ======  ============
-gsk_trigger_sched    280,069  37,165  1 (912 b)    0       +275
+gsk_trigger_sched    292,962  39,077  1 (912 b)    0       +350
 ===================  =======  ======  ===========  ======  ============
 
-The target is missed by 45 ps. The three worst paths of that run are the
-pick from a ready bit into the popped queue's head (+275, 40 cells), the
-enqueue into the node's queue tag (+279, 16 cells) and the enqueue into the
-ready bits (+314, 25 cells). The full design has not been synthesized again
-with this scheduler.
+The worst paths are the enqueue into the deadline enable of its entry
+(+350), the MAC's done into the next pointers of a returned frame (+380)
+and the pick from a ready bit into the popped queue's head (+486), which
+limited the earlier run to +275. The arrival read was brought to this
+figure by a balanced tree for the named entry, by selecting the enqueue's
+session limit from the new-entry bits, and by keeping the limit and its
+range bits per session. Between runs of successive versions, paths whose logic
+was not changed moved by more than 100 ps, so the margin over the target is
+small. The full design has not been synthesized again with this
+scheduler.
 
 In ``gsk_retx`` the data RAM of each order port (``u_data_ram``, 4,096 x
 256 bits) is written but never read, so synthesis removes its 32

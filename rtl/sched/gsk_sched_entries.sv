@@ -59,13 +59,11 @@ module gsk_sched_entries
 );
 
   cyc_t                         lead_r;
-  cyc_t                         enq_lead_r;
   cyc_t     [  NUM_ENTRIES-1:0] arrival_r;
   logic     [  NUM_ENTRIES-1:0] arrival_copy_r;
   logic     [  NUM_ENTRIES-1:0] arrival_named_r;
   logic     [  NUM_ENTRIES-1:0] arrival_new;
   logic     [  NUM_ENTRIES-1:0] arrival_moved;
-  logic     [  NUM_ENTRIES-1:0] arrival_want;
   logic     [  NUM_ENTRIES-1:0] age_wait_r;
   logic                         read_valid;
   entry_t                       read_entry;
@@ -74,7 +72,16 @@ module gsk_sched_entries
   entry_t                       read_old_entry_r;
   logic                         read_old_r;
   sess_t                        read_session_r;
-  cyc_t                         read_deadline_r;
+  sess_t                        new_session;
+  logic                         read_single_r;
+  logic                         read_deadline_on_r;
+  logic                         read_deadline_huge_r;
+  cyc_t                         enq_limit_r;
+  cyc_t                         limit_lead_r;
+  cyc_t     [ NUM_SESSIONS-1:0] sess_limit_r;
+  logic     [ NUM_SESSIONS-1:0] sess_on_r;
+  logic     [ NUM_SESSIONS-1:0] sess_huge_r;
+  cyc_t                         enq_margin;
   logic                         enq_hit;
   cyc_t     [  NUM_ENTRIES-1:0] age_r;
   cyc_t     [  NUM_ENTRIES-1:0] deadline_r;
@@ -136,6 +143,23 @@ module gsk_sched_entries
     stamp_port_r    <= i_port[i_append_session];
   end
 
+  // lowest set bit, found by a balanced tree to keep the read port shallow
+  function automatic entry_t first_entry(input logic [NUM_ENTRIES-1:0] bits);
+    logic   [NUM_ENTRIES-1:0] any;
+    entry_t [NUM_ENTRIES-1:0] index;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      any[e]   = bits[e];
+      index[e] = '0;
+    end
+    for (int level = 0; level < ENTRY_W; level++) begin
+      for (int n = 0; n < (NUM_ENTRIES >> (level + 1)); n++) begin
+        index[n] = any[2*n] ? index[2*n] : (index[2*n+1] | entry_t'(1 << level));
+        any[n]   = any[2*n] || any[2*n+1];
+      end
+    end
+    return index[0];
+  endfunction
+
   // Arrival reads. A new entry is named in its first busy cycle, ahead of
   // its enqueue one cycle later, and an entry whose active copy changed is
   // named again in a cycle without a new entry.
@@ -145,14 +169,8 @@ module gsk_sched_entries
       arrival_moved[e] = i_ent_status[e].busy && arrival_named_r[e]
           && arrival_copy_r[e] != i_ent_status[e].active_copy;
     end
-    arrival_want = |arrival_new ? arrival_new : arrival_moved;
-    read_valid = |arrival_want;
-    read_entry = '0;
-    for (int e = NUM_ENTRIES - 1; e >= 0; e--) begin
-      if (arrival_want[e]) begin
-        read_entry = entry_t'(e);
-      end
-    end
+    read_valid = |arrival_new || |arrival_moved;
+    read_entry = |arrival_new ? first_entry(arrival_new) : first_entry(arrival_moved);
   end
 
   assign o_arrival_entry = read_entry;
@@ -165,7 +183,7 @@ module gsk_sched_entries
       age_wait_r <= '0;
     end else begin
       read_valid_r <= read_valid;
-      read_old_r <= read_valid_r;
+      read_old_r   <= read_valid_r;
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         if (!i_ent_status[e].busy) begin
           arrival_named_r[e] <= 1'b0;
@@ -179,11 +197,42 @@ module gsk_sched_entries
     end
   end
 
+  // Latest fresh arrival of each session for an enqueue two cycles on, kept
+  // per session so that the read of the new entry only selects it.
+  always_ff @(posedge i_clk) begin
+    limit_lead_r <= i_cycle + cyc_t'(STALE_AGE_LEAD_CYCLES + 2);
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      sess_limit_r[s] <= limit_lead_r - i_deadline[s];
+      sess_on_r[s] <= i_deadline[s] != '0;
+      sess_huge_r[s] <= i_deadline[s][CYC_W-1:CYC_W-2] != '0;
+    end
+  end
+
+  // The session of a single new entry is taken from the new bits
+  // themselves, not from the encoded entry, to keep the enqueue limit short.
+  // More than one new entry leaves the enqueue off the fast path.
+  always_comb begin
+    new_session = '0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      new_session = new_session | (arrival_new[e] ? i_ent_status[e].session : '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_single_r <= 1'b0;
+    end else begin
+      read_single_r <= $onehot(arrival_new);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     read_entry_r <= read_entry;
     read_old_entry_r <= read_entry_r;
-    read_session_r <= i_ent_status[read_entry].session;
-    read_deadline_r <= i_deadline[i_ent_status[read_entry].session];
+    read_session_r <= new_session;
+    read_deadline_on_r <= sess_on_r[new_session];
+    read_deadline_huge_r <= sess_huge_r[new_session];
+    enq_limit_r <= sess_limit_r[new_session];
     if (read_valid) begin
       arrival_copy_r[read_entry] <= i_ent_status[read_entry].active_copy;
     end
@@ -203,7 +252,6 @@ module gsk_sched_entries
   // next cycle would make, so a stale bit stops every late offer.
   always_ff @(posedge i_clk) begin
     lead_r <= i_cycle + cyc_t'(STALE_AGE_LEAD_CYCLES + 1);
-    enq_lead_r <= i_cycle + cyc_t'(STALE_AGE_LEAD_CYCLES);
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       age_r[e] <= lead_r - arrival_r[e];
     end
@@ -211,13 +259,15 @@ module gsk_sched_entries
 
   // An enqueue that goes straight to its ready bit is offered a cycle
   // sooner, and its age is taken from the read port. The entry was named a
-  // cycle before, with the deadline of its session. Any other enqueue with a
-  // deadline is kept off the fast path and offered from its head once the
-  // stale bit holds.
-  assign enq_hit = read_valid_r && read_entry_r == i_enq_entry && read_session_r == i_enq_session;
-  assign o_enq_stale = i_enq_valid && (enq_hit ? read_deadline_r != '0 && cyc_gt(
-      enq_lead_r - i_arrival, read_deadline_r
-  ) : i_deadline[i_enq_session] != '0);
+  // cycle before, with the deadline of its session, so the latest fresh
+  // arrival is ready and the check is a sign test. The age of a new entry
+  // is a few cycles, so a deadline of 2^22 cycles or more never stops it.
+  // Any other enqueue with a deadline is kept off the fast path and offered
+  // from its head once the stale bit holds.
+  assign enq_hit = read_single_r && read_entry_r == i_enq_entry && read_session_r == i_enq_session;
+  assign enq_margin = enq_limit_r - i_arrival;
+  assign o_enq_stale = i_enq_valid && (enq_hit ? read_deadline_on_r && !read_deadline_huge_r
+      && !enq_margin[CYC_W-1] && enq_margin != '0 : i_deadline[i_enq_session] != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

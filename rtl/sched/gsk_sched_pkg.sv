@@ -47,6 +47,13 @@ package gsk_sched_pkg;
   // cycle in which it is read.
   localparam int STALE_AGE_LEAD_CYCLES = 3;
 
+  // An order offered in time may wait this long past its deadline for its
+  // start before it is dropped. The stale bit is counted, which leads the
+  // age by two cycles.
+  localparam int LATE_WAIT_CYCLES = 16;
+  localparam int LATE_COUNT = LATE_WAIT_CYCLES + 2;
+  localparam int LATE_W = $clog2(LATE_COUNT + 1);
+
   localparam int PREAMBLE_BYTES = 8;
   localparam int FRAME_FIXED_BYTES = PREAMBLE_BYTES + ETH_HDR_BYTES + IP_HDR_BYTES + TCP_HDR_BYTES;
   localparam int MIN_PAYLOAD_BYTES = 6;
@@ -130,13 +137,14 @@ package gsk_sched_pkg;
 
   // every granted frame of a port, any class, in grant order
   typedef struct packed {
-    tx_class_e class_id;
-    tx_req_t   req;
-    logic      issued;
-    logic      poison;
-    logic      late;
-    logic      started;
-    ts_t       ts_order;
+    tx_class_e         class_id;
+    tx_req_t           req;
+    logic              issued;
+    logic              poison;
+    logic              late;
+    logic [LATE_W-1:0] late_wait;
+    logic              started;
+    ts_t               ts_order;
   } issue_slot_t;
 
   function automatic node_t hseg_node(input logic port, input logic [HSEG_SLOT_W-1:0] slot);
