@@ -34,27 +34,32 @@ of 32-bit AXI4-Stream channels.
   with generation tags, overflow marks and scrub.
 - Trigger scheduler: per-session queues shared by orders and host segments,
   registered ready bits, usable windows, entry caps with backlog retirement,
-  token buckets, staleness, and speculative issue under the speculation
-  enable (abort and takeover on the wire are tested in the scheduler's unit
-  testbench and by the top-level speculation tests).
+  token buckets in sixty-fourths of a token, staleness, held templates, and
+  speculative issue under the speculation enable, with abort on the wire and
+  takeover by the other feed's copy.
 - Order builder: 128 templates of 256 bytes, four patch slots, base and
   default-byte sums computed at enable, payload sum in a pipelined adder tree.
 - TCP transmit and receive per RFC 9293 and RFC 5681 without a congestion
-  window: one event pipeline for commits, rollbacks, ACK events and session
-  commands, header pipelines per port, pure ACKs, in-order payload to the host,
-  duplicate ACKs for out-of-order segments.
-- Retransmit buffer: 2,048 blocks of 64 bytes per port, free-block rings,
-  per-session segment lists freed on acknowledgment.
+  window: one event pipeline for commits, rollbacks, ACK events, timer events
+  and session commands, header pipelines per port, fresh headers for resends,
+  pure ACKs and persist probes, a right edge that never moves back,
+  in-order payload to the host, duplicate ACKs for out-of-order segments.
+- Retransmit manager: 2,048 blocks of 64 bytes per port, free-block rings,
+  per-session segment lists freed on acknowledgment, a resend read path at
+  line rate, pinned segments, a timer wheel for RTO and persist with backoff
+  and retry limit, fast retransmit on the third duplicate ACK, and the drain of
+  removed sessions with the handoff of unacknowledged data to the host.
 - MAC transmit: deficit round robin over new segments, retransmits, pure ACKs
-  and raw host frames, deficit idle count, abort with error characters and a
-  complemented FCS.
-- Host interface: registers and commands, counters, 64-bit nanosecond counter,
-  typed host receive records with strict priority for unsent-trigger reports,
-  host transmit staging.
+  and raw host frames, a frame started on its grant, deficit idle count, abort
+  with error characters and a complemented FCS, underrun counted.
+- Host interface: registers and commands, counters in a RAM bank, 64-bit
+  nanosecond counter, typed host receive records with strict priority for
+  unsent-trigger reports and session events, lossless handoff records, host
+  transmit staging.
 
-Not built yet: retransmission on RTO and on duplicate ACKs, persist probes, and
-the host handoff that drains a removed or closed session. The list of known
-issues is `doc/known_issues.rst`.
+Every unit and feature of the block is built. Coverage, the formal proofs and
+layout have not been run. The list of known issues, with the failing tests, is
+`doc/known_issues.rst`.
 
 ## Layout
 
