@@ -481,6 +481,67 @@ SegmentAction SessionModel::receive(const TcpFields& tcp,
   return action;
 }
 
+const uint64_t kBloomRows[4][15] = {
+    {0xb84bf8a9df3300b8ull, 0x98aed7176197fadeull, 0x873260b9c8f0b40aull, 0x21f59bd159d8ec20ull, 0x97b7a305a150d124ull, 0x57db3efe963397ccull, 0x6a83f937c6d5bfb7ull, 0xf781dbf872b1410aull, 0x4fd98ab5822d7de7ull, 0xf7cef3b958980f0eull, 0xb1dcfcf3a0c2d72bull, 0x6d0ca95ce49717f0ull, 0x621473183c3efd07ull, 0x2c1729c8bdbc3f04ull, 0x01f9f0f59bcc92c9ull},
+    {0xe7b14cb3b0f26d6eull, 0x9924ad71622d70f8ull, 0x88c5736fd5cbc8a2ull, 0xcbdc2919ff3c8ceeull, 0xd387f34c57ea7b53ull, 0xc7e9535b9a7bbc5bull, 0xadb103ce47464531ull, 0x168a96b53486d2e4ull, 0xc0c7336c8939f83eull, 0x4502e5020947e409ull, 0x92ce5b22e61c5188ull, 0x13cf98e88a9d4323ull, 0x09da14a28364ef14ull, 0xd97424f54606cdaaull, 0xb52c23f9b22cfb16ull},
+    {0xd5e3d64ab12a5786ull, 0x5a4cf932ea44e114ull, 0xa8a58222eef06adfull, 0x7da881926451888aull, 0xff379a2b75332d5dull, 0x39c89bb02a368544ull, 0x8cad834641d1a057ull, 0x98bf14c0b890e856ull, 0xbbb3dfe9a3a51267ull, 0xe80fc3c20ee39550ull, 0x41cf9048c403a805ull, 0xb5e27f9da258b547ull, 0x74164230086c22c9ull, 0x156ad7f76db2ba06ull, 0x2133e83be84f233full},
+    {0xddbc744182a30b5bull, 0x515f98511bc603dcull, 0xb6aa2c4acec58415ull, 0xe864855ed6c6f567ull, 0x1e1c31800e59da76ull, 0xc119536359e200dfull, 0x982475395494bde0ull, 0x78b576086cc1b06dull, 0xc4e0e12e635feffeull, 0xf1fd88b053bf2d79ull, 0x1949aae81154e094ull, 0xb1484714c497b01cull, 0x1be680f027706c17ull, 0x9b0625df6bf35b48ull, 0xe6599a9863af129dull},
+};
+
+const uint64_t kExactRows[2][11] = {
+    {0x110b653641be612dull, 0xaca12d2a1a3fbe8full, 0xd84399ff332f16aaull, 0x09414262e4260862ull, 0xa8abea76094e6081ull, 0x4307761b7828e191ull, 0xa148825fb5ab54faull, 0xe49906d70e565678ull, 0x8dceaa444f9c57b2ull, 0x5cbe5bec165ea0fcull, 0x8ccd660ac1069245ull},
+    {0x2b816a9eb2917004ull, 0xb210f82ad8f7d26eull, 0x5f6d9f8bd55cae5dull, 0x0b768b35381a8f8cull, 0xa3180a2beee9848eull, 0xebafd62ade84ececull, 0x520dbbbfdf32c78eull, 0x3a71505ace1c52b4ull, 0xa2153607ad7b8d9eull, 0x4d4e4ae40ca0370dull, 0x79065abaa2042fefull},
+};
+
+uint32_t h3_hash(const uint64_t* rows, int bits, uint64_t id) {
+  uint32_t hash = 0;
+  for (int j = 0; j < bits; j++) {
+    hash |= static_cast<uint32_t>(__builtin_parityll(id & rows[j])) << j;
+  }
+  return hash;
+}
+
+uint32_t bloom_hash(int partition, uint64_t id) {
+  return h3_hash(kBloomRows[partition], kBloomHashBits, id);
+}
+
+uint32_t exact_hash(int bank, uint64_t id) {
+  return h3_hash(kExactRows[bank], kExactHashBits, id);
+}
+
+std::vector<uint64_t> gf2_null_space(std::vector<uint64_t> rows) {
+  // reduced row echelon form
+  std::vector<int> pivots;
+  size_t rank = 0;
+  for (int column = 63; column >= 0 && rank < rows.size(); column--) {
+    uint64_t bit = 1ull << column;
+    size_t found = rank;
+    while (found < rows.size() && !(rows[found] & bit)) found++;
+    if (found == rows.size()) continue;
+    std::swap(rows[rank], rows[found]);
+    for (size_t i = 0; i < rows.size(); i++) {
+      if (i != rank && (rows[i] & bit)) rows[i] ^= rows[rank];
+    }
+    pivots.push_back(column);
+    rank++;
+  }
+
+  // one vector per free column
+  uint64_t pivot_mask = 0;
+  for (int column : pivots) pivot_mask |= 1ull << column;
+  std::vector<uint64_t> basis;
+  for (int column = 0; column < 64; column++) {
+    uint64_t bit = 1ull << column;
+    if (pivot_mask & bit) continue;
+    uint64_t vector = bit;
+    for (size_t i = 0; i < rank; i++) {
+      if (rows[i] & bit) vector |= 1ull << pivots[i];
+    }
+    basis.push_back(vector);
+  }
+  return basis;
+}
+
 int find_session(const BlockConfig& config, int port, const Packet& packet) {
   for (int s = 0; s < kNumSessions; s++) {
     const SessionConfig& session = config.sessions[s];

@@ -299,4 +299,20 @@ class SessionModel {
 
 int find_session(const BlockConfig& config, int port, const Packet& packet);
 
+// H3 hashes of the trigger ID, one row per hash bit
+constexpr int kBloomHashes = 4;
+constexpr int kBloomHashBits = 15;
+constexpr int kExactBanks = 2;
+constexpr int kExactHashBits = 11;
+constexpr uint32_t kHashSeed = 0x6B5E2026;
+extern const uint64_t kBloomRows[kBloomHashes][kBloomHashBits];
+extern const uint64_t kExactRows[kExactBanks][kExactHashBits];
+
+uint32_t h3_hash(const uint64_t* rows, int bits, uint64_t id);
+uint32_t bloom_hash(int partition, uint64_t id);
+uint32_t exact_hash(int bank, uint64_t id);
+
+// nonzero vectors d with parity(row & d) = 0 for every row given
+std::vector<uint64_t> gf2_null_space(std::vector<uint64_t> rows);
+
 }  // namespace gsk
