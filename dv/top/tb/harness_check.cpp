@@ -1,5 +1,7 @@
 #include <cstdio>
+#include <fstream>
 #include <memory>
+#include <regex>
 #include <string>
 #include <vector>
 
@@ -497,6 +499,149 @@ void check_scoreboard(Random& random) {
   }
 }
 
+// Python's random.Random(seed).getrandbits(64): MT19937 seeded by init_by_array
+class PythonRandom {
+ public:
+  explicit PythonRandom(uint32_t seed) {
+    state_[0] = 19650218u;
+    for (int i = 1; i < 624; i++) {
+      state_[i] = 1812433253u * (state_[i - 1] ^ (state_[i - 1] >> 30)) + i;
+    }
+    int i = 1;
+    for (int k = 624; k > 0; k--) {
+      state_[i] = (state_[i] ^ ((state_[i - 1] ^ (state_[i - 1] >> 30)) * 1664525u)) + seed;
+      if (++i >= 624) {
+        state_[0] = state_[623];
+        i = 1;
+      }
+    }
+    for (int k = 623; k > 0; k--) {
+      state_[i] = (state_[i] ^ ((state_[i - 1] ^ (state_[i - 1] >> 30)) * 1566083941u)) - i;
+      if (++i >= 624) {
+        state_[0] = state_[623];
+        i = 1;
+      }
+    }
+    state_[0] = 0x80000000u;
+    index_ = 624;
+  }
+  uint32_t next32() {
+    if (index_ >= 624) twist();
+    uint32_t y = state_[index_++];
+    y ^= y >> 11;
+    y ^= (y << 7) & 0x9D2C5680u;
+    y ^= (y << 15) & 0xEFC60000u;
+    return y ^ (y >> 18);
+  }
+  // the first word drawn is the low half
+  uint64_t bits64() {
+    uint64_t low = next32();
+    return low | static_cast<uint64_t>(next32()) << 32;
+  }
+
+ private:
+  void twist() {
+    for (int i = 0; i < 624; i++) {
+      uint32_t y = (state_[i] & 0x80000000u) | (state_[(i + 1) % 624] & 0x7FFFFFFFu);
+      state_[i] = state_[(i + 397) % 624] ^ (y >> 1) ^ ((y & 1) ? 0x9908B0DFu : 0);
+    }
+    index_ = 0;
+  }
+  uint32_t state_[624];
+  int index_ = 0;
+};
+
+// hex rows of one list-table in the specification, row by row
+std::vector<std::vector<uint64_t>> spec_rows(const std::string& caption) {
+  std::ifstream file("doc/interface.rst");
+  std::vector<std::vector<uint64_t>> rows;
+  std::string line;
+  bool inside = false;
+  const std::regex row_start(R"(^   \* - (\d+)\s*$)");
+  const std::regex cell(R"(^     - ``([0-9a-f]{16})``\s*$)");
+  std::smatch match;
+  while (std::getline(file, line)) {
+    if (line.find(".. list-table:: " + caption) != std::string::npos) {
+      inside = true;
+      continue;
+    }
+    if (!inside) continue;
+    if (line.rfind(".. ", 0) == 0 || (!line.empty() && line[0] != ' ')) break;
+    if (std::regex_match(line, match, row_start)) {
+      rows.emplace_back();
+    } else if (!rows.empty() && std::regex_match(line, match, cell)) {
+      rows.back().push_back(std::stoull(match[1].str(), nullptr, 16));
+    }
+  }
+  return rows;
+}
+
+// hash rows against the specification's tables and its generator, then the
+// parity rule and the null-space solver
+void check_hashes() {
+  std::vector<std::vector<uint64_t>> bloom = spec_rows("Bloom hash rows");
+  std::vector<std::vector<uint64_t>> exact = spec_rows("Exact-table hash rows");
+  check.expect(bloom.size() == gsk::kBloomHashBits && exact.size() == gsk::kExactHashBits,
+               "hash tables found in doc/interface.rst (" + std::to_string(bloom.size()) + " and " +
+                   std::to_string(exact.size()) + " rows)");
+  for (size_t j = 0; j < bloom.size(); j++) {
+    check.expect(bloom[j].size() == gsk::kBloomHashes, "Bloom table row " + std::to_string(j));
+    for (size_t k = 0; k < bloom[j].size() && k < gsk::kBloomHashes; k++) {
+      check.expect(bloom[j][k] == gsk::kBloomRows[k][j],
+                   "Bloom hash " + std::to_string(k) + " row " + std::to_string(j));
+    }
+  }
+  for (size_t j = 0; j < exact.size(); j++) {
+    check.expect(exact[j].size() == gsk::kExactBanks, "exact table row " + std::to_string(j));
+    for (size_t b = 0; b < exact[j].size() && b < gsk::kExactBanks; b++) {
+      check.expect(exact[j][b] == gsk::kExactRows[b][j],
+                   "exact hash " + std::to_string(b) + " row " + std::to_string(j));
+    }
+  }
+
+  PythonRandom generator(gsk::kHashSeed);
+  for (int k = 0; k < gsk::kBloomHashes; k++) {
+    for (int j = 0; j < gsk::kBloomHashBits; j++) {
+      check.expect(generator.bits64() == gsk::kBloomRows[k][j],
+                   "generated Bloom hash " + std::to_string(k) + " row " + std::to_string(j));
+    }
+  }
+  for (int b = 0; b < gsk::kExactBanks; b++) {
+    for (int j = 0; j < gsk::kExactHashBits; j++) {
+      check.expect(generator.bits64() == gsk::kExactRows[b][j],
+                   "generated exact hash " + std::to_string(b) + " row " + std::to_string(j));
+    }
+  }
+
+  // bit j of the hash of a one-bit ID is bit i of row j
+  for (int i = 0; i < 64; i += 7) {
+    uint64_t id = 1ull << i;
+    uint32_t wanted = 0;
+    for (int j = 0; j < gsk::kExactHashBits; j++) {
+      wanted |= static_cast<uint32_t>((gsk::kExactRows[1][j] >> i) & 1) << j;
+    }
+    check.expect(gsk::exact_hash(1, id) == wanted, "exact hash of bit " + std::to_string(i));
+  }
+  check.expect(gsk::bloom_hash(2, 0) == 0, "hash of zero");
+
+  // IDs from the null space share both bucket indices and one Bloom index
+  std::vector<uint64_t> rows;
+  for (int b = 0; b < gsk::kExactBanks; b++) {
+    for (int j = 0; j < gsk::kExactHashBits; j++) rows.push_back(gsk::kExactRows[b][j]);
+  }
+  for (int j = 0; j < gsk::kBloomHashBits; j++) rows.push_back(gsk::kBloomRows[3][j]);
+  std::vector<uint64_t> basis = gsk::gf2_null_space(rows);
+  check.expect(basis.size() >= 64 - rows.size(), "null space of " + std::to_string(basis.size()));
+  const uint64_t base = 0x0123456789ABCDEFull;
+  for (uint64_t vector : basis) {
+    uint64_t id = base ^ vector;
+    check.expect(vector != 0 && gsk::exact_hash(0, id) == gsk::exact_hash(0, base) &&
+                     gsk::exact_hash(1, id) == gsk::exact_hash(1, base) &&
+                     gsk::bloom_hash(3, id) == gsk::bloom_hash(3, base),
+                 "null-space vector shares the indices");
+  }
+}
+
 void check_records() {
   Bytes body;
   gsk::put_word_le(body, 0x01234567);
@@ -528,6 +673,7 @@ int main() {
   check_impaired_sender(random);
   check_scoreboard(random);
   check_records();
+  check_hashes();
   std::printf("harness self-check: %llu checks, %zu failed\n",
               static_cast<unsigned long long>(check.checks), check.failures.size());
   std::printf("%s\n", check.failures.empty() && check.checks > 0 ? "PASS" : "FAIL");
