@@ -187,6 +187,7 @@ void DedupModel::resolve() {
   commits_.clear();
   stimulus_errors_.clear();
 
+  std::vector<Commit> duplicate_reports;
   std::vector<int> order;
   for (size_t i = 0; i < copies_.size(); i++) {
     const FeedCopy& copy = copies_[i];
@@ -252,6 +253,18 @@ void DedupModel::resolve() {
     }
     if (recorded.count(id)) {
       result.fate = CopyFate::kDuplicate;
+      auto reported = duplicate_report.find(id);
+      if (reported != duplicate_report.end() && cls.is_trigger && cls.good) {
+        Commit report;
+        report.id = id;
+        report.session = cls.trigger.session_byte & 0x3F;
+        report.feed = copy.feed;
+        report.copy_index = index;
+        report.outcome = reported->second;
+        report.verdict_cycle = copy.end_cycle;
+        report.fields_cycle = copy.fields_cycle;
+        duplicate_reports.push_back(report);
+      }
       continue;
     }
 
@@ -342,6 +355,7 @@ void DedupModel::resolve() {
     }
     commits_.push_back(commit);
   }
+  commits_.insert(commits_.end(), duplicate_reports.begin(), duplicate_reports.end());
 
   // a copy near its entry's free point may join it or start a new one, which
   // only matters if another entry of the session was queued in between

@@ -226,6 +226,9 @@ class DedupModel {
   uint64_t close_margin = 1500;
   // outcomes that a session close or removal decides, by trigger ID
   std::map<uint64_t, Outcome> outcome_override;
+  // IDs whose good copies within the window are reported with this outcome
+  // instead of being dropped, as behind an exact-table overflow mark
+  std::map<uint64_t, Outcome> duplicate_report;
 
  private:
   Bytes order_payload(const Trigger& trigger, Outcome& outcome) const;

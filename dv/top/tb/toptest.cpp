@@ -192,6 +192,7 @@ gsk::DedupModel& TopTest::model() {
   dedup->closes = generation_closes;
   dedup->close_margin = close_margin;
   dedup->outcome_override = outcome_override;
+  dedup->duplicate_report = duplicate_report;
   for (const SentCopy& sent : env.sent_copies) {
     gsk::FeedCopy copy;
     copy.feed = sent.feed;

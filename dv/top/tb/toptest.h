@@ -76,6 +76,7 @@ class TopTest {
   std::vector<uint64_t> generation_closes;
   uint64_t close_margin = 1500;
   std::map<uint64_t, gsk::Outcome> outcome_override;
+  std::map<uint64_t, gsk::Outcome> duplicate_report;
   std::vector<int> sessions;
   std::vector<int> templates;
   std::vector<int> groups;
