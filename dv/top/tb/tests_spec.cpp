@@ -1220,6 +1220,176 @@ bool tc_close_during_speculation(Env& env) {
 
 bool tc_remove_during_speculation(Env& env) { return close_during_speculation(env, {Close::kRemove}); }
 
+std::string id_text(uint64_t id) {
+  char text[20];
+  std::snprintf(text, sizeof text, "%016llx", static_cast<unsigned long long>(id));
+  return text;
+}
+
+// one generation's Bloom set
+struct BloomSet {
+  std::set<std::pair<int, uint32_t>> bits;
+  bool present(uint64_t id) const {
+    for (int k = 0; k < gsk::kBloomHashes; k++) {
+      if (!bits.count({k, gsk::bloom_hash(k, id)})) return false;
+    }
+    return true;
+  }
+  void insert(uint64_t id) {
+    for (int k = 0; k < gsk::kBloomHashes; k++) bits.insert({k, gsk::bloom_hash(k, id)});
+  }
+};
+
+// rows that keep both bucket indices, and one Bloom index when partition is set
+std::vector<uint64_t> bucket_rows(int partition) {
+  std::vector<uint64_t> rows;
+  for (int b = 0; b < gsk::kExactBanks; b++) {
+    for (int j = 0; j < gsk::kExactHashBits; j++) rows.push_back(gsk::kExactRows[b][j]);
+  }
+  if (partition >= 0) {
+    for (int j = 0; j < gsk::kBloomHashBits; j++) rows.push_back(gsk::kBloomRows[partition][j]);
+  }
+  return rows;
+}
+
+uint64_t random_offset(Env& env, const std::vector<uint64_t>& basis) {
+  uint64_t offset = 0;
+  while (offset == 0) {
+    for (uint64_t vector : basis) {
+      if (env.random() & 1) offset ^= vector;
+    }
+  }
+  return offset;
+}
+
+// a short period closes the generation, then no close until the next call
+bool force_close(TopTest& test, TagWatch& watch) {
+  Env& env = test.env;
+  env.write(reg::kGenPeriod, 2000);
+  bool closed = watch.next_close(20000);
+  env.write(reg::kGenPeriod, 0);
+  watch.until(env.cycle + 200);
+  if (!closed) env.check.fail("no generation close with a period of 2,000 cycles");
+  return closed;
+}
+
+// eight IDs fill the bucket pair of a probe ID and set its four Bloom bits.
+// The probe then finds the pair full. In the next generation an ID of the
+// same pair that misses the Bloom filter commits into the full pair, and its
+// late copy comes after the fillers have left the window, when only the
+// overflow mark is live.
+bool tc_exact_full(Env& env) {
+  TopTest test(env);
+  test.default_config(4);
+  if (!test.bring_up()) return false;
+  env.write(reg::kGenPeriod, 0);
+  TagWatch watch(test);
+
+  // IDs of one bucket pair
+  uint64_t probe = (static_cast<uint64_t>(env.random()) << 32) ^ env.random();
+  std::set<uint64_t> used = {probe};
+  std::vector<uint64_t> fillers;
+  while (fillers.size() < 8) {
+    int partition = fillers.size() < 4 ? static_cast<int>(fillers.size()) : -1;
+    uint64_t id = probe ^ random_offset(env, gsk::gf2_null_space(bucket_rows(partition)));
+    if (used.insert(id).second) fillers.push_back(id);
+  }
+  BloomSet first;
+  uint32_t filler_hits = 0;
+  for (uint64_t id : fillers) {
+    filler_hits += first.present(id);
+    first.insert(id);
+  }
+  std::vector<uint64_t> pair_basis = gsk::gf2_null_space(bucket_rows(-1));
+  uint64_t overflow = probe;
+  while (used.count(overflow) || first.present(overflow)) {
+    overflow = probe ^ random_offset(env, pair_basis);
+  }
+  for (uint64_t id : fillers) {
+    env.check.expect(gsk::exact_hash(0, id) == gsk::exact_hash(0, probe) &&
+                         gsk::exact_hash(1, id) == gsk::exact_hash(1, probe),
+                     "filler " + id_text(id) + " shares the bucket pair");
+  }
+  env.check.expect(first.present(probe), "the probe hits the fillers' Bloom bits");
+  std::printf("bucket pair %u/%u, probe %s, overflow %s, fillers that hit the Bloom set %u\n",
+              gsk::exact_hash(0, probe), gsk::exact_hash(1, probe), id_text(probe).c_str(),
+              id_text(overflow).c_str(), filler_hits);
+
+  // fillers commit one at a time
+  for (uint64_t id : fillers) {
+    gsk::Trigger trigger = short_trigger(test);
+    trigger.id = id;
+    test.send_one(0, test.trigger_frame(0, trigger), test.feeds_free() + 400);
+  }
+
+  // the probe finds both buckets full
+  gsk::Trigger probe_trigger = short_trigger(test);
+  probe_trigger.id = probe;
+  test.send_one(1, test.trigger_frame(1, probe_trigger), test.feeds_free() + 400);
+  test.outcome_override[probe] = gsk::Outcome::kExactFull;
+  watch.until(test.feeds_free() + 1000);
+  uint32_t irq = env.read(reg::kIrqStatus);
+  env.check.expect(!(irq & 0x40), "EXACT_OVERFLOW set before any insert found the pair full");
+  env.check.expect(env.read(reg::exact_counter(3)) == 0, "XST_INSERT_FULL before the overflow");
+  if (!force_close(test, watch)) return false;
+
+  // a commit into the full pair, with the fillers in the previous generation
+  gsk::Trigger overflow_trigger = short_trigger(test);
+  overflow_trigger.id = overflow;
+  test.send_one(0, test.trigger_frame(0, overflow_trigger), test.feeds_free() + 100);
+  watch.until(test.feeds_free() + 1000);
+  irq = env.read(reg::kIrqStatus);
+  env.check.expect((irq & 0x40) != 0, "EXACT_OVERFLOW clear after an insert into a full pair");
+  uint32_t insert_full = env.read(reg::exact_counter(3));
+  env.check.expect(insert_full == 1, "XST_INSERT_FULL reads " + std::to_string(insert_full) +
+                                         " after the overflow commit");
+
+  // the fillers leave the window, the overflow mark stays live
+  if (!force_close(test, watch)) return false;
+  test.send_one(1, test.trigger_frame(1, overflow_trigger), test.feeds_free() + 400);
+  test.duplicate_report[overflow] = gsk::Outcome::kPossibleDuplicate;
+  watch.until(test.feeds_free() + 1000);
+
+  test.close_margin = 0;
+  test.min_orders = fillers.size() + 1;
+  bool ok = test.finish();
+  env.check.expect(orders_of(test, probe) == 0, "the probe was sent");
+  env.check.expect(orders_of(test, overflow) == 1,
+                   std::to_string(orders_of(test, overflow)) + " orders of the overflow ID");
+
+  // counters
+  uint32_t lookups = filler_hits + 2;
+  struct Expected {
+    const char* name;
+    uint32_t address;
+    uint32_t value;
+  };
+  const Expected expected[] = {
+      {"DST_NEW", reg::dedup_counter(1), 11},
+      {"DST_BLOOM_HIT", reg::dedup_counter(2), lookups},
+      {"DST_DUP_EXACT", reg::dedup_counter(6), 0},
+      {"DST_COMMIT", reg::dedup_counter(9), 9},
+      {"DST_RETIRE", reg::dedup_counter(10), 0},
+      {"DST_SWAP", reg::dedup_counter(12), 2},
+      {"DST_EXACT_FULL", reg::dedup_counter(13), 1},
+      {"DST_POSSIBLE_DUP", reg::dedup_counter(14), 1},
+      {"XST_LOOKUP", reg::exact_counter(0), lookups},
+      {"XST_FOUND", reg::exact_counter(1), 0},
+      {"XST_INSERT", reg::exact_counter(2), 9},
+      {"XST_INSERT_FULL", reg::exact_counter(3), 1},
+      {"XST_SCRUB", reg::exact_counter(4), 2},
+  };
+  for (const Expected& counter : expected) {
+    uint32_t value = env.read(counter.address);
+    env.check.expect(value == counter.value, std::string(counter.name) + " reads " +
+                                                 std::to_string(value) + ", expected " +
+                                                 std::to_string(counter.value));
+  }
+  uint32_t orders = env.read(reg::port_tx_counter(0, 2)) + env.read(reg::port_tx_counter(1, 2));
+  env.check.expect(orders == 9, "TST_ORDERS of both ports read " + std::to_string(orders));
+  return ok && env.check.failures.empty();
+}
+
 const bool registered = [] {
   auto& tests = added_tests();
   tests["tc_spec_abort_fcs"] = tc_spec_abort_fcs;
@@ -1237,6 +1407,7 @@ const bool registered = [] {
   tests["tc_latency_patch_tail"] = tc_latency_patch_tail;
   tests["tc_close_during_speculation"] = tc_close_during_speculation;
   tests["tc_remove_during_speculation"] = tc_remove_during_speculation;
+  tests["tc_exact_full"] = tc_exact_full;
   return true;
 }();
 
