@@ -261,6 +261,7 @@ void DedupModel::resolve() {
         report.feed = copy.feed;
         report.copy_index = index;
         report.outcome = reported->second;
+        report.queue_cycle = when;
         report.verdict_cycle = copy.end_cycle;
         report.fields_cycle = copy.fields_cycle;
         duplicate_reports.push_back(report);
