@@ -649,9 +649,11 @@ bool tc_spec_random(Env& env) {
     for (uint64_t close = last + kPeriod; close <= to; close += kPeriod) count += close > from;
     return count;
   };
+  // placement keeps twice the model's margin, because the copies start after
+  // their slot and a close can trail its predicted cycle
   auto clear_of_window_end = [&](uint64_t first, uint64_t repeat) {
-    return (closes_in(first + kMargin, repeat - kMargin) >= 2) ==
-           (closes_in(first, repeat + kMargin) >= 2);
+    return (closes_in(first + 2 * kMargin, repeat - 2 * kMargin) >= 2) ==
+           (closes_in(first, repeat + 2 * kMargin) >= 2);
   };
 
   SpecCheck wanted;
