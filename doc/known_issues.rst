@@ -16,11 +16,18 @@ Failing tests
    * - Test
      - Reason
    * - ``xfail: tc_model_abort_ack``
-     - No aborted frame carries the TCP acknowledgment field. The order
-       starts 19 cycles after the last patch byte (``tm_latency``), and the
-       bad verdict then arrives within a few cycles of the start character,
-       before the TCP header has left. The case of an acknowledgment that
-       left only in an aborted header is therefore not reached.
+     - No aborted frame carries the TCP acknowledgment field, and no stimulus
+       within the trigger rules can reach that case. A trigger ends at most
+       36 bytes (32 ignored bytes and the FCS) after its last field byte, so
+       its verdict is known about 10 cycles after the start character of an
+       order that starts 11 cycles after that byte (``tm_latency``). The
+       acknowledgment field leaves in the 13th and 14th words of the order
+       frame. The other checks of the test pass with seed 1.
+   * - ``xfail: tc_exact_full``
+     - The ``OUT_EXACT_FULL`` and ``OUT_POSSIBLE_DUP`` reports carry zero in
+       ``ORDER_HI`` and ``ORDER_LO`` instead of the time of the decision. The
+       outcomes, the absence of orders, ``IRQ_STATUS.EXACT_OVERFLOW`` and the
+       exact-table and dedup counters are as specified.
    * - ``xfail: tc_remove_during_speculation``
      - A remove that arrives while an order of the session is issued
        speculatively fires the retransmit manager's assertion
@@ -203,15 +210,14 @@ Weaknesses
      - No top-level test checks an exact non-zero value of these counters:
        ``FST_PREAMBLE_ERR``, ``FST_LONG``, ``FST_SHORT``, ``FST_IP_HDR_ERR``,
        ``FST_UDP_LEN_ERR``, ``FST_MAC_MISMATCH``, ``FST_SEQ_OS``,
-       ``DST_DUP_COMPARE``, ``DST_OVERLOAD``, ``DST_SWAP``,
-       ``DST_EXACT_FULL``, ``DST_POSSIBLE_DUP``, ``XST_INSERT_FULL``,
-       ``XST_SCRUB``, ``SST_ROLLBACK``, ``SST_WND_BLOCK``, ``CST_WND_UPD``,
+       ``DST_DUP_COMPARE``, ``DST_OVERLOAD``, ``SST_ROLLBACK``,
+       ``SST_WND_BLOCK``, ``CST_WND_UPD``,
        ``CST_WND_BACK``, ``BST_ROLLBACK``, ``RST_TRIMMED``, ``RST_NO_ROOM``,
        ``RST_BUF_FULL``, ``RST_ACK_AHEAD``, ``TST_RETX``, ``TST_ABORTS`` and
        ``HST_RX_DROP_RAW``. ``tc_counters`` checks most of them at zero.
-       ``tc_basic_sf``, ``tc_peer_data`` and ``tm_bloom_fp`` check
-       ``DST_DUP_COMPARE``, ``RST_TRIMMED``, ``RST_NO_ROOM`` and ``DST_SWAP``
-       only within a sum or a bound, and no test reads ``CST_WND_UPD``.
+       ``tc_basic_sf`` and ``tc_peer_data`` check ``DST_DUP_COMPARE``,
+       ``RST_TRIMMED`` and ``RST_NO_ROOM`` only within a sum or a bound, and
+       no test reads ``CST_WND_UPD``.
        segment of the same session is granted ahead of it, the pure ACK
        still leaves and repeats the acknowledgment the segment carried.
    * - DWRR quantum
@@ -230,11 +236,11 @@ Weaknesses
        speculation tests allow the duplicate ACKs this shows in the packet
        check.
    * - Exact-table buckets
-     - The specification defines the Bloom and exact-table hashes, but no
-       top-level test fills a bucket pair yet. ``OUT_EXACT_FULL`` and
-       ``OUT_POSSIBLE_DUP`` are not tested at the top level, and
-       ``tc_model_same_cycle_copies`` does not force a Bloom false positive
-       on the first copy.
+     - The specification does not say which outcome a copy gets when its
+       bucket pair is both full and marked, so ``tc_exact_full`` reaches
+       ``OUT_POSSIBLE_DUP`` only after the IDs that filled the pair have left
+       the window. ``tc_model_same_cycle_copies`` does not force a Bloom
+       false positive on the first copy.
    * - Byte 11 to the dedup front
      - The number of cycles from byte 11 on the feed pins to the dedup
        front's generation sample is not specified. Late copies in
