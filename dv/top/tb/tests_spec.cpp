@@ -1136,7 +1136,11 @@ bool close_during_speculation(Env& env, const std::vector<Close>& kinds) {
     ids.push_back(race.trigger.id);
     const ScheduledFrame& copy = env.sent_copies[timing.index_a].frame;
     size_t fields = gsk::parse_frame(copy.bytes).l4_offset + 8 + 12 + 16;
-    uint64_t at = copy.byte_cycle(fields) + 16 + 3 * (i / kinds.size());
+    // a remove completes a few cycles after its write, so every other one is
+    // placed earlier to land inside the aborted frame
+    uint64_t lead = 16 + 3 * (i / kinds.size());
+    if (race.kind == Close::kRemove && i % 2 == 0) lead = 4 + 2 * (i / 2 % 5);
+    uint64_t at = copy.byte_cycle(fields) + lead;
 
     // the event reaches the pins around the start of A's speculative order
     env.run(copy.start_cycle > env.cycle + 100 ? copy.start_cycle - 100 - env.cycle : 0);
