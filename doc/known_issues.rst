@@ -29,11 +29,13 @@ Failing tests
        outcomes, the absence of orders, ``IRQ_STATUS.EXACT_OVERFLOW`` and the
        exact-table and dedup counters are as specified.
    * - ``xfail: tc_remove_during_speculation``
-     - A remove that arrives while an order of the session is issued
-       speculatively fires the retransmit manager's assertion
-       ``no_new_segment_while_removed`` and stops the simulation. The
-       specification lets the frame on the wire commit before the removal
-       proceeds.
+     - A remove of session 22 written 13 cycles after its aborted order ends,
+       while the takeover order is sent, completes before that order is
+       acknowledged. ``R_SND_UNA`` stays 32 bytes short of the peer's
+       acknowledgment, which arrives after the session is uninstalled and is
+       forwarded raw. A remove must wait until ``snd_una`` equals
+       ``snd_nxt``. Removes that land inside the aborted frame (6 of 12 with
+       seed 1) retire the takeover copy as specified.
    * - ``xfail: tc_persist_zero_window``
      - No persist probe leaves while the peer's window is zero. The head
        segment leaves only when the window update arrives.
