@@ -36,13 +36,6 @@ Failing tests
        forwarded raw. A remove must wait until ``snd_una`` equals
        ``snd_nxt``. Removes that land inside the aborted frame (6 of 12 with
        seed 1) retire the takeover copy as specified.
-   * - ``xfail: tc_persist_zero_window``
-     - No persist probe leaves while the peer's window is zero. The head
-       segment leaves only when the window update arrives.
-   * - ``xfail: tc_model_short_window_persist``
-     - No persist probe leaves while the window is smaller than the head
-       segment, so after the lost update the session never sends again
-       (DR-4).
    * - ``xfail: tc_model_retx_pin``
      - The stimulus does not reach the case. The raw frames from the host
        reach the port with idle time between them, so the resend waits for
@@ -52,15 +45,18 @@ Failing tests
        speculative order that is cancelled before its start character
        still gives a ``REC_ABORT`` report (8 reports for one aborted frame).
    * - ``xfail: tm_throughput_loss``
-     - With seed 1 the trigger that reaches both feeds near cycle 108,225
-       for session 43 (port 0) is never sent on either port, although the
-       model expects its order. Every later order of the session therefore
-       sits one place earlier in the stream than the model puts it, and its
-       frame differs from the expected one from the TCP checksum (byte 50)
-       on.
+     - The load keeps 60 entries queued at times, so with ``ENTRY_RESERVE``
+       at 4 a new trigger is over its cap and is retired as ``OUT_BACKLOG``
+       with its report, as specified (with seed 1 the session 1 trigger
+       allocated at cycle 102,953 is the first). The reference model never
+       predicts ``OUT_BACKLOG`` and expects the order, so every later order
+       of the session sits one place earlier than the model puts it and
+       differs from the TCP checksum (byte 50) on. Every trigger has its
+       outcome (4,882 host records for 4,882 first copies).
    * - ``xfail: tm_throughput_retx``
-     - Order frames of sessions 29 and 43 on port 0 differ from the model
-       from the TCP checksum byte on, as in ``tm_throughput_loss``.
+     - Order frames of sessions 1 and 15 on port 0 differ from the model
+       from the TCP checksum byte on, because the model does not predict the
+       ``OUT_BACKLOG`` retirements, as in ``tm_throughput_loss``.
    * - ``xfail: tc_stale``
      - An order offered to its port keeps waiting for the grant past its
        deadline and is sent up to 105 cycles late behind another session's
@@ -70,20 +66,11 @@ Failing tests
        triggers behind a spent one-token bucket are sent instead of going
        stale.
    * - ``xfail: tc_host_report_line_rate``
-     - While the host drains one beat in ten, no unsent report is lost and
-       sent reports are dropped and counted as specified. Once the host
-       stops, unsent reports keep their in-flight entries, copies then find
-       no free entry, and the dedup front's four-deep overload report queue
-       overflows, which stops the simulation on the assertion
-       ``overload_has_room`` (cycle 45,000 with seed 1).
-   * - ``xfail: tc_counters``
-     - Of 141 counters checked against the model, four differ. ``TST_BYTES``
-       counts 32-bit words (the sum of each frame's bytes rounded up to a
-       multiple of four) instead of bytes. ``DST_COMMIT`` counts sent orders
-       only (54 of 67 recorded IDs), leaving out IDs recorded by a retirement.
-       ``DST_DROP`` reads 10 for 5 entries left without a good copy, and the
-       5 extra match the late copies that the exact table dropped as
-       duplicates.
+     - Overload reports carry zero in ``ORDER_HI`` and ``ORDER_LO`` instead
+       of the decision time, because the dedup front leaves ``ts_order``
+       of its overload reports at zero. With seed 1 the test fails on the
+       two overload reports that reach the host after it stops. The drops,
+       counters and interrupt bits of the host stream are as specified.
 
 Features not built
 ------------------
