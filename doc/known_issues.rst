@@ -23,11 +23,6 @@ Failing tests
        order that starts 11 cycles after that byte (``tm_latency``). The
        acknowledgment field leaves in the 13th and 14th words of the order
        frame. The other checks of the test pass with seed 1.
-   * - ``xfail: tc_exact_full``
-     - The ``OUT_EXACT_FULL`` and ``OUT_POSSIBLE_DUP`` reports carry zero in
-       ``ORDER_HI`` and ``ORDER_LO`` instead of the time of the decision. The
-       outcomes, the absence of orders, ``IRQ_STATUS.EXACT_OVERFLOW`` and the
-       exact-table and dedup counters are as specified.
    * - ``xfail: tc_remove_during_speculation``
      - A remove of session 22 written 13 cycles after its aborted order ends,
        while the takeover order is sent, completes before that order is
