@@ -16,12 +16,13 @@ Failing tests
    * - Test
      - Reason
    * - ``xfail: tc_model_abort_ack``
-     - No aborted frame carries a TCP acknowledgment that no earlier frame
-       carried. The bad verdict of a speculative copy arrives within a few
-       cycles of the order's start character, before the TCP header has
-       left, so the stimulus does not reach the case of an acknowledgment
-       that left only in an aborted header. Abort reports and the forced ACK
-       are as specified.
+     - The test's check that some aborted frame carries a new TCP
+       acknowledgment cannot be met by any legal trigger. A trigger ends at
+       most 36 bytes after its last field byte, so the bad verdict comes
+       about 10 cycles after the order's start character, while the
+       acknowledgment field leaves only in words 13 and 14 of the frame.
+       Abort reports, the forced ACK and the sequence state are as
+       specified.
    * - ``xfail: tc_remove_during_speculation``
      - A remove written while an order of the session is offered or on the
        wire releases the session before the order's acknowledgment has been
@@ -40,14 +41,6 @@ Failing tests
        differs from byte 50 on. The figure is therefore not measured.
    * - ``xfail: tm_throughput_retx``
      - Same cause as ``tm_throughput_loss``.
-   * - ``xfail: tc_spec_random``
-     - The random stimulus checks that no repeated copy lands within a few
-       cycles of the end of its dedup window, where the outcome is not
-       defined by the model. With seed 1 a copy lands there, because the
-       closes now come exactly at ``GEN_PERIOD`` and at the 4,096th commit,
-       and the test stops on its own stimulus check. The three invariants
-       held over the part of the run before it, with every abort report
-       matched to a frame aborted on the wire.
 
 Not built or not run
 --------------------
@@ -145,16 +138,16 @@ Weaknesses
      - No top-level test checks an exact non-zero value of these counters:
        ``FST_PREAMBLE_ERR``, ``FST_LONG``, ``FST_SHORT``, ``FST_IP_HDR_ERR``,
        ``FST_UDP_LEN_ERR``, ``FST_MAC_MISMATCH``, ``FST_SEQ_OS``,
-       ``DST_DUP_COMPARE``, ``DST_OVERLOAD``, ``DST_SWAP``,
-       ``DST_EXACT_FULL``, ``DST_POSSIBLE_DUP``, ``XST_INSERT_FULL``,
-       ``XST_SCRUB``, ``SST_ROLLBACK``, ``SST_WND_BLOCK``, ``CST_WND_UPD``,
+       ``DST_DUP_COMPARE``, ``DST_OVERLOAD``, ``SST_ROLLBACK``,
+       ``SST_WND_BLOCK``, ``CST_WND_UPD``,
        ``CST_WND_BACK``, ``BST_ROLLBACK``, ``RST_TRIMMED``, ``RST_NO_ROOM``,
        ``RST_BUF_FULL``, ``RST_ACK_AHEAD``, ``TST_RETX``, ``TST_ABORTS`` and
        ``HST_RX_DROP_RAW``. ``tc_counters`` checks most of them at zero.
-   * - Exact-table buckets at the top level
-     - The specification defines the Bloom and exact-table hashes, but no
-       top-level test fills a bucket pair, so ``OUT_EXACT_FULL`` and
-       ``OUT_POSSIBLE_DUP`` are tested in the unit testbenches only.
+   * - Full and marked bucket pair
+     - The specification does not say which report a copy gets when its
+       bucket pair is both full and carries a live overflow mark.
+       ``tc_exact_full`` therefore checks ``OUT_EXACT_FULL`` and
+       ``OUT_POSSIBLE_DUP`` on bucket pairs that are one or the other.
    * - Byte 11 to the dedup front
      - The number of cycles from byte 11 on the feed pins to the dedup
        front's generation sample is not specified, so the tests keep late
