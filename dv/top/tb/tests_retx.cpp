@@ -937,8 +937,140 @@ struct LoadResult {
   double line[gsk::kNumPorts] = {0, 0};
   double goodput[gsk::kNumPorts] = {0, 0};
   uint64_t resends = 0;
+  uint64_t window_resends[gsk::kNumPorts] = {0, 0};
+  uint64_t backlog = 0;
   bool ok = false;
 };
+
+constexpr int kEntries = 64;
+// byte 11 on the pins leads the entry's allocation by a few cycles
+constexpr uint64_t kAllocSlack = 16;
+
+// In-flight entries rebuilt from the pins. An entry is held from its first
+// copy's byte 11 until its report reaches the host at the latest, and until
+// its order has ended at the earliest. It stays queued until its order starts.
+struct EntrySpan {
+  uint64_t id = 0;
+  int session = 0;
+  int port = 0;
+  uint64_t allocated = 0;
+  uint64_t queued_until = 0;
+  uint64_t held_min = 0;
+  uint64_t held_max = 0;
+  bool backlog = false;
+};
+
+// A backlog report replaces the model's order only when the cap rule can
+// hold at the trigger's allocation, with every entry counted as long as it
+// can have been held. A trigger that was queued while the rule surely held
+// is a failure.
+uint64_t allow_backlog(Bench& bench) {
+  Env& env = bench.env;
+  TopTest& test = bench.test;
+  uint64_t busy = std::max(env.feeds[0]->next_free(), env.feeds[1]->next_free());
+  env.drain(busy - std::min(busy, env.cycle) + 200000);
+  int reserve = static_cast<int>(env.read(reg::kEntryReserve) & 0x3F);
+  int port_cap[gsk::kNumPorts];
+  for (int p = 0; p < gsk::kNumPorts; p++) {
+    port_cap[p] = static_cast<int>(env.read(reg::port_base(p) + reg::kPortEntryCap) & 0x7F);
+  }
+
+  // reports by ID
+  std::map<uint64_t, std::pair<gsk::TriggerReport, uint64_t>> reports;
+  for (const StreamRecord& record : env.host_rx->records) {
+    gsk::HostRecord decoded = gsk::decode_record(record.bytes);
+    if (decoded.type != static_cast<int>(gsk::RecordType::kTriggerFull)) continue;
+    gsk::TriggerReport report;
+    if (gsk::parse_trigger_report(decoded, report) && !reports.count(report.id)) {
+      reports[report.id] = {report, record.last_cycle};
+    }
+  }
+
+  // one span per committed ID
+  gsk::DedupModel& model = test.model();
+  std::map<uint64_t, uint64_t> first_header;
+  for (size_t i = 0; i < model.copies().size(); i++) {
+    const gsk::CopyResult& copy = model.results()[i];
+    if (!copy.copy_class.is_trigger) continue;
+    uint64_t id = copy.copy_class.trigger.id;
+    uint64_t header = model.copies()[i].header_cycle;
+    if (!first_header.count(id) || header < first_header[id]) first_header[id] = header;
+  }
+  std::vector<EntrySpan> spans;
+  for (const gsk::Commit& commit : model.commits()) {
+    EntrySpan span;
+    span.id = commit.id;
+    span.session = commit.session;
+    span.port = env.config.sessions[commit.session].port;
+    span.allocated = first_header[commit.id];
+    auto found = reports.find(commit.id);
+    if (found == reports.end()) {
+      span.queued_until = span.held_min = span.held_max = UINT64_MAX;
+      spans.push_back(span);
+      continue;
+    }
+    const gsk::TriggerReport& report = found->second.first;
+    span.backlog = report.outcome == gsk::Outcome::kBacklog;
+    span.held_max = found->second.second;
+    span.queued_until = span.held_max;
+    span.held_min = span.allocated;
+    if (report.outcome == gsk::Outcome::kSent) {
+      for (const WireFrame& frame : bench.data[commit.session]) {
+        if (frame.resent || frame.seq != report.seq) continue;
+        span.queued_until = frame.start;
+        span.held_min = frame.end;
+      }
+    }
+    spans.push_back(span);
+  }
+
+  uint64_t allowed = 0;
+  for (const EntrySpan& span : spans) {
+    int held_most = 0;
+    int held_least = 0;
+    int session_most = 0;
+    int port_most = 0;
+    int session_least = 0;
+    int port_least = 0;
+    for (const EntrySpan& other : spans) {
+      if (&other == &span) continue;
+      bool maybe = other.allocated < span.allocated + kAllocSlack && other.held_max > span.allocated;
+      bool surely = other.allocated + kAllocSlack < span.allocated &&
+                    other.held_min > span.allocated + kAllocSlack;
+      held_most += maybe;
+      held_least += surely;
+      if (other.backlog) continue;
+      bool queued_maybe = maybe && other.queued_until > span.allocated;
+      bool queued_surely = surely && other.queued_until > span.allocated + kAllocSlack;
+      session_most += queued_maybe && other.session == span.session;
+      port_most += queued_maybe && other.port == span.port;
+      session_least += queued_surely && other.session == span.session;
+      port_least += queued_surely && other.port == span.port;
+    }
+    int cap = env.config.sessions[span.session].entry_cap;
+    char id[20];
+    std::snprintf(id, sizeof id, "%016llx", static_cast<unsigned long long>(span.id));
+    std::string what = "trigger " + std::string(id) + " of session " + text(span.session) +
+                       " at cycle " + text(span.allocated) + ": ";
+    std::string counts = text(held_most) + " entries held at most (" + text(held_least) +
+                         " surely), session " + text(session_most) + ", port " + text(port_most);
+    bool may = kEntries - held_most <= reserve || session_most >= cap || port_most >= port_cap[span.port];
+    bool must = kEntries - held_least <= reserve || session_least >= cap ||
+                port_least >= port_cap[span.port];
+    if (span.backlog) {
+      env.check.expect(may, what + "backlog report outside the cap rule with " + counts);
+      if (may) {
+        test.outcome_override[span.id] = gsk::Outcome::kBacklog;
+        allowed++;
+      }
+    } else if (span.held_max != UINT64_MAX) {
+      env.check.expect(!must, what + "queued over its cap with " + counts);
+    }
+  }
+  std::printf("backlog retirements within the cap rule: %llu\n",
+              static_cast<unsigned long long>(allowed));
+  return allowed;
+}
 
 LoadResult loaded_ports(Bench& bench, const std::function<void(ExchangePeer&)>& impair) {
   Env& env = bench.env;
@@ -975,6 +1107,7 @@ LoadResult loaded_ports(Bench& bench, const std::function<void(ExchangePeer&)>& 
     peer->drop_segment_if = nullptr;
     peer->faults.drop_data = 0.0;
   }
+  result.backlog = allow_backlog(bench);
   test.min_orders = 4000;
   test.rebuild_frames = false;
   result.ok = test.finish();
@@ -999,7 +1132,9 @@ LoadResult loaded_ports(Bench& bench, const std::function<void(ExchangePeer&)>& 
       uint64_t size = frame.bytes.size() + kPreambleBytes + kNominalGap;
       bytes += size;
       gsk::ParsedFrame parsed = gsk::parse_frame(frame.bytes);
-      if (!parsed.packet.payload.empty() && !resent_starts.count(frame.start_cycle)) fresh += size;
+      bool resent = resent_starts.count(frame.start_cycle) > 0;
+      result.window_resends[p] += resent;
+      if (!parsed.packet.payload.empty() && !resent) fresh += size;
     }
     double cycles = last > first ? static_cast<double>(last - first) : 1.0;
     result.line[p] = 100.0 * static_cast<double>(bytes) / (4.0 * cycles);
@@ -1011,14 +1146,28 @@ LoadResult loaded_ports(Bench& bench, const std::function<void(ExchangePeer&)>& 
 
 }  // namespace
 
+void report_load(Bench& bench, const LoadResult& result, const std::string& name) {
+  Env& env = bench.env;
+  for (int p = 0; p < gsk::kNumPorts; p++) {
+    std::string port = "_port" + std::to_string(p);
+    bench.test.figure(name + port, result.line[p], "%", ">=98");
+    bench.test.figure("goodput_" + name + port, result.goodput[p], "%", "-");
+    std::printf("port %d: %.2f%% of line rate, %.2f%% new segments, %llu resends in the window\n", p,
+                result.line[p], result.goodput[p],
+                static_cast<unsigned long long>(result.window_resends[p]));
+    env.check.expect(result.line[p] >= 98.0, "port " + std::to_string(p) + " below 98% of line rate");
+  }
+  std::printf("%llu resends, %llu backlog retirements\n", static_cast<unsigned long long>(result.resends),
+              static_cast<unsigned long long>(result.backlog));
+  env.check.expect(result.window_resends[0] + result.window_resends[1] >= 8,
+                   "only " + text(result.window_resends[0] + result.window_resends[1]) +
+                       " resends in the window");
+}
+
 bool tm_throughput_loss(Env& env) {
   Bench bench(env);
   LoadResult result = loaded_ports(bench, [](ExchangePeer& peer) { peer.faults.drop_data = 0.01; });
-  for (int p = 0; p < gsk::kNumPorts; p++) {
-    bench.test.figure("throughput_loss_port" + std::to_string(p), result.line[p], "%", "-");
-    bench.test.figure("goodput_loss_port" + std::to_string(p), result.goodput[p], "%", "-");
-  }
-  env.check.expect(result.resends > 0, "no resend with 1% of the segments lost");
+  report_load(bench, result, "throughput_loss");
   return result.ok && env.check.failures.empty();
 }
 
@@ -1027,11 +1176,7 @@ bool tm_throughput_retx(Env& env) {
   LoadResult result = loaded_ports(bench, [](ExchangePeer& peer) {
     peer.drop_segment_if = [](const SegmentSeen& seen) { return !seen.resent && seen.index % 97 == 40; };
   });
-  for (int p = 0; p < gsk::kNumPorts; p++) {
-    bench.test.figure("throughput_retx_port" + std::to_string(p), result.line[p], "%", ">=98");
-    env.check.expect(result.line[p] >= 98.0, "port " + std::to_string(p) + " below 98% of line rate with resends");
-  }
-  env.check.expect(result.resends >= 8, "only " + text(result.resends) + " resends in the window");
+  report_load(bench, result, "throughput_retx");
   return result.ok && env.check.failures.empty();
 }
 
