@@ -862,49 +862,59 @@ bool tc_model_retx_pin(Env& env) {
   test.default_config(2);
   env.config.speculation = true;
   int victim = test.sessions[0];
-  int port = 0;
   bench.retry_settings(victim, 2, 4, 8);
-  bench.config(victim).block_cap = 3;
+  bench.config(victim).block_cap = 64;
   if (!test.bring_up()) return false;
   bench.watch();
   test.allow_aborts = true;
   test.check_feed_pcaps = false;
-  // a small retransmit quantum keeps the resend waiting behind raw frames
-  env.write(reg::port_base(port) + reg::kQuantum0, (16u << 16) | 0x600u);
   ExchangePeer& peer = bench.peer(victim);
   PeerSession& state = bench.state(victim);
 
-  auto raw_frame = [&] {
-    Bytes frame(1514);
-    for (uint8_t& byte : frame) byte = static_cast<uint8_t>(env.random());
-    frame[0] = 0x02;
-    frame[12] = 0x88;
-    frame[13] = 0xB5;
-    env.host_tx->send(gsk::encode_record(gsk::RecordType::kRawPort, port, frame));
-    Bytes wire = frame;
-    uint32_t crc = gsk::crc32(wire);
-    for (int i = 0; i < 4; i++) wire.push_back(static_cast<uint8_t>(crc >> (8 * i)));
-    test.raw_from_host[port].push_back(wire);
-  };
-
+  // An expiry selects every segment of the round before the first resend
+  // starts, so an ACK released at the end of that resend covers the rest of
+  // the round while they wait for the port.
+  constexpr int kRound = 12;
+  // time for the ACK frame to cross the wire and update snd_una
+  constexpr uint64_t kAckReach = 120;
   int pinned = 0;
   int rounds = 0;
-  for (int offset = 0; offset < 8; offset++) {
+  for (int round = 0; round < 4; round++) {
     state.withhold_acks = true;
     size_t before = bench.originals(victim).size();
-    bench.send_order(victim, 0, 4);
-    if (!bench.wait_new_segments(victim, before + 1, 20000)) break;
-    WireFrame order = bench.originals(victim).back();
-    uint64_t flood = order.end + 2 * kTick - 400;
-    if (env.cycle < flood) env.run(flood - env.cycle);
-    for (int i = 0; i < 9; i++) raw_frame();
-    uint64_t release = order.end + 3 * kTick + 100 + 50 * static_cast<uint64_t>(offset);
-    if (env.cycle < release) env.run(release - env.cycle);
+    for (int i = 0; i < kRound; i++) bench.send_order(victim, 0, 4);
+    if (!bench.wait_new_segments(victim, before + kRound, 20000)) break;
+    std::vector<WireFrame> sent = bench.originals(victim);
+    std::set<uint32_t> round_seqs;
+    for (size_t i = before; i < sent.size(); i++) round_seqs.insert(sent[i].seq);
+    uint64_t last_end = sent.back().end;
+    if (!env.run_until([&] { return !bench.resends(victim, last_end).empty(); }, 4 * kTick,
+                       "first resend of round " + text(round))) {
+      break;
+    }
 
-    // the ACK lands after the expiry, two new orders follow and the second aborts
     state.withhold_acks = false;
     peer.send_ack(victim);
     uint64_t acked = env.cycle;
+    env.run(kTick);
+    rounds++;
+    // segments of the round left out after the ACK show that it landed
+    // while they waited, those resent late that it landed before their read
+    int late = 0;
+    int after = 0;
+    std::set<uint32_t> resent;
+    for (const WireFrame& again : bench.resends(victim, last_end)) {
+      if (!round_seqs.count(again.seq)) continue;
+      resent.insert(again.seq);
+      after += again.start > acked;
+      late += again.start > acked + kAckReach;
+    }
+    int skipped = static_cast<int>(round_seqs.size() - resent.size());
+    std::printf("round %d: ACK released at cycle %llu, %d of %zu resent after it, %d late, %d left out\n",
+                round, static_cast<unsigned long long>(acked), after, round_seqs.size(), late, skipped);
+    pinned += late > 0 || (after > 0 && skipped > 0);
+
+    // two new orders follow and the second aborts
     gsk::Trigger good = test.random_trigger(victim, 0);
     test.send_pair(good, 0, {}, {}, true, true, env.cycle + 1);
     bench.orders++;
@@ -913,13 +923,9 @@ bool tc_model_retx_pin(Env& env) {
     frame[frame.size() - 2] ^= 0x10;
     test.send_one(0, frame, test.feeds_free() + 2);
     env.run(4 * kTick);
-    rounds++;
-
-    for (const WireFrame& again : bench.resends(victim, order.end)) {
-      if (again.seq == order.seq && again.start > acked) pinned++;
-    }
   }
   std::printf("acknowledged while the resend waited in %d of %d rounds\n", pinned, rounds);
+  env.check.expect(rounds == 4, "only " + text(rounds) + " of 4 rounds ran");
   env.check.expect(pinned > 0, "no round acknowledged a segment between its selection and its resend");
 
   test.min_orders = bench.orders;
