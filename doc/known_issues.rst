@@ -27,27 +27,15 @@ Failing tests
        ``no_new_segment_while_removed`` and stops the simulation. The
        specification lets the frame on the wire commit before the removal
        proceeds.
-   * - ``xfail: tc_model_retx_pin``
-     - The stimulus does not reach the case. The raw frames from the host
-       reach the port with idle time between them, so the resend waits for
-       at most one of them and leaves before the ACK is released (in the
-       first round it starts 2.05 ticks after the order, and the first raw
-       frame follows it). The pin itself is checked by ``retx_pin``. Every
-       speculative order that is cancelled before its start character
-       still gives a ``REC_ABORT`` report (8 reports for one aborted frame).
    * - ``xfail: tm_throughput_loss``
-     - The load keeps 60 entries queued at times, so with ``ENTRY_RESERVE``
-       at 4 a new trigger is over its cap and is retired as ``OUT_BACKLOG``
-       with its report, as specified (with seed 1 the session 1 trigger
-       allocated at cycle 102,953 is the first). The reference model never
-       predicts ``OUT_BACKLOG`` and expects the order, so every later order
-       of the session sits one place earlier than the model puts it and
-       differs from the TCP checksum (byte 50) on. Every trigger has its
-       outcome (4,882 host records for 4,882 first copies).
+     - Every ``OUT_BACKLOG`` report of a session on port 1 carries port 0 in
+       bit 9 of ``INFO``. With seed 1, 17 of the 29 backlog retirements
+       belong to port 1 sessions and all 17 fail the report check. The
+       orders match the model, both ports carry 100% of line rate and every
+       trigger has its outcome.
    * - ``xfail: tm_throughput_retx``
-     - Order frames of sessions 1 and 15 on port 0 differ from the model
-       from the TCP checksum byte on, because the model does not predict the
-       ``OUT_BACKLOG`` retirements, as in ``tm_throughput_loss``.
+     - Fails on the port of ``OUT_BACKLOG`` reports, as
+       ``tm_throughput_loss`` (12 of 17 backlog retirements with seed 1).
    * - ``xfail: tc_stale``
      - An order offered to its port keeps waiting for the grant past its
        deadline and is sent up to 105 cycles late behind another session's
@@ -233,6 +221,18 @@ Weaknesses
        take ``REC_UNACKED`` as type 8, one record per segment, with the
        segment's sequence number as the first body word and its bytes after
        it.
+   * - Abort reports of cancelled orders
+     - Every speculative order that is cancelled before its start character
+       still gives a ``REC_ABORT`` report (8 reports for one aborted frame
+       in ``tc_model_retx_pin``, which allows aborts and does not count
+       them).
+   * - Backlog retirements under load
+     - The reference model does not predict ``OUT_BACKLOG``. The loaded
+       throughput tests take the block's backlog report as the outcome of a
+       trigger only when the entry caps can hold at its allocation, with
+       entries counted from the pins (byte 11 of the first copy to the
+       report's arrival at the host, 16 cycles of slack). The check bounds
+       each retirement but does not decide it exactly.
    * - Top-level window check
      - The peer bounds every data segment by the largest ``snd_una +
        snd_wnd`` that the acknowledgments reaching the block have offered,
