@@ -28,19 +28,15 @@ Failing tests
        wire releases the session before the order's acknowledgment has been
        processed. A later segment of the session's 4-tuple goes to the host
        raw, and ``snd_una`` reads back below the acknowledged sequence.
-   * - ``xfail: tc_model_retx_pin``
-     - The stimulus does not reach the case. Each resend leaves before the
-       covering ACK is released, so no ACK meets a segment between its
-       selection for resending and its last payload read. The pin is
-       covered by the unit test ``retx_pin``.
    * - ``xfail: tm_throughput_loss``
-     - With 1% of segments lost, sessions fill their queues and the block
-       retires the excess as ``OUT_BACKLOG``, as the entry caps require. The
-       reference model does not predict these retirements, so the
-       scoreboard expects the orders and every later order of the session
-       differs from byte 50 on. The figure is therefore not measured.
+     - Every ``OUT_BACKLOG`` report of a session on port 1 carries port 0 in
+       bit 9 of ``INFO``. With seed 1, 17 of the 29 backlog retirements
+       belong to port 1 sessions and all 17 fail the report check. The
+       orders match the model, both ports carry 100% of line rate and every
+       trigger has its outcome.
    * - ``xfail: tm_throughput_retx``
-     - Same cause as ``tm_throughput_loss``.
+     - Fails on the port of ``OUT_BACKLOG`` reports, as
+       ``tm_throughput_loss`` (12 of 17 backlog retirements with seed 1).
 
 Not built or not run
 --------------------
@@ -152,6 +148,13 @@ Weaknesses
      - The number of cycles from byte 11 on the feed pins to the dedup
        front's generation sample is not specified, so the tests keep late
        copies at least 6 cycles away from a close.
+   * - Backlog retirements under load
+     - The reference model does not predict ``OUT_BACKLOG``. The loaded
+       throughput tests take the block's backlog report as the outcome of a
+       trigger only when the entry caps can hold at its allocation, with
+       entries counted from the pins (byte 11 of the first copy to the
+       report's arrival at the host, 16 cycles of slack). The check bounds
+       each retirement but does not decide it exactly.
    * - Top-level window check
      - The harness bounds every data segment by the largest ``snd_una +
        snd_wnd`` that the acknowledgments reaching the block have offered,
