@@ -91,7 +91,8 @@ module gsk_sched_action
     status = i_ent_status[choice_r.node[ENTRY_W-1:0]];
     pick.session = status.session;
     pick.copy = status.active_copy;
-    pick.port = i_port[session];
+    // the backlog queue holds entries of every session, so its port comes from the entry
+    pick.port = choice_r.backlog ? i_port[status.session] : i_port[session];
     if (choice_r.backlog) begin
       pick.kind = i_backlog_kind;
       pick.outcome = OUT_BACKLOG;
