@@ -8,6 +8,7 @@ module gsk_retx
     input sess_cmd_t i_sess_cmd,
 
     // per port, new segments as the mac takes their payload
+    input logic     [NUM_PORTS-1:0] i_tx_req_valid,
     input tx_req_t  [NUM_PORTS-1:0] i_tx_req,
     input logic     [NUM_PORTS-1:0] i_grant_valid,
     input grant_t   [NUM_PORTS-1:0] i_grant,
@@ -153,6 +154,8 @@ module gsk_retx
 
   logic        [NUM_SESSIONS-1:0]                   remove_pend_r;
   logic        [NUM_SESSIONS-1:0]                   remove_ready_r;
+  logic        [NUM_SESSIONS-1:0][             1:0] remove_settle_r;
+  logic        [NUM_SESSIONS-1:0]                   offered;
   logic                                             removed_pick_valid;
   logic        [NUM_SESSIONS-1:0]                   removed_pick;
   logic        [      SESS_W-1:0]                   removed_pick_idx;
@@ -544,13 +547,29 @@ module gsk_retx
     end
   end
 
+  // An offer cannot be withdrawn, so a session with a new frame offered
+  // holds its removal until the grant reserves the frame's blocks. The
+  // scheduler can still put up an offer two cycles after the remove, so
+  // the offer check starts only once the remove has settled for two cycles.
+  always_comb begin
+    offered = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (i_tx_req_valid[port]) begin
+        offered[i_tx_req[port].session] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      remove_pend_r  <= '0;
-      remove_ready_r <= '0;
+      remove_pend_r   <= '0;
+      remove_settle_r <= '0;
+      remove_ready_r  <= '0;
     end else begin
       for (int session = 0; session < NUM_SESSIONS; session++) begin
-        remove_ready_r[session] <= remove_pend_r[session] && sess_blocks_r[session] == '0
+        remove_settle_r[session] <= {remove_settle_r[session][0], remove_pend_r[session]};
+        remove_ready_r[session] <= remove_pend_r[session] && remove_settle_r[session][1]
+            && sess_blocks_r[session] == '0 && !offered[session]
             && !rtx_busy[session] && !(removed_load && removed_pick[session])
             && (hoff_idle_r || !flush_r[session]);
       end
@@ -706,6 +725,10 @@ module gsk_retx
   removed_only_when_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       removed_load |-> sess_blocks_r[removed_pick_idx] == '0);
+
+  removed_with_no_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      removed_load |-> !offered[removed_pick_idx]);
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_check
     block_cnt_t port_blocks;
 

@@ -464,6 +464,7 @@ module gsk_toe
       .i_rst_n         (i_rst_n),
       .i_sess_cmd_valid(sess_cmd_valid),
       .i_sess_cmd      (sess_cmd),
+      .i_tx_req_valid  (tx_req_valid),
       .i_tx_req        (tx_req),
       .i_grant_valid   (grant_valid),
       .i_grant         (grant),
