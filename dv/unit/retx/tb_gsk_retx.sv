@@ -73,6 +73,7 @@ module tb_gsk_retx;
   // dut ports
   logic                          sess_cmd_valid;
   sess_cmd_t                     sess_cmd;
+  logic       [   NUM_PORTS-1:0] tx_req_valid;
   tx_req_t    [   NUM_PORTS-1:0] tx_req;
   logic       [   NUM_PORTS-1:0] grant_valid;
   grant_t     [   NUM_PORTS-1:0] grant;
@@ -118,6 +119,7 @@ module tb_gsk_retx;
       .i_rst_n         (rst_n),
       .i_sess_cmd_valid(sess_cmd_valid),
       .i_sess_cmd      (sess_cmd),
+      .i_tx_req_valid  (tx_req_valid),
       .i_tx_req        (tx_req),
       .i_grant_valid   (grant_valid),
       .i_grant         (grant),
@@ -175,6 +177,10 @@ module tb_gsk_retx;
   longint     pay_start                    [   NUM_PORTS];
   longint     last_psum_due                [   NUM_PORTS];
   frame_t     directed                     [   NUM_PORTS] [    $];
+  frame_t     offers                       [   NUM_PORTS] [    $];
+  longint     offer_grant_at               [   NUM_PORTS];
+  int         offer_delay                  [   NUM_PORTS];
+  int         offer_armed                  [   NUM_PORTS];
   sess_cmd_t  cmd_queue                    [           $];
   int         ack_session                  [           $];
   seq_t       ack_una                      [           $];
@@ -395,6 +401,7 @@ module tb_gsk_retx;
     reserved[frame.session] += frame.blocks;
     grant_valid[port] <= 1'b1;
     grant[port].class_id <= CLS_NEW;
+    tx_req_valid[port] <= 1'b1;
     tx_req[port] <= '0;
     tx_req[port].session <= sess_t'(frame.session);
     tx_req[port].seq <= frame.seq;
@@ -527,16 +534,43 @@ module tb_gsk_retx;
     bit hold;
 
     grant_valid[port] <= 1'b0;
+    tx_req_valid[port] <= 1'b0;
     psum_valid[port] <= 1'b0;
     tx_done_valid[port] <= 1'b0;
     if (!grant_valid[port] || grant[port].class_id != CLS_NEW) last_grant_blocks[port] = 0;
+
+    // An offer waits for a remove of its session when it is armed, and goes
+    // up offer_delay cycles after the cycle that carries the command.
+    if (offers[port].size() > 0 && offer_armed[port] > 0) begin
+      offer_armed[port]++;
+    end
+    if (offers[port].size() > 0 && offer_armed[port] == 0 && sess_cmd_valid
+        && sess_cmd.op == SCMD_REMOVE && int'(sess_cmd.session) == offers[port][0].session) begin
+      offer_armed[port] = 1;
+    end
+    if (offer_armed[port] > 0 && offer_armed[port] >= offer_delay[port]) begin
+      offer_armed[port] = -1;
+      offer_grant_at[port] = cycle + 30;
+    end
+    if (offers[port].size() > 0 && offer_armed[port] < 0) begin
+      tx_req_valid[port] <= 1'b1;
+      tx_req[port] <= '0;
+      tx_req[port].session <= sess_t'(offers[port][0].session);
+      tx_req[port].seq <= offers[port][0].seq;
+      tx_req[port].len <= seg_len_t'(offers[port][0].len);
+    end
 
     // grant, resends first
     if (rtx_req_valid[port] && !rtx_hold && frames[port].size() < MAX_OUTSTANDING
         && (rtx_wire[port].size() == 0 || (rtx_wire[port].size() == 1 && cycle >= rtx_pay_at[port]))
         && !grant_valid[port]) begin
       grant_resend(port);
-    end else if (init_done && directed[port].size() > 0 && frames[port].size() < MAX_OUTSTANDING
+    end else if (offers[port].size() > 0 && offer_armed[port] < 0
+                 && cycle >= offer_grant_at[port] && frames[port].size() < MAX_OUTSTANDING
+                 && payloads[port].size() < MAX_PAYLOADS) begin
+      grant_segment(port, offers[port].pop_front());
+    end else if (offers[port].size() == 0 && init_done && directed[port].size() > 0
+                 && frames[port].size() < MAX_OUTSTANDING
         && payloads[port].size() < MAX_PAYLOADS) begin
       grant_segment(port, directed[port].pop_front());
     end else if (traffic_on && init_done && frames[port].size() < MAX_OUTSTANDING
@@ -795,6 +829,11 @@ module tb_gsk_retx;
         end
       end
       if (release_valid) begin
+        foreach (offers[p]) begin
+          if (offers[p].size() > 0 && offers[p][0].session == int'(release_session)) begin
+            fail($sformatf("session %0d released with a frame offered", release_session));
+          end
+        end
         if (!removed[release_session] || model_blocks(release_session) != 0) begin
           fail($sformatf(
                "session %0d released with %0d blocks owed",
@@ -1553,6 +1592,38 @@ module tb_gsk_retx;
     checkpoint(1);
   endtask
 
+  // A frame offered before a remove, or up to three cycles after the cycle
+  // that carries it, is granted after the remove. The session must stay
+  // until that frame is acknowledged.
+  task automatic test_offer();
+    int delays[4] = '{0, 1, 2, 3};
+    foreach (delays[k]) begin
+      int session;
+      frame_t frame;
+      session = 4 + 2 * k;
+      send_segments(session, '{200});
+      ack_session_to(session, snd_nxt[session]);
+      `WAIT_UNTIL(sess_blocks[session] == '0, 2000, "the acknowledged blocks")
+      frame = new_segment(session, 32, FATE_COMMIT);
+      offer_delay[0] = delays[k];
+      offer_armed[0] = delays[k] == 0 ? -1 : 0;
+      offer_grant_at[0] = cycle + 40;
+      offers[0].push_back(frame);
+      if (delays[k] == 0) wait_cycles(10);
+      remove(session);
+      `WAIT_UNTIL(offers[0].size() == 0, 500, "the grant of the offered frame")
+      `WAIT_UNTIL(frames[0].size() == 0 && payloads[0].size() == 0, 500, "the offered frame")
+      wait_cycles(300);
+      if (session inside {released} || sess_blocks[session] == '0) begin
+        fail($sformatf("session %0d released before its offered frame was acknowledged", session));
+      end
+      ack_session_to(session, snd_nxt[session]);
+      `WAIT_UNTIL(removed_expected.size() == 0, 2000, "the removal after the offered frame")
+      if (!(session inside {released})) fail($sformatf("session %0d not released", session));
+      checks++;
+    end
+  endtask
+
   // an acknowledgment that lands while segments are selected for resending
   task automatic test_pin();
     resend_t  list[$];
@@ -1687,6 +1758,7 @@ module tb_gsk_retx;
     sess_cmd = '0;
     grant_valid = '0;
     grant = '0;
+    tx_req_valid = '0;
     tx_req = '0;
     psum_valid = '0;
     psum = '0;
@@ -1725,6 +1797,7 @@ module tb_gsk_retx;
       "pin": test_pin();
       "mixed": test_mixed();
       "halt": test_halt();
+      "offer": test_offer();
       default: fail({"unknown test ", test_name});
     endcase
 
