@@ -177,8 +177,12 @@ A remove stops nothing in this unit. Acknowledgments free the segments and
 the timers run on. When the session is both removed and halted, the reader
 hands each of its unacknowledged segments to the host on ``o_hoff`` in list
 order. Once the last beat has been taken, the walker frees every segment of
-the session. A removal completes when the session holds no block and no
-resend of it is queued or on the wire. After a handoff it also waits for
+the session. A removal completes when the session holds no block, no new
+frame of it is offered on ``i_tx_req_valid`` and no resend of it is queued
+or on the wire. An offer cannot be withdrawn, so a frame offered before the
+remove is granted after it and its blocks must be acknowledged too. The
+scheduler can still raise an offer two cycles after the command, so offers
+are checked only from the third cycle after it. After a handoff it also waits for
 ``i_hoff_idle``, because ``SEV_REMOVED`` takes the host interface's priority
 path and would otherwise overtake the last ``REC_UNACKED`` records. The unit then pulses
 ``o_release_valid`` and reports ``SEV_REMOVED`` with the final ``snd_una``
@@ -194,6 +198,9 @@ Ports
    * - Port
      - Direction
      - Meaning
+   * - ``i_tx_req_valid``, ``i_tx_req``
+     - in
+     - the scheduler's new frame offer per port, held until granted
    * - ``i_wnd_blocked``
      - in
      - per session, the head of the scheduler's queue does not fit the
@@ -320,6 +327,11 @@ the session lists.
        session queued behind another session's offer. Exactly the offer up
        is resent, the queued resend and the rest of the round are not, and
        a later resend on the port is intact.
+   * - ``offer``
+     - a frame offered before a remove, or one, two or three cycles after
+       the command cycle, is granted after the remove. No release while it
+       is offered or unacknowledged, and ``SEV_REMOVED`` after its
+       acknowledgment.
 
 Each test also runs under Verilator (``_vl``) and with the RAM wrappers
 mapped to macros (``_macros``). The testbench keeps its own copies of the
