@@ -1140,7 +1140,10 @@ bool close_during_speculation(Env& env, const std::vector<Close>& kinds) {
     env.run(copy.start_cycle > env.cycle + 100 ? copy.start_cycle - 100 - env.cycle : 0);
     race.una_before = env.read(reg::session_word(race.session, 1));
     if (race.kind == Close::kRemove) {
-      env.run(at > env.cycle ? at - env.cycle : 0);
+      // A register write is answered about 12 cycles after it is posted, so
+      // the remove is posted that much earlier to take hold around the start.
+      uint64_t post = at - 12;
+      env.run(post > env.cycle ? post - env.cycle : 0);
       uint8_t response = test.driver.session_command(race.session, 1);
       env.check.expect(response == reg::kOkay, "remove of session " + std::to_string(race.session) +
                                                    " answered " + std::to_string(response));
