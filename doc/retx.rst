@@ -270,6 +270,8 @@ Requirements on the neighbours
   cancelled one may end early, and its unused reservation then goes back to
   the ring. The first beat comes after the grant cycle.
 - A session is installed on the port that carries its segments.
+- The scheduler raises no new offer of a removed session later than two
+  cycles after the cycle that carries the remove command.
 - The MAC takes the beats of a granted resend one a cycle, and ends every
   resend with a ``CLS_RETX`` frame end.
 
