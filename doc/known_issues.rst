@@ -21,12 +21,6 @@ Failing tests
        bad verdict then arrives within a few cycles of the start character,
        before the TCP header has left. The case of an acknowledgment that
        left only in an aborted header is therefore not reached.
-   * - ``xfail: tc_remove_during_speculation``
-     - A remove that arrives while an order of the session is issued
-       speculatively fires the retransmit manager's assertion
-       ``no_new_segment_while_removed`` and stops the simulation. The
-       specification lets the frame on the wire commit before the removal
-       proceeds.
    * - ``xfail: tc_model_retx_pin``
      - The stimulus does not reach the case. The raw frames from the host
        reach the port with idle time between them, so the resend waits for
