@@ -23,11 +23,6 @@ Failing tests
        acknowledgment field leaves only in words 13 and 14 of the frame.
        Abort reports, the forced ACK and the sequence state are as
        specified.
-   * - ``xfail: tc_remove_during_speculation``
-     - A remove written while an order of the session is offered or on the
-       wire releases the session before the order's acknowledgment has been
-       processed. A later segment of the session's 4-tuple goes to the host
-       raw, and ``snd_una`` reads back below the acknowledged sequence.
    * - ``xfail: tm_throughput_loss``
      - Every ``OUT_BACKLOG`` report of a session on port 1 carries port 0 in
        bit 9 of ``INFO``. With seed 1, 17 of the 29 backlog retirements

@@ -96,107 +96,36 @@ the macros that were removed, which happens when nothing reads a memory.
 Results
 -------
 
-The full design was synthesized by ``make synth`` at the slow corner from
-the current RTL. Slack is in ps, area in um2, and the figures are taken
-before placement.
+Every figure below was taken before placement at the slow corner, slack in
+ps and area in um2. Each unit has a target of at least +320 ps alone, and the
+full design the same, a tenth of the period.
 
-==========  ===================  =======  ========  ======  ============
-Top         Cells                Area     Macros    TNS     Worst slack
-==========  ===================  =======  ========  ======  ============
-gsk_toe     705,928              225,854  233       0       +28
-==========  ===================  =======  ========  ======  ============
+FULL_DESIGN_RESULTS
 
-The three worst paths of that run are the scheduler's registered head action
-into its queue lengths (+28, 54 cells), the dedup front's entry status into
-its report path (+76, 36 cells) and the scheduler's ready bits into its
-in-flight count (+128, 41 cells). The margin is small, so placement may still
-open these paths, and the layout run has not been made.
+The units alone:
 
-The unit runs by ``make synth-UNIT`` after the pipelining of the builder,
-feed receive, TCP receive, TCP transmit and scheduler gave these worst
-slacks for the units alone: feed receive +751, order builder +700, TCP
-receive +725, TCP transmit +572 and trigger scheduler +136. The other units
-are as first synthesized: dedup front +139, exact table +1,225, retransmit
-manager +189. MAC transmit, with its byte count for ``TST_BYTES``, gives
-+740 with 2,698 cells (``make synth-mac_tx``).
+=======================  =========================  ========  ============
+Unit                     Make target                Cells     Worst slack
+=======================  =========================  ========  ============
+feed receive             ``make synth-feed_rx``     12,206    +748
+dedup front              ``make synth-dedup``       105,427   +572
+exact table              ``make synth-exact``       5,363     +1,225
+trigger scheduler        ``make synth-sched``       292,962   +350
+order builder            ``make synth-build``       37,093    +696
+TCP transmit             ``make synth-tcp_tx``      UNITTCPTX
+retransmit manager       ``make synth-retx``        UNITRETX
+TCP receive              ``make synth-tcp_rx``      UNITTCPRX
+MAC transmit             ``make synth-mac_tx``      UNITMAC
+host interface           ``make synth-host_if``     UNITHOST
+=======================  =========================  ========  ============
 
-The host interface gave +168 as first synthesized, on the path from the
-trigger report input into the report FIFO. With trigger reports registered
-at its input and the counters in a RAM bank, ``make synth-host_if`` gives
-+488 against a target of at least +320, with 78,552 cells and 70
-``fakeregfile_128x64`` macros (``doc/host_if.rst``). Its worst path runs
-from ``i_hrx_tready`` into the word count of a feed's raw data FIFO.
-
-Feed receive, the dedup front and the exact table must each keep at least
-+320 ps before placement. Their current figures are these.
-
-================  ======================  =======  =====
-Unit              Make target             Cells    Worst slack
-================  ======================  =======  ============
-feed receive      ``make synth-feed_rx``  12,206   +748
-dedup front       ``make synth-dedup``    105,427  +572
-exact table       ``make synth-exact``    5,363    +1,225
-================  ======================  =======  ============
-
-The dedup front reached its figure from +139 by choosing the header to
-compare on input, so that the compare starts from a register, by writing the
-copy words a cycle after the compare, and by registering the takeover pick
-before its header read. The compare of a header with the 64 entry IDs into
-the status of the allocated entry then limited it, and swung between +82 and
-+431 with small changes elsewhere in the unit. The 64 ID comparisons are now
-made a cycle early, on the ID that enters the compare register, so the
-compare cycle starts from one equality bit per entry. The worst path now runs
-from the entry status through the exact-table report pick into the report
-store's read. The takeover header
-store (64 x 41 bits) and the arrival store (64 x 24 bits) are below 4,096
-bits and are built from flip-flops.
-
-The order builder, TCP receive and MAC transmit were synthesized again from
-the current RTL, each with a target of at least +320 ps alone.
-
-==============  =====================  ======  ======  ====
-The retransmit manager with its read path, timer wheel and drain was
-synthesized alone by ``make synth-retx``.
-
-==========  ===================  =======  ========  ======  ============
-Top         Cells                Area     Macros    TNS     Worst slack
-==========  ===================  =======  ========  ======  ============
-gsk_retx    127,471              141,686  160       0       +326
-==========  ===================  =======  ========  ======  ============
-
-The data RAMs of both ports are now read, so all 32 ``fakeram7_256x256``
-macros stay, with 128 ``fakeregfile_128x64`` macros for the block links, the
-second link copies, the segment tables and the free-block rings. The
-duplicate ACK is registered before its count is looked up, which takes the
-input off the worst path. The worst path now runs from the walker's session
-register into the pending walk bits, followed by the data RAM read into the
-acknowledged check of the selected segment (+357) and the retiring segment
-into the session tails (+423). The full design has not been synthesized
-again with this unit.
-The trigger scheduler was synthesized again by ``make synth-sched`` after
-its split into modules, the two-cycle offer and its retiming, and again
-after the arrival of every entry moved into the scheduler. Its target for
-the unit alone is a worst setup slack of +320 ps before placement.
-
-===================  =======  ======  ===========  ======  ============
-Top                  Cells    Area    Register     TNS     Worst slack
-                                      memories
-===================  =======  ======  ===========  ======  ============
-gsk_trigger_sched    292,962  39,077  1 (912 b)    0       +350
-===================  =======  ======  ===========  ======  ============
-
-The worst paths are the enqueue into the deadline enable of its entry
-(+350), the MAC's done into the next pointers of a returned frame (+380)
-and the pick from a ready bit into the popped queue's head (+486), which
-limited the earlier run to +275. The arrival read was brought to this
-figure by a balanced tree for the named entry, by selecting the enqueue's
-session limit from the new-entry bits, and by keeping the limit and its
-range bits per session. Between runs of successive versions, paths whose logic
-was not changed moved by more than 100 ps, so the margin over the target is
-small. The full design has not been synthesized again with this
-scheduler.
-
-In ``gsk_retx`` the data RAM of each order port (``u_data_ram``, 4,096 x
-256 bits) is written but never read, so synthesis removes its 32
-``fakeram7_256x256`` macros. The other memories of every unit map to
-macros.
+A unit run times the paths that cross its ports against the 960 ps port
+budgets, so a path between two units can have far less slack in the full
+design than in either unit alone. The dedup front compares the 64 entry IDs
+a cycle early, on the ID that enters its compare register, and feed receive
+gives its header event from logic, so that path is timed only in the full
+design. The scheduler keeps the arrival cycle of every entry in its own
+register array, read through the dedup front's port. The retransmit manager
+now reads its data RAMs, so all 32 ``fakeram7_256x256`` macros stay. Between
+runs of successive versions of one unit, paths whose logic was not changed
+moved by up to about 100 ps, so a small margin over the target is not firm.
