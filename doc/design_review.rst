@@ -51,7 +51,7 @@ does not exist yet is marked "not yet covered".
        before the queue is retired, and a takeover copy on a closing session is
        retired to the host.
      - tc_close_during_speculation (FIN and RST) and
-       tc_remove_during_speculation (known to fail, see the known issues).
+       tc_remove_during_speculation.
        Outside the pipeline model.
    * - DR-4
      - The peer reopens its window to less than the head segment and the
@@ -99,8 +99,7 @@ does not exist yet is marked "not yet covered".
        returned in any order, with a per-session block cap.
      - tx_session (block ownership). retx_withheld (one session never
        acknowledged while the others keep sending) and tc_withheld_ack at
-       the top level (known to fail on one counter, see the known issues).
-       The ring formal proof, not yet covered.
+       the top level. The ring formal proof, not yet covered.
    * - DR-9
      - A padded minimum trigger made the promised verdict cycle early, and
        unlimited trailing bytes pushed the verdict past the FCS of short
@@ -117,7 +116,7 @@ does not exist yet is marked "not yet covered".
      - Sent-order reports are compact and can be switched off. Unsent-trigger
        reports and session events have their own FIFO with strict priority.
      - tc_host_report_line_rate (both feeds at line rate with a slow host,
-       then a host that stops, known to fail, see the known issues).
+       then a host that stops).
    * - DR-11
      - The scheduler's pick chained two 32-bit adds, a compare and a 64-way
        arbiter, about 3.3 ns against the 3.2 ns cycle.
@@ -135,7 +134,7 @@ does not exist yet is marked "not yet covered".
      - A segment is pinned from selection until its last read. An ACK that
        covers it advances ``snd_una`` but its blocks are freed after the read.
      - tx_session, tx_session_no_pin. retx_pin (segments acknowledged
-       after their selection are resent intact). tc_model_retx_pin at the top level (known to fail, see the known issues).
+       after their selection are resent intact). tc_model_retx_pin at the top level.
    * - DR-13
      - The host removes a session, or the peer sends FIN, while committed data
        is unacknowledged. The segments are freed, and the data is neither
@@ -146,7 +145,7 @@ does not exist yet is marked "not yet covered".
        go to the host.
      - tx_session_close, tx_session_no_drain. retx_drain (remove waits for
        the acknowledgments, handoff after RST and the retry limit).
-      . tc_model_close_drain and tc_retx_rto_halt at the top level (known to fail, see the known issues).
+       tc_model_close_drain and tc_retx_rto_halt at the top level.
    * - DR-14
      - An aborted order's header carried a new acknowledgment. ``ack_sent``
        took ``rcv_nxt`` and no ACK was due, but none had left.
@@ -255,4 +254,5 @@ does not exist yet is marked "not yet covered".
        started.
      - spurious host record
      - ``DONE_ABORT`` and its abort report only for a frame that started.
-     - tc_spec_random (abort reports counted against the model's aborts).
+     - tc_spec_random and tc_spec_late_faults (every abort report matched to
+       a frame aborted on the wire).
