@@ -72,77 +72,76 @@ module gsk_mac_tx
   localparam int FRAMES = 2;
 
   // class offers
-  logic          [NUM_CLASSES-1:0]       offer_valid;
-  frame_len_t    [NUM_CLASSES-1:0]       offer_len;
-  seg_len_t      [NUM_CLASSES-1:0]       offer_pay_len;
-  frame_len_t    [NUM_CLASSES-1:0]       hdr_len_r;
-  logic          [NUM_CLASSES-1:0][11:0] quantum_r;
-  logic                                  vlan_r;
-  logic                                  allow;
-  logic                                  pick;
-  tx_class_e                             pick_class;
-  frame_t                                grant_frame;
-  logic                                  grant_slot;
-  tx_class_e                             head_class;
+  logic          [NUM_CLASSES-1:0]      offer_valid;
+  frame_len_t    [NUM_CLASSES-1:0]      offer_len;
+  seg_len_t      [NUM_CLASSES-1:0]      offer_pay_len;
+  frame_len_t    [NUM_CLASSES-1:0]      class_hdr_len;
+  logic                                 vlan_r;
+  logic                                 allow;
+  logic                                 pick;
+  tx_class_e                            pick_class;
+  frame_t                               grant_frame;
+  logic                                 grant_slot;
+  tx_class_e                            head_class;
 
   // granted frames, the head is on the wire or next to start
-  frame_t        [     FRAMES-1:0]       frame_r;
-  logic          [            1:0]       count_r;
-  logic          [            1:0]       hold_r;
-  logic                                  started_r;
-  frame_t                                head;
-  logic                                  head_new;
+  frame_t        [     FRAMES-1:0]      frame_r;
+  logic          [            1:0]      count_r;
+  logic          [            1:0]      hold_r;
+  logic                                 started_r;
+  frame_t                               head;
+  logic                                 head_new;
 
   // assembler
-  asm_state_e                            state_r;
-  frame_len_t                            pos_r;
-  logic          [           15:0]       carry_r;
-  logic          [            1:0]       gap_r;
-  logic          [            1:0]       dic_r;
-  logic          [            1:0]       dic_pend_r;
-  logic                                  dic_pend_valid_r;
-  logic                                  dic_apply_r;
-  logic                                  hdr_done_r;
-  logic                                  pay_done_r;
-  logic                                  ended_r;
-  logic                                  aborted_r;
-  abort_reason_e                         reason_r;
-  logic                                  cancelled_r;
-  frame_len_t                            hdr_len;
-  frame_len_t                            pay_start;
-  frame_len_t                            data_end;
-  logic          [            1:0]       tail_bytes;
-  logic                                  need_hdr;
-  logic                                  need_pay;
-  logic                                  last_data;
-  logic                                  vrd_bad;
-  logic                                  vrd_good;
-  logic                                  starved;
-  logic                                  can_start;
-  logic                                  verdict_due;
-  logic                                  kill;
-  logic                                  finish;
-  logic                                  drained;
-  logic                                  drain;
+  asm_state_e                           state_r;
+  frame_len_t                           pos_r;
+  logic          [           15:0]      carry_r;
+  logic          [            1:0]      gap_r;
+  logic          [            1:0]      dic_r;
+  logic          [            1:0]      dic_pend_r;
+  logic                                 dic_pend_valid_r;
+  logic                                 dic_apply_r;
+  logic                                 hdr_done_r;
+  logic                                 pay_done_r;
+  logic                                 ended_r;
+  logic                                 aborted_r;
+  abort_reason_e                        reason_r;
+  logic                                 cancelled_r;
+  frame_len_t                           hdr_len;
+  frame_len_t                           pay_start;
+  frame_len_t                           data_end;
+  logic          [            1:0]      tail_bytes;
+  logic                                 need_hdr;
+  logic                                 need_pay;
+  logic                                 last_data;
+  logic                                 vrd_bad;
+  logic                                 vrd_good;
+  logic                                 starved;
+  logic                                 can_start;
+  logic                                 verdict_due;
+  logic                                 kill;
+  logic                                 finish;
+  logic                                 drained;
+  logic                                 drain;
 
-  logic                                  pay_valid;
-  beat_t                                 pay;
-  logic                                  pay_take;
-  logic                                  hdr_take;
-  logic                                  pay_ready;
+  logic                                 pay_valid;
+  beat_t                                pay;
+  logic                                 pay_take;
+  logic                                 hdr_take;
+  logic                                 pay_ready;
 
-  wire_kind_e                            kind;
-  logic          [           31:0]       data;
-  logic                                  begin_frame;
-  logic                                  end_wire;
-  logic          [            1:0]       term_lane;
-  logic                                  abort_now;
-  abort_reason_e                         abort_reason;
+  wire_kind_e                           kind;
+  logic          [           31:0]      data;
+  logic                                 begin_frame;
+  logic                                 end_wire;
+  logic          [            1:0]      term_lane;
+  logic                                 abort_now;
+  abort_reason_e                        abort_reason;
 
-  logic          [            1:0]       done_pipe_r;
-  tx_done_t      [            1:0]       done_info_r;
-  logic          [            1:0][ 2:0] bytes_pipe_r;
-  logic          [            2:0]       wire_bytes;
+  logic          [            1:0]      done_pipe_r;
+  tx_done_t      [            1:0]      done_info_r;
+  logic          [            1:0][2:0] bytes_pipe_r;
+  logic          [            2:0]      wire_bytes;
 
   // frame lengths for the deficit
   assign offer_valid = {i_raw_valid, i_ack_valid, i_rtx_valid, i_new_valid};
@@ -152,21 +151,20 @@ module gsk_mac_tx
   assign offer_len[CLS_RAW] = data_bytes(1'b0, 1'b0, i_raw_len);
   assign offer_pay_len = {i_raw_len, seg_len_t'(0), i_rtx_len, i_new_len};
 
-  // settings are registered here to keep them off the offer path, a change applies to frames
-  // granted from the next cycle on
+  // The arbiter registers the settings itself, a change applies to frames granted from the
+  // next cycle on.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      vlan_r    <= 1'b0;
-      quantum_r <= '0;
-      hdr_len_r <= '0;
+      vlan_r <= 1'b0;
     end else begin
-      vlan_r    <= i_vlan_en;
-      quantum_r <= i_quantum;
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        frame_len_t header;
-        header = frame_len_t'(i_vlan_en ? HDR_VLAN_BYTES : HDR_BYTES);
-        hdr_len_r[c] <= tx_class_e'(c) == CLS_RAW ? '0 : header;
-      end
+      vlan_r <= i_vlan_en;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_hdr_len[c] = tx_class_e'(c) == CLS_RAW ? '0
+          : frame_len_t'(i_vlan_en ? HDR_VLAN_BYTES : HDR_BYTES);
     end
   end
 
@@ -179,8 +177,8 @@ module gsk_mac_tx
       .i_allow     (allow),
       .i_valid     (offer_valid),
       .i_len       (offer_pay_len),
-      .i_hdr_len   (hdr_len_r),
-      .i_quantum   (quantum_r),
+      .i_hdr_len   (class_hdr_len),
+      .i_quantum   (i_quantum),
       .o_pick      (pick),
       .o_pick_class(pick_class)
   );
