@@ -23,6 +23,7 @@ module gsk_host_if_rx_raw
 
   typedef struct packed {
     logic                  keep;
+    logic [RAW_WORD_W-1:0] out_words;
     logic [RAW_WORD_W-1:0] words;
     logic [BYTE_W-1:0]     length;
   } raw_desc_t;
@@ -75,6 +76,7 @@ module gsk_host_if_rx_raw
 
   assign desc_push = i_valid && i_beat.last && admitted;
   assign desc_in.keep = !i_beat.bad && !overflow;
+  assign desc_in.out_words = desc_in.keep ? RAW_WORD_W'(body_words(bytes_in)) : '0;
   assign desc_in.words = words_in;
   assign desc_in.length = bytes_in;
 
@@ -134,8 +136,10 @@ module gsk_host_if_rx_raw
       .o_count(desc_count)
   );
 
-  // head frame, record words first, then the fcs words and discarded frames
-  assign out_words = desc_head.keep ? RAW_WORD_W'(body_words(desc_head.length)) : '0;
+  // Head frame, record words first, then the fcs words and discarded frames. The record's word
+  // count is formed on the write side to keep the adder off the path from the descriptor head
+  // to the data fifo's pop.
+  assign out_words = desc_head.out_words;
   assign skipping  = desc_valid && used_r >= out_words && used_r < desc_head.words;
   assign data_pop  = i_take || (skipping && data_valid);
   assign desc_pop  = desc_valid && (used_r + RAW_WORD_W'(data_pop)) == desc_head.words;
