@@ -361,10 +361,19 @@ module gsk_host_if_rx
   logic     [    REC_WORD_W-1:0] left_r;
   logic     [               3:0] keep_r;
   logic                          body_step;
+  logic                          beat_valid;
+  logic     [              31:0] beat_data;
+  logic     [               3:0] beat_keep;
+  logic                          beat_last;
+  logic                          out_free;
   logic                          out_valid_r;
   logic     [              31:0] out_data_r;
   logic     [               3:0] out_keep_r;
   logic                          out_last_r;
+  logic                          skid_valid_r;
+  logic     [              31:0] skid_data_r;
+  logic     [               3:0] skid_keep_r;
+  logic                          skid_last_r;
 
   gsk_rr_arb #(
       .N(NUM_RR)
@@ -378,7 +387,9 @@ module gsk_host_if_rx
       .o_grant_idx(rr_grant_idx)
   );
 
-  assign load = !out_valid_r || i_hrx_tready;
+  // The framer loads into a two-word output buffer whose ready is a register, which keeps
+  // i_hrx_tready off the pops of the record stores.
+  assign load = !skid_valid_r;
   assign start = load && !busy_r && i_init_done && (rec_valid[SRC_PRIO] || rr_any);
   assign start_src = rec_valid[SRC_PRIO] ? SRC_W'(SRC_PRIO) : SRC_W'(32'(rr_grant_idx));
   assign rr_accept = start && !rec_valid[SRC_PRIO];
@@ -395,37 +406,60 @@ module gsk_host_if_rx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r      <= 1'b0;
-      src_r       <= '0;
-      left_r      <= '0;
-      keep_r      <= '0;
-      out_valid_r <= 1'b0;
-      out_last_r  <= 1'b0;
-    end else if (load) begin
-      out_valid_r <= start || body_step;
-      if (start) begin
-        busy_r     <= start_words != '0;
-        src_r      <= start_src;
-        left_r     <= start_words;
-        keep_r     <= last_keep(start_hdr.length[1:0]);
-        out_last_r <= start_words == '0;
-      end else if (body_step) begin
-        left_r     <= left_r - 1'b1;
-        busy_r     <= left_r != REC_WORD_W'(1);
-        out_last_r <= left_r == REC_WORD_W'(1);
-      end
+      busy_r <= 1'b0;
+      src_r  <= '0;
+      left_r <= '0;
+      keep_r <= '0;
+    end else if (start) begin
+      busy_r <= start_words != '0;
+      src_r  <= start_src;
+      left_r <= start_words;
+      keep_r <= last_keep(start_hdr.length[1:0]);
+    end else if (body_step) begin
+      left_r <= left_r - 1'b1;
+      busy_r <= left_r != REC_WORD_W'(1);
+    end
+  end
+
+  always_comb begin
+    beat_valid = start || body_step;
+    if (start) begin
+      beat_data = start_hdr;
+      beat_keep = 4'hf;
+      beat_last = start_words == '0;
+    end else begin
+      beat_data = body[src_r];
+      beat_keep = left_r == REC_WORD_W'(1) ? keep_r : 4'hf;
+      beat_last = left_r == REC_WORD_W'(1);
+    end
+  end
+
+  // output buffer
+  assign out_free = !out_valid_r || i_hrx_tready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r  <= 1'b0;
+      out_last_r   <= 1'b0;
+      skid_valid_r <= 1'b0;
+      skid_last_r  <= 1'b0;
+    end else if (out_free) begin
+      out_valid_r  <= skid_valid_r || beat_valid;
+      out_last_r   <= skid_valid_r ? skid_last_r : beat_last;
+      skid_valid_r <= 1'b0;
+    end else if (beat_valid) begin
+      skid_valid_r <= 1'b1;
+      skid_last_r  <= beat_last;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (load) begin
-      if (start) begin
-        out_data_r <= start_hdr;
-        out_keep_r <= 4'hf;
-      end else if (body_step) begin
-        out_data_r <= body[src_r];
-        out_keep_r <= left_r == REC_WORD_W'(1) ? keep_r : 4'hf;
-      end
+    if (out_free) begin
+      out_data_r <= skid_valid_r ? skid_data_r : beat_data;
+      out_keep_r <= skid_valid_r ? skid_keep_r : beat_keep;
+    end else if (beat_valid) begin
+      skid_data_r <= beat_data;
+      skid_keep_r <= beat_keep;
     end
   end
 
@@ -465,6 +499,12 @@ module gsk_host_if_rx
     busy_r && !(body_step && left_r == REC_WORD_W'(1)) |=> busy_r && $stable(
       src_r
   ));
+
+  skid_only_behind_held_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> out_valid_r);
+
+  no_word_into_full_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> !beat_valid);
 
   source_held_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> !start);
