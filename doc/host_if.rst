@@ -41,6 +41,17 @@ before the framer starts it. The framer sends the priority FIFO first
 whenever it holds a record and serves the other sources round robin, one
 record at a time.
 
+The framer writes into a two-word output buffer. The first word drives
+``o_hrx_tdata``, and the second takes the framer's word in a cycle where the
+host holds ``i_hrx_tready`` low. The framer stops while the second word is
+full, so its ready is a register and ``i_hrx_tready`` reaches only the buffer.
+The buffer adds no cycle while the host is ready, and the stream keeps one
+word a cycle after a stall.
+
+A raw store writes the record's word count into the frame's descriptor with
+its byte count, so the word count of the head frame is read from a register
+and not computed from its length.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 22 22 30

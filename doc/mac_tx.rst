@@ -21,10 +21,17 @@ class the pointer rests on.
 
 The frame length that a class pays is ``max(60, header + len)`` plus the FCS,
 where the header is 54 bytes (58 with a tag) for the new, retransmit and ACK
-classes and 0 for raw frames. The credit less the header and the credit less
-60 are both formed from registers, so the late length input passes through
-one comparator only. ``i_quantum`` and ``i_vlan_en`` are registered in the
-unit and apply to frames granted from the next cycle on.
+classes and 0 for raw frames. For each class the arbiter holds in registers
+the credit that the class will have at its next visit, that credit less the
+header and that credit less 60. The fit test therefore compares the length
+input with a register. These three values are formed a cycle ahead for every
+outcome of the pick (granted, passed over with a frame, passed over empty and
+not reached), and the pick only selects one of them, so no adder lies between
+the round-robin pointer and the deficit registers. ``i_quantum`` and
+``i_vlan_en`` are registered in the arbiter and apply to frames granted from
+the next cycle on. The assertions ``credit_follows_deficit`` and
+``differences_follow_credit`` check the precomputed values against the
+deficit, the pointer and the registered settings in every cycle.
 
 At most two granted frames are held: the one on the wire and the next. The
 next frame is granted while the current one is on the wire, and its record
