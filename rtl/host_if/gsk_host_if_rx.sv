@@ -347,33 +347,34 @@ module gsk_host_if_rx
   assign o_hoff_idle = unacked_space == 16'(UNACKED_DEPTH) && !hoff_mid_r;
 
   // framer
-  logic                          rr_any;
-  logic     [        NUM_RR-1:0] rr_grant;
-  logic     [$clog2(NUM_RR)-1:0] rr_grant_idx;
-  logic                          rr_accept;
-  logic                          load;
-  logic                          start;
-  logic     [         SRC_W-1:0] start_src;
-  rec_hdr_t                      start_hdr;
-  logic     [    REC_WORD_W-1:0] start_words;
-  logic                          busy_r;
-  logic     [         SRC_W-1:0] src_r;
-  logic     [    REC_WORD_W-1:0] left_r;
-  logic     [               3:0] keep_r;
-  logic                          body_step;
-  logic                          beat_valid;
-  logic     [              31:0] beat_data;
-  logic     [               3:0] beat_keep;
-  logic                          beat_last;
-  logic                          out_free;
-  logic                          out_valid_r;
-  logic     [              31:0] out_data_r;
-  logic     [               3:0] out_keep_r;
-  logic                          out_last_r;
-  logic                          skid_valid_r;
-  logic     [              31:0] skid_data_r;
-  logic     [               3:0] skid_keep_r;
-  logic                          skid_last_r;
+  logic                                          rr_any;
+  logic     [        NUM_RR-1:0]                 rr_grant;
+  logic     [$clog2(NUM_RR)-1:0]                 rr_grant_idx;
+  logic                                          rr_accept;
+  logic                                          load;
+  logic                                          start;
+  logic     [         SRC_W-1:0]                 start_src;
+  rec_hdr_t                                      start_hdr;
+  logic     [    REC_WORD_W-1:0]                 start_words;
+  logic     [       NUM_SRC-1:0][REC_WORD_W-1:0] rec_words;
+  logic                                          busy_r;
+  logic     [         SRC_W-1:0]                 src_r;
+  logic     [    REC_WORD_W-1:0]                 left_r;
+  logic     [               3:0]                 keep_r;
+  logic                                          body_step;
+  logic                                          beat_valid;
+  logic     [              31:0]                 beat_data;
+  logic     [               3:0]                 beat_keep;
+  logic                                          beat_last;
+  logic                                          out_free;
+  logic                                          out_valid_r;
+  logic     [              31:0]                 out_data_r;
+  logic     [               3:0]                 out_keep_r;
+  logic                                          out_last_r;
+  logic                                          skid_valid_r;
+  logic     [              31:0]                 skid_data_r;
+  logic     [               3:0]                 skid_keep_r;
+  logic                                          skid_last_r;
 
   gsk_rr_arb #(
       .N(NUM_RR)
@@ -394,7 +395,14 @@ module gsk_host_if_rx
   assign start_src = rec_valid[SRC_PRIO] ? SRC_W'(SRC_PRIO) : SRC_W'(32'(rr_grant_idx));
   assign rr_accept = start && !rec_valid[SRC_PRIO];
   assign start_hdr = rec_hdr[start_src];
-  assign start_words = body_words(start_hdr.length);
+  assign start_words = rec_words[start_src];
+
+  // word counts of every source, in parallel with the arbitration
+  always_comb begin
+    for (int source = 0; source < NUM_SRC; source++) begin
+      rec_words[source] = body_words(rec_hdr[source].length);
+    end
+  end
   assign body_step = load && busy_r && body_valid[src_r];
 
   always_comb begin
