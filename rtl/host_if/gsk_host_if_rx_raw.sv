@@ -29,34 +29,37 @@ module gsk_host_if_rx_raw
   } raw_desc_t;
 
   // write side
-  logic                                     in_frame_r;
-  logic                                     admitted_r;
-  logic                                     overflow_r;
-  logic      [              RAW_WORD_W-1:0] words_r;
-  logic      [                  BYTE_W-1:0] bytes_r;
-  logic                                     admitted;
-  logic                                     data_room;
-  logic                                     data_write;
-  logic                                     overflow;
-  logic      [              RAW_WORD_W-1:0] words_in;
-  logic      [                  BYTE_W-1:0] bytes_in;
-  logic                                     desc_room;
-  logic                                     desc_push;
-  raw_desc_t                                desc_in;
-  logic      [                         2:0] beat_bytes;
+  logic                                   in_frame_r;
+  logic                                   admitted_r;
+  logic                                   overflow_r;
+  logic      [            RAW_WORD_W-1:0] words_r;
+  logic      [                BYTE_W-1:0] bytes_r;
+  logic                                   admitted;
+  logic                                   data_room;
+  logic                                   data_write;
+  logic                                   overflow;
+  logic      [            RAW_WORD_W-1:0] words_in;
+  logic      [                BYTE_W-1:0] bytes_in;
+  logic                                   desc_room;
+  logic                                   desc_push;
+  raw_desc_t                              desc_in;
+  logic      [                       2:0] beat_bytes;
 
   // read side
-  logic      [     $clog2(RAW_DEPTH+1)-1:0] data_count;
-  logic      [$clog2(RAW_DESC_DEPTH+1)-1:0] desc_count;
-  logic                                     data_valid;
-  logic      [                        31:0] data_head;
-  logic                                     data_pop;
-  logic                                     desc_valid;
-  raw_desc_t                                desc_head;
-  logic                                     desc_pop;
-  logic      [              RAW_WORD_W-1:0] used_r;
-  logic      [              RAW_WORD_W-1:0] out_words;
-  logic                                     skipping;
+  logic      [   $clog2(RAW_DEPTH+1)-1:0] data_count;
+  logic      [$clog2(RAW_DESC_DEPTH)-1:0] desc_count;
+  logic                                   data_valid;
+  logic      [                      31:0] data_head;
+  logic                                   data_pop;
+  logic                                   desc_valid;
+  raw_desc_t                              desc_out;
+  logic                                   desc_pop;
+  logic                                   head_valid_r;
+  raw_desc_t                              head_r;
+  logic                                   head_done;
+  logic      [            RAW_WORD_W-1:0] used_r;
+  logic      [            RAW_WORD_W-1:0] out_words;
+  logic                                   skipping;
 
   always_comb begin
     case (i_beat.keep)
@@ -121,9 +124,12 @@ module gsk_host_if_rx_raw
       .o_count(data_count)
   );
 
+  // The head descriptor is held in its own register, so the fifo is one entry shorter and the
+  // store still holds RAW_DESC_DEPTH frames. This keeps the fifo's read mux off the pop of the
+  // data fifo.
   gsk_fifo #(
       .WIDTH($bits(raw_desc_t)),
-      .DEPTH(RAW_DESC_DEPTH)
+      .DEPTH(RAW_DESC_DEPTH - 1)
   ) u_desc (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -132,54 +138,74 @@ module gsk_host_if_rx_raw
       .i_data (desc_in),
       .o_valid(desc_valid),
       .i_ready(desc_pop),
-      .o_data (desc_head),
+      .o_data (desc_out),
       .o_count(desc_count)
   );
 
-  // Head frame, record words first, then the fcs words and discarded frames. The record's word
-  // count is formed on the write side to keep the adder off the path from the descriptor head
-  // to the data fifo's pop.
-  assign out_words = desc_head.out_words;
-  assign skipping  = desc_valid && used_r >= out_words && used_r < desc_head.words;
+  assign desc_pop = !head_valid_r || head_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+    end else if (desc_pop) begin
+      head_valid_r <= desc_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (desc_pop) begin
+      head_r <= desc_out;
+    end
+  end
+
+  // head frame, record words first, then the fcs words and discarded frames
+  assign out_words = head_r.out_words;
+  assign skipping  = head_valid_r && used_r >= out_words && used_r < head_r.words;
   assign data_pop  = i_take || (skipping && data_valid);
-  assign desc_pop  = desc_valid && (used_r + RAW_WORD_W'(data_pop)) == desc_head.words;
+  assign head_done = head_valid_r && (used_r + RAW_WORD_W'(data_pop)) == head_r.words;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       used_r <= '0;
-    end else if (desc_pop) begin
+    end else if (head_done) begin
       used_r <= '0;
     end else if (data_pop) begin
       used_r <= used_r + 1'b1;
     end
   end
 
-  assign o_rec_valid = desc_valid && desc_head.keep && used_r == '0;
+  assign o_rec_valid = head_valid_r && head_r.keep && used_r == '0;
   assign o_rec_hdr.rec_type = REC_TYPE;
   assign o_rec_hdr.flags = '0;
   assign o_rec_hdr.source = SOURCE;
-  assign o_rec_hdr.length = desc_head.length;
+  assign o_rec_hdr.length = head_r.length;
   assign o_body_valid = data_valid;
   assign o_body = data_head;
 
 `ifndef SYNTHESIS
   take_only_inside_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_take |-> desc_valid && desc_head.keep && used_r < out_words && data_valid);
+    i_take |-> head_valid_r && head_r.keep && used_r < out_words && data_valid);
 
   no_skip_while_taking :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_take && skipping));
 
   fifos_within_depth :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(data_count) <= RAW_DEPTH && int'(desc_count) <= RAW_DESC_DEPTH);
+    int'(data_count) <= RAW_DEPTH && int'(desc_count) < RAW_DESC_DEPTH);
 
   desc_push_with_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_push |-> desc_room);
 
   kept_frame_holds_its_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    desc_valid && desc_head.keep |-> out_words <= desc_head.words);
+    head_valid_r && head_r.keep |-> out_words <= head_r.words);
+
+  head_kept_until_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_valid_r && !head_done |=> head_valid_r && $stable(
+      head_r
+  ));
 `endif
 
 endmodule
