@@ -182,9 +182,10 @@ Synthesis
 ---------
 
 ``make synth-host_if`` synthesizes the unit alone at the slow corner. The
-figures are taken before placement. The worst paths run from
-``i_hrx_tready`` into the raw stores' FIFO counts (+544) and through the
-carry of the nanosecond counter's high part (+549).
+figures are taken before placement. The worst path runs through the carry
+of the nanosecond counter's high part (+560), followed by ``i_init_done``
+into the host transmit staging (+663). The raw stores' FIFO counts are at
++731 and above.
 
 .. list-table::
    :header-rows: 1
@@ -195,8 +196,8 @@ carry of the nanosecond counter's high part (+549).
      - Macros
      - Worst slack (ps)
      - Target (ps)
-   * - 78,088
-     - 30,408
+   * - 83,354
+     - 31,256
      - 70
-     - +544
+     - +560
      - at least +320

@@ -117,15 +117,17 @@ feed receive, TCP receive, TCP transmit and scheduler gave these worst
 slacks for the units alone: feed receive +751, order builder +700, TCP
 receive +725, TCP transmit +572 and trigger scheduler +136. The other units
 are as first synthesized: dedup front +139, exact table +1,225, retransmit
-manager +189. MAC transmit, with its byte count for ``TST_BYTES``, gives
-+740 with 2,698 cells (``make synth-mac_tx``).
+manager +189. MAC transmit, with its arbiter's credits precomputed, gives
++510 with 3,733 cells (``make synth-mac_tx``). Its worst path starts at a
+class length input, which arrives at 960 ps in the unit run, and no path
+that starts at one of its registers is under +1,100.
 
 The host interface gave +168 as first synthesized, on the path from the
 trigger report input into the report FIFO. With trigger reports registered
 at its input and the counters in a RAM bank, ``make synth-host_if`` gives
-+488 against a target of at least +320, with 78,552 cells and 70
-``fakeregfile_128x64`` macros (``doc/host_if.rst``). Its worst path runs
-from ``i_hrx_tready`` into the word count of a feed's raw data FIFO.
++560 against a target of at least +320, with 83,354 cells and 70
+``fakeregfile_128x64`` macros (``doc/host_if.rst``). Its worst path is the
+carry of the nanosecond counter's high part.
 
 Feed receive, the dedup front and the exact table must each keep at least
 +320 ps before placement. Their current figures are these.
@@ -195,3 +197,42 @@ In ``gsk_retx`` the data RAM of each order port (``u_data_ram``, 4,096 x
 256 bits) is written but never read, so synthesis removes its 32
 ``fakeram7_256x256`` macros. The other memories of every unit map to
 macros.
+
+MAC transmit and host interface in the full design
+--------------------------------------------------
+
+Two path groups of these units were under +320 ps in the full design, although
+the unit runs gave them far more slack. The MAC arbiter now holds the credit
+of each class's next visit and its differences in registers, formed a cycle
+ahead for every outcome of the pick. A raw store of the host interface keeps
+its head descriptor and the record's word count in registers, and the host
+receive stream has a two-word output buffer, so ``i_hrx_tready`` no longer
+reaches the stores' pops. ``make synth`` was run once after these changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Path group
+     - Before
+     - After
+     - Target
+   * - ``u_mac_tx.u_arb.ptr_r`` into ``u_arb.deficit_r``, both ports
+     - +202
+     - above +769
+     - at least +320
+   * - raw store ``u_desc.rd_ptr_r`` into ``u_data.ram_count_r``
+     - +269
+     - above +769
+     - at least +320
+
+Neither group is among the 2,000 paths that the run reports, whose last is at
++769. The only host interface paths reported run from the nanosecond
+counter's cycle register into the scheduler's token credits (+517 and
+above). The worst slack of that run is -50 ps, with 486 of the 2,000 paths
+under +320, all from the scheduler's ready bits into its queue heads (447
+paths), the dedup front's entry status into the scheduler's read deadline
+and the dedup front's arrival copy into the scheduler's enqueue kill. The
+same scheduler RTL gave +177 on the same path group in an earlier run that
+had the MAC change and only the first of the host interface changes, so that
+group moves by about 200 ps between runs.
