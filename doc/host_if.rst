@@ -48,9 +48,10 @@ full, so its ready is a register and ``i_hrx_tready`` reaches only the buffer.
 The buffer adds no cycle while the host is ready, and the stream keeps one
 word a cycle after a stall.
 
-A raw store writes the record's word count into the frame's descriptor with
-its byte count, so the word count of the head frame is read from a register
-and not computed from its length.
+A raw store writes the record's word count into the frame's descriptor
+beside its byte count. The head descriptor is held in a register of its own
+ahead of a descriptor FIFO of 31 entries, so a store still holds 32 frames
+and the pop of its data FIFO starts from registers only.
 
 .. list-table::
    :header-rows: 1
