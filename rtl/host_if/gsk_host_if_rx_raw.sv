@@ -190,9 +190,11 @@ module gsk_host_if_rx_raw
   no_skip_while_taking :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_take && skipping));
 
-  fifos_within_depth :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(data_count) <= RAW_DEPTH && int'(desc_count) < RAW_DESC_DEPTH);
+  data_fifo_within_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(data_count) <= RAW_DEPTH);
+
+  head_filled_from_fifo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_count != '0 |=> head_valid_r);
 
   desc_push_with_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_push |-> desc_room);
