@@ -41,6 +41,18 @@ before the framer starts it. The framer sends the priority FIFO first
 whenever it holds a record and serves the other sources round robin, one
 record at a time.
 
+The framer writes into a two-word output buffer. The first word drives
+``o_hrx_tdata``, and the second takes the framer's word in a cycle where the
+host holds ``i_hrx_tready`` low. The framer stops while the second word is
+full, so its ready is a register and ``i_hrx_tready`` reaches only the buffer.
+The buffer adds no cycle while the host is ready, and the stream keeps one
+word a cycle after a stall.
+
+A raw store writes the record's word count into the frame's descriptor
+beside its byte count. The head descriptor is held in a register of its own
+ahead of a descriptor FIFO of 31 entries, so a store still holds 32 frames
+and the pop of its data FIFO starts from registers only.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 22 22 30
@@ -171,9 +183,10 @@ Synthesis
 ---------
 
 ``make synth-host_if`` synthesizes the unit alone at the slow corner. The
-figures are taken before placement. The worst paths run from
-``i_hrx_tready`` into the raw stores' FIFO counts (+544) and through the
-carry of the nanosecond counter's high part (+549).
+figures are taken before placement. The worst path runs through the carry
+of the nanosecond counter's high part (+560), followed by ``i_init_done``
+into the host transmit staging (+663). The raw stores' FIFO counts are at
++731 and above.
 
 .. list-table::
    :header-rows: 1
@@ -184,8 +197,8 @@ carry of the nanosecond counter's high part (+549).
      - Macros
      - Worst slack (ps)
      - Target (ps)
-   * - 78,088
-     - 30,408
+   * - 83,354
+     - 31,256
      - 70
-     - +544
+     - +560
      - at least +320

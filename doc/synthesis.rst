@@ -112,11 +112,11 @@ dedup front              ``make synth-dedup``       105,427   +572
 exact table              ``make synth-exact``       5,363     +1,225
 trigger scheduler        ``make synth-sched``       292,962   +350
 order builder            ``make synth-build``       37,093    +696
-TCP transmit             ``make synth-tcp_tx``      UNITTCPTX
-retransmit manager       ``make synth-retx``        UNITRETX
-TCP receive              ``make synth-tcp_rx``      UNITTCPRX
-MAC transmit             ``make synth-mac_tx``      UNITMAC
-host interface           ``make synth-host_if``     UNITHOST
+TCP transmit             ``make synth-tcp_tx``      101,123   +515
+retransmit manager       ``make synth-retx``        127,471   +350
+TCP receive              ``make synth-tcp_rx``      77,898    +795
+MAC transmit             ``make synth-mac_tx``      3,733     +510
+host interface           ``make synth-host_if``     83,354    +560
 =======================  =========================  ========  ============
 
 A unit run times the paths that cross its ports against the 960 ps port
