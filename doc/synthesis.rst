@@ -104,20 +104,20 @@ FULL_DESIGN_RESULTS
 
 The units alone:
 
-=======================  =========================  ========  ============
-Unit                     Make target                Cells     Worst slack
-=======================  =========================  ========  ============
-feed receive             ``make synth-feed_rx``     12,206    +748
-dedup front              ``make synth-dedup``       105,427   +572
-exact table              ``make synth-exact``       5,363     +1,225
-trigger scheduler        ``make synth-sched``       292,962   +350
-order builder            ``make synth-build``       37,093    +696
-TCP transmit             ``make synth-tcp_tx``      101,123   +515
-retransmit manager       ``make synth-retx``        127,471   +350
-TCP receive              ``make synth-tcp_rx``      77,898    +795
-MAC transmit             ``make synth-mac_tx``      3,733     +510
-host interface           ``make synth-host_if``     83,354    +560
-=======================  =========================  ========  ============
+=======================  =========================  ============
+Unit                     Make target                Worst slack
+=======================  =========================  ============
+feed receive             ``make synth-feed_rx``     +748
+dedup front              ``make synth-dedup``       +572
+exact table              ``make synth-exact``       +1,225
+trigger scheduler        ``make synth-sched``       +350
+order builder            ``make synth-build``       +696
+TCP transmit             ``make synth-tcp_tx``      +515
+retransmit manager       ``make synth-retx``        +350
+TCP receive              ``make synth-tcp_rx``      +795
+MAC transmit             ``make synth-mac_tx``      +510
+host interface           ``make synth-host_if``     +560
+=======================  =========================  ============
 
 A unit run times the paths that cross its ports against the 960 ps port
 budgets, so a path between two units can have far less slack in the full
