@@ -23,15 +23,18 @@ Failing tests
        acknowledgment field leaves only in words 13 and 14 of the frame.
        Abort reports, the forced ACK and the sequence state are as
        specified.
-   * - ``xfail: tm_throughput_loss``
-     - Every ``OUT_BACKLOG`` report of a session on port 1 carries port 0 in
-       bit 9 of ``INFO``. With seed 1, 17 of the 29 backlog retirements
-       belong to port 1 sessions and all 17 fail the report check. The
-       orders match the model, both ports carry 100% of line rate and every
-       trigger has its outcome.
-   * - ``xfail: tm_throughput_retx``
-     - Fails on the port of ``OUT_BACKLOG`` reports, as
-       ``tm_throughput_loss`` (12 of 17 backlog retirements with seed 1).
+   * - ``xfail: tc_remove_during_speculation``
+     - Three triggers queued on a session whose remove is in progress are
+       reported as ``OUT_NO_SESSION`` where the reference model expects
+       ``OUT_REMOVED``. The removal itself now waits for the frame on the
+       wire and for its acknowledgment, and the frames and sequence state
+       are as specified. Whether the block retires these triggers after the
+       release or the model keeps the session longer than the specification
+       says has not been settled.
+   * - ``xfail: tc_remove_during_speculation_macros``
+     - Same test with the macro models, same cause.
+   * - ``xfail: tc_model_abort_ack_macros``
+     - Same test with the macro models, same cause as ``tc_model_abort_ack``.
 
 Not built or not run
 --------------------
