@@ -100,8 +100,11 @@ rows take about five minutes, most of it spent on the time-out of M06.
 Results
 -------
 
-The draw used seed 1, 30 rows, 15 of each class, over all ten units. The
-results below are from ``make mutants``.
+The first draw used seed 1, 30 rows, 15 of each class, over all ten units.
+The lines of M04, M21, M22 and M24 were later rewritten, so those rows left
+the table, and a second draw with seed 2 added M31 to M34 in their place.
+The results below are from ``mutate.py run``, row by row, and from
+``make mutants``.
 
 .. list-table::
    :header-rows: 1
@@ -111,12 +114,12 @@ results below are from ``make mutants``.
      - Class
      - Test
      - Result
-   * - M01 to M05, M07, M08, M10 to M15
+   * - M01 to M03, M05, M07, M08, M10 to M15, M31, M32
      - all ten
      - control
      - unit tests
      - killed
-   * - M17 to M23, M25, M26, M28, M30
+   * - M17 to M20, M23, M25, M26, M28 to M30, M34
      - all ten
      - data
      - unit tests
@@ -136,21 +139,16 @@ results below are from ``make mutants``.
      - data
      - ``tcp_rx_unit``
      - equivalent
-   * - M24
-     - sched
-     - data
-     - ``sched_unit``
-     - killed by ``test_token_fraction``
    * - M27
      - tcp_tx
      - data
      - ``tcp_tx_seed1``
      - killed by ``directed_forced``
-   * - M29
-     - retx
+   * - M33
+     - sched
      - data
-     - ``retx_unit``
-     - killed by ``test_short_abort``
+     - ``sched_unit``
+     - waived (see below)
 
 M06 turns the inner loop of the slot layout check into one that runs about
 2\ :sup:`31` times in each evaluation. The simulation then stalls at time zero
@@ -167,13 +165,6 @@ The original and the mutant of ``gsk_tcp_rx_sess`` were proven equal with
 Yosys (``equiv_make``, ``equiv_simple -seq 2`` and ``equiv_induct``), with all
 14,034 equivalence cells proven.
 
-M24 takes the token rate away from a session's credit at each visit of the
-scheduler's sweep instead of adding it. Below zero the credit wraps and is
-cut to the full bucket, so tokens come faster than the rate. The scheduler
-test ``test_token_fraction`` expects five orders of a one-token bucket with a
-quarter token a visit to spread over about 1,024 cycles, and the mutant sends
-them within 227.
-
 M27 drops the inversion of ``force_clear`` in the forced ACK-due bits of the
 transmit unit, so a forced bit lasts one cycle. The directed case
 ``directed_forced`` forces an ACK on one session while the port's pure ACK
@@ -185,3 +176,9 @@ the retransmit buffer instead of adding them. The directed case
 ``test_short_abort`` aborts and cancels segments whose payload streams stop
 early, so they take fewer blocks than they reserved, and checks that the
 block counts return to the model's.
+
+M33 makes the queue length drop by three instead of rising by three in the
+cycle in which an append meets a returned pair of frames on the same queue.
+It survived ``sched_unit`` and ``tm_throughput``, and whether any legal
+stimulus reaches that cycle has not been proven, so it is the second waived
+row.

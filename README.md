@@ -103,10 +103,10 @@ and calls `make ci`. Other targets:
 | --- | --- | --- | --- |
 | Triggers dropped, both feeds at line rate with minimum triggers on A and B (`tm_feed_line_rate`) | 0 of 2,000 | 0 | `make test` |
 | First copies on the exact-table path, random IDs, 4,096 per generation (`tm_bloom_fp`) | 0.0054 % | at most 0.1 % | `make test` |
-| Order-port throughput with more orders than a port can carry, 200,000 cycles (`tm_throughput`) | 100 % on both ports | at least 98 % | `make test` |
-| Same load with 1 % of the data segments lost on both ports (`tm_throughput_loss`) | 100 % on both ports, 99.0 % and 98.4 % new segments, 62 resends in the window | at least 98 % | `make test` |
+| Order-port throughput with more orders than a port can carry, 200,000 cycles (`tm_throughput`) | 100 % and 99.9998 % | at least 98 % | `make test` |
+| Same load with 1 % of the data segments lost on both ports (`tm_throughput_loss`) | 100 % on both ports, 99.0 % and 98.4 % of it new segments, 62 resends in the window | at least 98 % | `make test` |
 | Same load with every 97th new segment of a session lost (`tm_throughput_retx`) | 100 % on both ports, 49 resends in the window | at least 98 % | `make test` |
-| Idle-port latency, last trigger field byte to the order's start character (`tm_latency`) | 11 cycles | at most 12 cycles | `make test` |
+| Idle-port latency, last trigger field byte to the order's start character (`tm_latency`) | 12 cycles | at most 12 cycles | `make test` |
 | Worst setup slack of the full design at the slow corner, before placement | +28 ps, 705,928 cells | no negative slack at 312.5 MHz | `make synth` |
 
 Every figure comes from a fixed seed. The top-level tests compare every
