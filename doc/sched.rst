@@ -21,8 +21,8 @@ Structure
      - entry counts behind the caps, backlog choice, deadlines and stale
        bits, template hold
    * - ``gsk_sched_queues``
-     - head, tail and length of 65 queues (64 sessions and the backlog),
-       next pointers of 72 nodes
+     - head, second node, tail and length of 65 queues (64 sessions and
+       the backlog), next pointers of 72 nodes
    * - ``gsk_sched_head``
      - template facts and speculation test per entry, node summaries, head
        kind per session
@@ -56,6 +56,14 @@ front of its queue, together with the frame of the same session issued
 behind it, if there is one. The returned node is evaluated again at the head,
 which covers the switch of the active copy and a dead entry. Pops come from
 the two picks and one head action, always on different queues.
+
+Every queue also holds the node behind its head in a register, which is
+updated on each append, pop and return. A pop loads that register into the
+head through its one-hot grant bit, so no next pointer is read after the
+pick. The next pointer of the second node is read from registered indices
+in the same cycle to refill the register. The link from an old tail to an
+appended node is written one cycle after the append, and a read in that
+cycle takes the node from the pending link instead.
 
 Head evaluation
 ---------------

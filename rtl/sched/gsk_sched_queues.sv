@@ -35,10 +35,11 @@ module gsk_sched_queues
   node_t  [NUM_QUEUES-1:0] tail_nxt;
   qlen_t  [NUM_QUEUES-1:0] len_r;
   qlen_t  [NUM_QUEUES-1:0] len_nxt;
+  node_t  [NUM_QUEUES-1:0] second_r;
+  node_t  [NUM_QUEUES-1:0] second_nxt;
+  node_t  [NUM_QUEUES-1:0] third;
   node_t  [NUM_QUEUES-1:0] rest_head;
   logic   [NUM_QUEUES-1:0] rest_empty;
-  node_t  [  NUM_POPS-1:0] pop_next;
-  logic   [NUM_QUEUES-1:0] link_at_head;
   node_t  [ NUM_NODES-1:0] next_r;
   queue_t [ NUM_NODES-1:0] node_queue_r;
   logic                    link_r;
@@ -71,14 +72,13 @@ module gsk_sched_queues
                                             : len_pad[i_append_queue] != '0;
   assign append_tail = i_append_backlog ? tail_r[BACKLOG_QUEUE] : tail_pad[i_append_queue];
 
-  // Successor of each popped head, with the link written a cycle late. The
-  // pending link is matched against every head before the pop selects one.
+  // Each queue keeps the node after its head in second_r, so a pop loads that
+  // register by its grant bit and no next pointer is read behind the pick.
+  // The node after second_r is read from registered indices only, with the
+  // link that is still pending taken from the link register.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      link_at_head[q] = link_r && link_from_r == head_r[q];
-    end
-    for (int k = 0; k < NUM_POPS; k++) begin
-      pop_next[k] = |(i_pop_select[k] & link_at_head) ? link_to_r : next_pad[i_pop_node[k]];
+      third[q] = link_r && link_from_r == second_r[q] ? link_to_r : next_pad[second_r[q]];
     end
   end
 
@@ -91,6 +91,7 @@ module gsk_sched_queues
       logic  pair;
       node_t first;
       node_t last;
+      node_t returned_second;
       node_t after_pop;
       qlen_t kept;
 
@@ -99,7 +100,7 @@ module gsk_sched_queues
       for (int k = 0; k < NUM_POPS; k++) begin
         if (i_pop_valid[k] && i_pop_select[k][q]) begin
           pop_hit   = 1'b1;
-          after_pop = pop_next[k];
+          after_pop = second_r[q];
         end
       end
       append_hit = i_append_hit[q];
@@ -108,11 +109,13 @@ module gsk_sched_queues
       pair = 1'b0;
       first = '0;
       last = '0;
+      returned_second = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (i_return_valid[p] && i_return_queue[p] == queue_t'(q)) begin
           return_hit = 1'b1;
           pair = i_return_pair[p];
           first = i_return_first[p];
+          returned_second = i_return_second[p];
           last = i_return_pair[p] ? i_return_second[p] : i_return_first[p];
         end
       end
@@ -140,6 +143,15 @@ module gsk_sched_queues
       if (!return_hit && rest_empty[q]) begin
         head_nxt[q] = head_r[q];
       end
+      // second_r is left at the appended node wherever the new length is below two
+      if (return_hit) begin
+        second_nxt[q] = pair ? returned_second : len_r[q] == '0 ? i_append_node : head_r[q];
+      end else if (pop_hit) begin
+        second_nxt[q] = len_r[q] > qlen_t'(2) ? third[q] : i_append_node;
+      end else begin
+        second_nxt[q] = len_r[q] > qlen_t'(1) ? second_r[q] : i_append_node;
+      end
+
       tail_nxt[q] = tail_r[q];
       if (append_hit) begin
         tail_nxt[q] = i_append_node;
@@ -151,13 +163,15 @@ module gsk_sched_queues
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r <= '0;
-      tail_r <= '0;
-      len_r  <= '0;
+      head_r   <= '0;
+      second_r <= '0;
+      tail_r   <= '0;
+      len_r    <= '0;
     end else begin
-      head_r <= head_nxt;
-      tail_r <= tail_nxt;
-      len_r  <= len_nxt;
+      head_r   <= head_nxt;
+      second_r <= second_nxt;
+      tail_r   <= tail_nxt;
+      len_r    <= len_nxt;
     end
   end
 
@@ -330,6 +344,11 @@ module gsk_sched_queues
     single_node_is_head_and_tail :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       len_r[q] == qlen_t'(1) |-> head_r[q] == tail_r[q]);
+
+    second_follows_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      len_r[q] > qlen_t'(1) |-> second_r[q] == (link_r && link_from_r == head_r[q] ? link_to_r
+                                                                             : next_r[head_r[q]]));
 
     long_queue_head_not_tail :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
