@@ -156,3 +156,9 @@ Weaknesses
        not by the window the block holds. A block that keeps an older,
        smaller window is seen only in the register readback at the end of a
        test.
+   * - Scheduler pending link at the second node
+     - The queues refill a popped queue's second node from the pending link
+       register when the link to that node is not yet written. Ready bits
+       are held low for two cycles after an append, and ``sched_unit`` never
+       pops a queue in the cycle after its append (seed 1), so this case is
+       not exercised. The assertion ``second_follows_head`` would flag it.
