@@ -71,6 +71,13 @@ Timing
        register, and the dedup front hashes the ID and compares it with the
        64 entry IDs before its compare register. The unit runs time this
        path only against the 960 ps port budgets.
+   * - Scheduler pick to the offer register
+     - In ``make synth`` the pick from ``ready_r`` into the port's offer
+       register has +149 ps (depth 44), below the +320 ps target.
+   * - Scheduler enqueue input
+     - In ``make synth-sched`` the path from ``i_enq_valid`` to the deadline
+       enables of the entries has +203 ps against the 960 ps input budget,
+       below the +320 ps unit target.
    * - Macro timing
      - The platform gives macro timing at the typical corner only, so macro
        paths in the slow-corner synthesis are timed typical.
