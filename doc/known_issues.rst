@@ -73,14 +73,11 @@ Timing
        path only against the 960 ps port budgets.
    * - Scheduler pick to the offer register
      - In ``make synth`` the pick from ``ready_r`` into the port's offer
-       register had +149 ps (depth 44), below the +320 ps target, while the
-       pick indexed the entry status by the chosen node. The pick now selects
-       the status by its grant, and ``make synth`` has not been run since.
+       register has +149 ps (depth 44), below the +320 ps target.
    * - Scheduler enqueue input
      - In ``make synth-sched`` the path from ``i_enq_valid`` to the deadline
-       enables of the entries has +164 ps against the 960 ps input budget,
-       below the +320 ps unit target. The path from ``i_tx_done_valid`` to
-       the queues' second-node registers has +262 ps.
+       enables of the entries has +203 ps against the 960 ps input budget,
+       below the +320 ps unit target.
    * - Macro timing
      - The platform gives macro timing at the typical corner only, so macro
        paths in the slow-corner synthesis are timed typical.
