@@ -110,7 +110,7 @@ Unit                     Make target                Worst slack
 feed receive             ``make synth-feed_rx``     +748
 dedup front              ``make synth-dedup``       +572
 exact table              ``make synth-exact``       +1,225
-trigger scheduler        ``make synth-sched``       +164
+trigger scheduler        ``make synth-sched``       +203
 order builder            ``make synth-build``       +696
 TCP transmit             ``make synth-tcp_tx``      +515
 retransmit manager       ``make synth-retx``        +350
@@ -128,8 +128,10 @@ design. The scheduler keeps the arrival cycle of every entry in its own
 register array, read through the dedup front's port. Each of its queues
 keeps the node behind the head in a register, so the pick from ``ready_r``
 reaches the queue heads without a next-pointer read. The worst
-path into the heads has +548 ps in ``make synth-sched`` (depth 15, from an
-input), and none of the 2,000 worst paths of ``make synth`` ends there. The retransmit manager
+path into the heads has +696 ps in ``make synth-sched`` (depth 14, from an
+input), and none of the 2,000 worst paths of ``make synth`` ends there. In
+``make synth`` the scheduler's worst path is the pick from ``ready_r`` into
+the port's offer register, with +149 ps (depth 44). The retransmit manager
 now reads its data RAMs, so all 32 ``fakeram7_256x256`` macros stay. Between
 runs of successive versions of one unit, paths whose logic was not changed
 moved by up to about 100 ps, so a small margin over the target is not firm.
