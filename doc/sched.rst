@@ -166,16 +166,14 @@ are registered once before they reach the session.
 
 Ready bits are registered per port, and each port picks among them with a
 round-robin arbiter. The pick reads the head facts registered in the same
-cycle as the ready bit, so it needs no adder. The template, patch count and
-host-segment sum of every session's head are read from the registered heads
-in parallel, and the pick selects them by its one-hot grant. Every change to
-a session (append, pop, pick, grant, frame end, window update, command, halt,
-release) holds its ready and action bits low for two cycles, because the
-usable window is one register stage behind ``issue_nxt``. An enqueue into an
-empty queue is the exception when nothing else changes the session in that
-cycle. After a grant the port does not pick for one cycle, so that
-``i_free_blocks`` already counts the granted segment. A pick whose session has
-a frame failing in the same cycle is dropped for that cycle.
+cycle as the ready bit, so it needs no adder. Every change to a session
+(append, pop, pick, grant, frame end, window update, command, halt, release)
+holds its ready and action bits low for two cycles, because the usable window
+is one register stage behind ``issue_nxt``. An enqueue into an empty queue
+is the exception when nothing else changes the session in that cycle. After a
+grant the port does not pick for one cycle, so that ``i_free_blocks`` already
+counts the granted segment. A pick whose session has a frame failing in the
+same cycle is dropped for that cycle.
 
 ``o_wnd_blocked`` is set for a session that is installed and open and whose
 head is an order or host segment that meets every condition above but the

@@ -123,9 +123,6 @@ module gsk_trigger_sched
   head_kind_e                                             backlog_kind;
   node_why_e     [     NUM_ENTRIES-1:0]                   node_why;
   seq_t          [    NUM_SESSIONS-1:0]                   issue_nxt;
-  tpl_t          [    NUM_SESSIONS-1:0]                   head_tpl;
-  logic          [    NUM_SESSIONS-1:0][ PATCH_CNT_W-1:0] head_patch_cnt;
-  csum_t         [    NUM_SESSIONS-1:0]                   head_hsum;
   seq_t          [    NUM_SESSIONS-1:0]                   usable;
   logic          [    NUM_SESSIONS-1:0]                   token_ok;
   logic                                                   upd_valid;
@@ -600,28 +597,15 @@ module gsk_trigger_sched
   // room for every done event that can still arrive
   assign done_room = int'(done_count) <= DONE_FIFO_DEPTH - DONE_FIFO_SPARE;
 
-  // The status and host-segment sum of every session's head are read from
-  // the registered heads, so the pick selects them by its one-hot grant
-  // instead of indexing by the node it has just chosen.
-  always_comb begin
-    for (int s = 0; s < NUM_SESSIONS; s++) begin
-      head_tpl[s] = i_ent_status[head[s][ENTRY_W-1:0]].tpl;
-      head_patch_cnt[s] = i_ent_status[head[s][ENTRY_W-1:0]].patch_cnt;
-      head_hsum[s] = hseg_psum_r[head[s][HSEG_NODE_W-1:0]];
-    end
-  end
-
   // per port pick and issue
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    logic       [$clog2(NUM_SESSIONS)-1:0] grant_idx;
-    logic                                  can_pick;
-    logic                                  behind_failure;
-    tpl_t                                  pick_tpl;
-    logic       [         PATCH_CNT_W-1:0] pick_patch_cnt;
-    csum_t                                 pick_hsum;
+    logic        [$clog2(NUM_SESSIONS)-1:0] grant_idx;
+    logic                                   can_pick;
+    logic                                   behind_failure;
     // verilator lint_off UNUSEDSIGNAL
     // the picked head is read field by field
-    head_info_t                            info;
+    ent_status_t                            status;
+    head_info_t                             info;
     // verilator lint_on UNUSEDSIGNAL
 
     gsk_rr_arb #(
@@ -639,16 +623,11 @@ module gsk_trigger_sched
     assign pick_session[p] = sess_t'(grant_idx);
     always_comb begin
       pick_node[p] = '0;
-      pick_tpl = '0;
-      pick_patch_cnt = '0;
-      pick_hsum = '0;
       for (int s = 0; s < NUM_SESSIONS; s++) begin
         pick_node[p] = pick_node[p] | (pick_grant[p][s] ? head[s] : '0);
-        pick_tpl = pick_tpl | (pick_grant[p][s] ? head_tpl[s] : '0);
-        pick_patch_cnt = pick_patch_cnt | (pick_grant[p][s] ? head_patch_cnt[s] : '0);
-        pick_hsum = pick_hsum | (pick_grant[p][s] ? head_hsum[s] : '0);
       end
     end
+    assign status = i_ent_status[pick_node[p][ENTRY_W-1:0]];
     assign info = head_info[grant_idx];
 
     // A frame of the session failing now rolls issue_nxt back under the
@@ -670,12 +649,12 @@ module gsk_trigger_sched
       pick_req[p].len = info.len;
       if (info.is_hseg) begin
         pick_req[p].hslot = pick_node[p][HSEG_SLOT_W-1:0];
-        pick_req[p].hsum  = pick_hsum;
+        pick_req[p].hsum  = hseg_psum_r[pick_node[p][HSEG_NODE_W-1:0]];
       end else begin
         pick_req[p].entry = pick_node[p][ENTRY_W-1:0];
         pick_req[p].copy = info.copy;
-        pick_req[p].tpl = pick_tpl;
-        pick_req[p].patch_cnt = pick_patch_cnt;
+        pick_req[p].tpl = status.tpl;
+        pick_req[p].patch_cnt = status.patch_cnt;
       end
     end
 
