@@ -100,7 +100,14 @@ Every figure below was taken before placement at the slow corner, slack in
 ps and area in um2. Each unit has a target of at least +320 ps alone, and the
 full design the same, a tenth of the period.
 
-FULL_DESIGN_RESULTS
+``make synth`` on the full design gives a worst setup slack of +120 ps
+(349,466 um2), short of the +320 ps target. Its worst path runs in TCP
+transmit's event pipeline from the valid bit of its second stage into the
+window announcement, and the scheduler's pick from its ready bits into a
+port's offer register follows at +149. Earlier runs during the same work gave
++28, +80, +120, +90, +19 and -50 as the scheduler, the MAC and the dedup front
+were restructured, and paths whose logic had not changed moved by up to about
+200 ps between runs.
 
 The units alone:
 

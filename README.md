@@ -107,7 +107,7 @@ and calls `make ci`. Other targets:
 | Same load with 1 % of the data segments lost on both ports (`tm_throughput_loss`) | 100 % on both ports, 99.0 % and 98.4 % of it new segments, 62 resends in the window | at least 98 % | `make test` |
 | Same load with every 97th new segment of a session lost (`tm_throughput_retx`) | 100 % on both ports, 49 resends in the window | at least 98 % | `make test` |
 | Idle-port latency, last trigger field byte to the order's start character (`tm_latency`) | 12 cycles | at most 12 cycles | `make test` |
-| Worst setup slack of the full design at the slow corner, before placement | +28 ps, 705,928 cells | no negative slack at 312.5 MHz | `make synth` |
+| Worst setup slack of the full design at the slow corner, before placement | +120 ps (target missed, see `doc/known_issues.rst`) | at least +320 ps at 312.5 MHz | `make synth` |
 
 Every figure comes from a fixed seed. The top-level tests compare every
 order byte with the reference model in `dv/top/model/`, check every port
