@@ -48,11 +48,6 @@ Not built or not run
    * - Coverage, formal, layout
      - Line and branch coverage, the formal proofs, ``make pnr`` and the
        equivalence check of routed netlists have not been run.
-   * - Macro models in the top-level tests
-     - Every unit test of a unit with RAMs runs with the macro models as well
-       as with the flop arrays (the ``_macros`` lines of ``dv/tests.list``),
-       but only ``tc_basic_sf`` and ``tc_host_segments`` run at the top level
-       with them.
    * - Dedup unit testbench
      - The dedup front's unit testbench checks against a transaction-level
        model written in SystemVerilog inside the testbench, not against the

@@ -90,7 +90,10 @@ ending with a line `N passed, N failed`), `make elab` (synthesis reads the
 whole design and refuses latches, combinational loops, undriven and multiply
 driven nets) and `make mutants` (the 30 planted faults of
 `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against
-its test). A failing test that is listed in `doc/known_issues.rst` is reported
+its test). Every unit test of a unit with RAMs and every top-level test also
+runs with the simulation models of the RAM macros (the `_macros` lines), which
+give X after a cycle without a read. A failing test that is listed in
+`doc/known_issues.rst` is reported
 as XFAIL and does not fail the run. `.ci/run` installs what the checks need
 and calls `make ci`. Other targets:
 `make synth` (full design at the slow corner), `make synth-UNIT`, `make model`
