@@ -67,10 +67,10 @@ Timing
        at the slow corner, against the target of +320 ps (a tenth of the
        period). The worst paths are TCP transmit's event pipeline into its
        window announcement (+120) and the scheduler's pick from its ready
-       bits into a port's offer register (+149). Both units were
-       restructured twice for the full design, and the slack of these paths
-       moved by about 200 ps between runs with changes in other units, so
-       layout may open them.
+       bits into a port's offer register (+149). The scheduler was restructured
+       twice and the MAC and the dedup front once each for the full-design
+       figure, and the slack of these paths moved by about 200 ps between
+       runs with changes in other units, so layout may open them.
    * - Feed receive to dedup front
      - The header event leaves feed receive from logic on its delineation
        register, and the dedup front hashes the ID and compares it with the
