@@ -143,7 +143,7 @@ The results below are from ``mutate.py run``, row by row, and from
      - tcp_tx
      - data
      - ``tcp_tx_seed1``
-     - killed by ``directed_forced``
+     - killed by ``directed_forced_abort``
    * - M33
      - sched
      - data
@@ -166,10 +166,12 @@ Yosys (``equiv_make``, ``equiv_simple -seq 2`` and ``equiv_induct``), with all
 14,034 equivalence cells proven.
 
 M27 drops the inversion of ``force_clear`` in the forced ACK-due bits of the
-transmit unit, so a forced bit lasts one cycle. The directed case
-``directed_forced`` forces an ACK on one session while the port's pure ACK
-offer is held for another and the ACK grants are held back for 60 cycles, and
-it expects the forced ACK to leave.
+transmit unit, so a forced bit lasts one cycle. An ACK above ``snd_nxt`` no
+longer goes through the forced bits, so ``directed_forced`` stopped killing
+it, and the directed case ``directed_forced_abort`` was added: a frame of one
+session aborts while the port's pure ACK offer is held for another session
+and the ACK grants are held back for 60 cycles, and the forced ACK of the
+aborted frame must still leave.
 
 M29 subtracts the unused blocks of an aborted segment from the free count of
 the retransmit buffer instead of adding them. The directed case

@@ -1510,6 +1510,7 @@ module gsk_tcp_tx_tb;
         $fatal(1, "pure ACK sent for data that a segment header already acknowledged");
     end
     directed_forced();
+    directed_forced_abort();
     directed_ahead_segment();
     check_all_readback();
     check_stats();
@@ -1551,6 +1552,40 @@ module gsk_tcp_tx_tb;
     if (pure_acks_of[forced_session] != forced_before + 1 ||
         last_pure_ack[forced_session].ack != rcv_nxt[forced_session])
       $fatal(1, "forced ACK was not sent after its grant was held back");
+  endtask
+
+  // The forced ACK of an aborted frame must also outlast a held ACK-class
+  // grant, because nothing else makes that session due.
+  task automatic directed_forced_abort();
+    int forced_session = 6;
+    int other_session = 8;
+    int forced_before = pure_acks_of[forced_session];
+    int other_before = pure_acks_of[other_session];
+    int waited = 0;
+
+    if (model[forced_session].ack_sent != rcv_nxt[forced_session] ||
+        model[forced_session].port != model[other_session].port)
+      $fatal(1, "forced abort case needs a quiet session beside another on its port");
+
+    rcv_nxt[other_session] <= rcv_nxt[other_session] + 32'd45;
+    while (!(ack_req_valid[0] && u_dut.u_ack.o_pick[0] == sess_t'(other_session))) begin
+      @(negedge clk);
+      if (++waited > HISTORY) $fatal(1, "no pure ACK offered for peer data");
+    end
+
+    send_segment(forced_session, 40, FATE_ABORT);
+    if (!model[forced_session].forced) $fatal(1, "aborted frame did not force an ACK in the model");
+    repeat (60) begin
+      @(negedge clk);
+      if (!ack_req_valid[0]) $fatal(1, "ACK offer dropped while its grant was held back");
+    end
+
+    drain();
+    if (pure_acks_of[other_session] != other_before + 1)
+      $fatal(1, "expected one pure ACK for the peer data");
+    if (pure_acks_of[forced_session] != forced_before + 1 ||
+        last_pure_ack[forced_session].ack != rcv_nxt[forced_session])
+      $fatal(1, "forced ACK of an aborted frame was not sent after its grant was held back");
   endtask
 
   // An ACK above snd_nxt that arrives while a segment of the session is
