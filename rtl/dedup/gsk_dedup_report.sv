@@ -47,38 +47,53 @@ module gsk_dedup_report
 
   localparam int TRIG_DEPTH = 8;
   localparam int OVL_DEPTH = 4;
+  localparam int TRIG_QUEUE_DEPTH = TRIG_DEPTH - 1;
+  localparam int TRIG_COUNT_W = $clog2(TRIG_DEPTH + 1);
 
-  logic          [$clog2(TRIG_DEPTH+1)-1:0] trig_count;
-  logic          [ $clog2(OVL_DEPTH+1)-1:0] ovl_count;
-  logic                                     trig_room;
-  logic                                     frame_kind;
-  logic                                     trig_in_valid;
-  logic                                     trig_in_ready;
-  trig_rpt_t                                trig_in;
-  logic                                     ovl_in_ready;
-  logic                                     ovl_valid;
-  logic                                     ovl_pop;
-  trig_rpt_t                                ovl_head;
-  logic                                     sent_valid_r;
-  trig_rpt_t                                sent_r;
-  logic                                     abort_valid_r;
-  abort_rpt_t                               abort_r;
+  logic          [       $clog2(OVL_DEPTH+1)-1:0] ovl_count;
+  logic                                           trig_room;
+  logic                                           frame_kind;
+  logic                                           trig_in_valid;
+  logic                                           trig_in_ready;
+  trig_rpt_t                                      trig_in;
+  logic                                           ovl_in_ready;
+  logic                                           ovl_valid;
+  logic                                           ovl_pop;
+  trig_rpt_t                                      ovl_head;
+  logic                                           sent_valid_r;
+  trig_rpt_t                                      sent_r;
+  logic                                           abort_valid_r;
+  abort_rpt_t                                     abort_r;
 
-  logic                                     p1_trig_r;
-  logic                                     p1_sent_r;
-  logic                                     p1_abort_r;
-  trig_id_t                                 p1_id_r;
-  logic                                     p1_feed_r;
-  outcome_e                                 p1_outcome_r;
-  logic                                     p1_port_r;
-  seq_t                                     p1_seq_r;
-  ts_t                                      p1_ts_order_r;
-  abort_reason_e                            p1_abort_reason_r;
-  vrd_reason_e                              p1_vrd_reason_r;
-  trig_rpt_t                                p1_rpt;
+  logic                                           p1_trig_r;
+  logic                                           p1_sent_r;
+  logic                                           p1_abort_r;
+  trig_id_t                                       p1_id_r;
+  logic                                           p1_feed_r;
+  outcome_e                                       p1_outcome_r;
+  logic                                           p1_port_r;
+  seq_t                                           p1_seq_r;
+  ts_t                                            p1_ts_order_r;
+  abort_reason_e                                  p1_abort_reason_r;
+  vrd_reason_e                                    p1_vrd_reason_r;
+  trig_rpt_t                                      p1_rpt;
+
+  logic          [              TRIG_COUNT_W-1:0] trig_count_r;
+  logic                                           trig_push;
+  logic                                           trig_pop;
+  logic                                           trig_head_valid_r;
+  trig_rpt_t                                      trig_head_r;
+  logic                                           trig_head_free;
+  logic                                           trig_direct;
+  logic                                           trig_queue_push;
+  logic                                           trig_queue_ready;
+  logic                                           trig_queue_valid;
+  logic                                           trig_queue_pop;
+  trig_rpt_t                                      trig_queue_head;
+  logic          [$clog2(TRIG_QUEUE_DEPTH+1)-1:0] trig_queue_count;
 
   // room counts the report of the previous cycle and a waiting overload
-  assign trig_room = int'(trig_count) + int'(p1_trig_r) + int'(ovl_valid) < TRIG_DEPTH;
+  assign trig_room = int'(trig_count_r) + int'(p1_trig_r) + int'(ovl_valid) < TRIG_DEPTH;
 
   // The two readies come from registers only. A frame done (sent or abort)
   // needs nothing but insert room, so the host stream never holds it, and
@@ -161,20 +176,55 @@ module gsk_dedup_report
       .o_count(ovl_count)
   );
 
+  // The unsent reports leave from a head register, with a queue of seven
+  // behind it. A report goes straight to the head when the queue is empty,
+  // so a report still leaves in the cycle after its push, and eight are
+  // held in all as before.
+  assign trig_in_ready = i_rst_n && int'(trig_count_r) < TRIG_DEPTH;
+  assign trig_push = trig_in_valid && trig_in_ready;
+  assign trig_pop = trig_head_valid_r && i_trig_rpt_ready;
+  assign trig_head_free = !trig_head_valid_r || i_trig_rpt_ready;
+  assign trig_direct = trig_push && trig_head_free && !trig_queue_valid;
+  assign trig_queue_push = trig_push && !trig_direct;
+  assign trig_queue_pop = trig_queue_valid && trig_head_free;
+
   gsk_fifo #(
       .WIDTH($bits(trig_rpt_t)),
-      .DEPTH(TRIG_DEPTH)
+      .DEPTH(TRIG_QUEUE_DEPTH)
   ) u_trig_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(trig_in_valid),
-      .o_ready(trig_in_ready),
+      .i_valid(trig_queue_push),
+      .o_ready(trig_queue_ready),
       .i_data (trig_in),
-      .o_valid(o_trig_rpt_valid),
-      .i_ready(i_trig_rpt_ready),
-      .o_data (o_trig_rpt),
-      .o_count(trig_count)
+      .o_valid(trig_queue_valid),
+      .i_ready(trig_queue_pop),
+      .o_data (trig_queue_head),
+      .o_count(trig_queue_count)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trig_head_valid_r <= 1'b0;
+      trig_count_r <= '0;
+    end else begin
+      if (trig_head_free) begin
+        trig_head_valid_r <= trig_queue_valid || trig_push;
+      end
+      trig_count_r <= trig_count_r + TRIG_COUNT_W'(trig_push) - TRIG_COUNT_W'(trig_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (trig_queue_pop) begin
+      trig_head_r <= trig_queue_head;
+    end else if (trig_direct) begin
+      trig_head_r <= trig_in;
+    end
+  end
+
+  assign o_trig_rpt_valid = trig_head_valid_r;
+  assign o_trig_rpt = trig_head_r;
 
   // Sent and abort reports leave from registers, one per cycle in the order
   // of their dones, and the host interface takes or drops each at once.
@@ -260,6 +310,20 @@ module gsk_dedup_report
     i_done_valid && !frame_kind && !o_done_fire |=> i_done_valid && ($stable(
       i_done
   ) || frame_kind));
+
+  // the queue feeds the head and never fills before the count does
+  trig_queue_behind_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trig_queue_valid |-> trig_head_valid_r);
+
+  trig_count_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(trig_count_r) == int'(trig_queue_count) + int'(trig_head_valid_r));
+
+  trig_queue_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trig_queue_push |-> trig_queue_ready);
+
+  trig_count_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(trig_count_r) <= TRIG_DEPTH);
 
   trig_report_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
