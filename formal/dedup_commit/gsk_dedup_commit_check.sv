@@ -136,6 +136,7 @@ module gsk_dedup_commit_check
       .i_done_parity       (i_done_parity),
       .i_commit_wait       ('0),
       .o_xrpt_valid        (xrpt_valid),
+      .o_xrpt_pend         (),
       .o_xrpt_entry        (xrpt_entry),
       .o_xrpt_copy         (xrpt_copy),
       .o_xrpt_outcome      (xrpt_outcome),

@@ -138,6 +138,7 @@ module gsk_dedup
   logic          [           NUM_FEEDS-1:0]      fld_wr_valid;
   entry_t        [           NUM_FEEDS-1:0]      fld_wr_entry;
   logic                                          xrpt_valid;
+  logic                                          xrpt_pend;
   entry_t                                        xrpt_entry;
   logic                                          xrpt_copy;
   outcome_e                                      xrpt_outcome;
@@ -302,6 +303,7 @@ module gsk_dedup
       .i_done_parity       (ins_tag[0]),
       .i_commit_wait       (commit_wait_r),
       .o_xrpt_valid        (xrpt_valid),
+      .o_xrpt_pend         (xrpt_pend),
       .o_xrpt_entry        (xrpt_entry),
       .o_xrpt_copy         (xrpt_copy),
       .o_xrpt_outcome      (xrpt_outcome),
@@ -613,6 +615,7 @@ module gsk_dedup
       .i_ovl              (ovl_rpt),
       .o_ovl_drop         (ovl_drop),
       .i_xrpt_valid       (xrpt_valid),
+      .i_xrpt_pend        (xrpt_pend),
       .i_xrpt_entry       (xrpt_entry),
       .i_xrpt_copy        (xrpt_copy),
       .i_xrpt_outcome     (xrpt_outcome),

@@ -14,6 +14,7 @@ module gsk_dedup_report
 
     // exact table full or overflowed, once a copy is good
     input  logic     i_xrpt_valid,
+    input  logic     i_xrpt_pend,
     input  entry_t   i_xrpt_entry,
     input  logic     i_xrpt_copy,
     input  outcome_e i_xrpt_outcome,
@@ -49,9 +50,14 @@ module gsk_dedup_report
   localparam int OVL_DEPTH = 4;
   localparam int TRIG_QUEUE_DEPTH = TRIG_DEPTH - 1;
   localparam int TRIG_COUNT_W = $clog2(TRIG_DEPTH + 1);
+  localparam int OVL_COUNT_W = $clog2(OVL_DEPTH + 1);
 
-  logic          [       $clog2(OVL_DEPTH+1)-1:0] ovl_count;
+  logic          [               OVL_COUNT_W-1:0] ovl_count;
   logic                                           trig_room;
+  logic                                           trig_room_r;
+  logic          [              TRIG_COUNT_W-1:0] trig_count_nxt;
+  logic          [               OVL_COUNT_W-1:0] ovl_count_nxt;
+  logic                                           p1_trig_nxt;
   logic                                           frame_kind;
   logic                                           trig_in_valid;
   logic                                           trig_in_ready;
@@ -95,12 +101,27 @@ module gsk_dedup_report
   // room counts the report of the previous cycle and a waiting overload
   assign trig_room = int'(trig_count_r) + int'(p1_trig_r) + int'(ovl_valid) < TRIG_DEPTH;
 
+  // The room is also kept as a register, from the next counts, for the
+  // ready below.
+  assign p1_trig_nxt = o_xrpt_accept || (o_done_fire && i_done.kind == DONE_RETIRE);
+  assign trig_count_nxt = trig_count_r + TRIG_COUNT_W'(trig_push) - TRIG_COUNT_W'(trig_pop);
+  assign ovl_count_nxt = ovl_count + OVL_COUNT_W'(i_ovl_valid && ovl_in_ready) -
+      OVL_COUNT_W'(ovl_pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trig_room_r <= 1'b1;
+    end else begin
+      trig_room_r <= int'(trig_count_nxt) + int'(p1_trig_nxt) + int'(ovl_count_nxt != '0) < TRIG_DEPTH;
+    end
+  end
+
   // The two readies come from registers only. A frame done (sent or abort)
   // needs nothing but insert room, so the host stream never holds it, and
   // it goes ahead of an exact-table report on the read port.
   assign frame_kind = i_done.kind inside {DONE_SENT, DONE_ABORT};
   assign o_frame_done_ready = i_ins_room;
-  assign o_action_done_ready = !i_xrpt_valid && trig_room && i_ins_room;
+  assign o_action_done_ready = !i_xrpt_pend && trig_room_r && i_ins_room;
   assign o_done_fire = i_done_valid && (frame_kind ? o_frame_done_ready : o_action_done_ready);
   assign o_xrpt_accept = i_xrpt_valid && trig_room && !o_done_fire;
 
@@ -115,7 +136,7 @@ module gsk_dedup_report
       p1_sent_r  <= 1'b0;
       p1_abort_r <= 1'b0;
     end else begin
-      p1_trig_r  <= o_xrpt_accept || (o_done_fire && i_done.kind == DONE_RETIRE);
+      p1_trig_r  <= p1_trig_nxt;
       p1_sent_r  <= o_done_fire && i_done.kind == DONE_SENT;
       p1_abort_r <= o_done_fire && i_done.kind == DONE_ABORT;
     end
@@ -211,7 +232,7 @@ module gsk_dedup_report
       if (trig_head_free) begin
         trig_head_valid_r <= trig_queue_valid || trig_push;
       end
-      trig_count_r <= trig_count_r + TRIG_COUNT_W'(trig_push) - TRIG_COUNT_W'(trig_pop);
+      trig_count_r <= trig_count_nxt;
     end
   end
 
@@ -321,6 +342,9 @@ module gsk_dedup_report
 
   trig_queue_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trig_queue_push |-> trig_queue_ready);
+
+  trig_room_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trig_room_r == trig_room);
 
   trig_count_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(trig_count_r) <= TRIG_DEPTH);

@@ -50,6 +50,7 @@ module gsk_dedup_table
 
     // report owed after an exact-table full or overflow answer
     output logic     o_xrpt_valid,
+    output logic     o_xrpt_pend,
     output entry_t   o_xrpt_entry,
     output logic     o_xrpt_copy,
     output outcome_e o_xrpt_outcome,
@@ -181,6 +182,8 @@ module gsk_dedup_table
   logic                        tko_copy_r;
   vec_t                        tko_apply;
   vec_t                        xrpt_req;
+  vec_t                        xrpt_req_nxt;
+  logic                        xrpt_pend_r;
   logic                        xrpt_any;
   vec_t                        xrpt_grant;
   entry_t                      xrpt_idx;
@@ -341,6 +344,26 @@ module gsk_dedup_table
   );
 
   assign o_xrpt_valid = xrpt_any;
+
+  // The same request vector from the next state, registered, so that the
+  // action done ready leaves the unit from a register.
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      xrpt_req_nxt[entry] = status_nxt[entry].busy && !status_nxt[entry].dead &&
+          xrpt_nxt[entry] != XRPT_NONE &&
+          (copy_good(status_nxt[entry].copy[0]) || copy_good(status_nxt[entry].copy[1]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xrpt_pend_r <= 1'b0;
+    end else begin
+      xrpt_pend_r <= |xrpt_req_nxt;
+    end
+  end
+
+  assign o_xrpt_pend = xrpt_pend_r;
   assign o_xrpt_entry = xrpt_idx;
   assign o_xrpt_copy = copy_good(
       status_r[xrpt_idx].copy[status_r[xrpt_idx].active_copy]
@@ -780,6 +803,9 @@ module gsk_dedup_table
   takeover_to_alive_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (applied_r & busy_vec & ~dead_vec & ~alive_copy_vec) == '0);
+
+  xrpt_pend_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) xrpt_pend_r == xrpt_any);
 
   frame_target_is_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
