@@ -24,6 +24,20 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# The dedup front at the product's sizes has 24 macros and over 20,000
+# registers. Its macros are kept in a band along the top edge, which leaves
+# the cells one block below them instead of a wall of Bloom arrays across the
+# middle, and the clock enters below the cells. The lower density leaves room
+# for hold buffers next to the input pins.
+ifeq ($(PNR_UNIT),dedup)
+export RTLMP_FENCE_LX ?= 0
+export RTLMP_FENCE_LY ?= 170
+export RTLMP_FENCE_UX ?= 300
+export RTLMP_FENCE_UY ?= 300
+export PLACE_DENSITY ?= 0.50
+export IO_CONSTRAINTS = $(PNR_HOME)/dedup_pins.tcl
+endif
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
