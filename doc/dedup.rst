@@ -167,9 +167,15 @@ to ``DONE_SENT`` and ``DONE_ABORT`` and is low only while either insert queue
 (4 deep) is full. ``o_action_done_ready`` applies to ``DONE_RETIRE`` and
 ``DONE_UNLINK`` and is low while an exact-table report waits, while the
 unsent report FIFO could not take one more record, or while either insert
-queue is full. A frame done goes ahead of a waiting exact-table report on
-the report store's read port. The release of a sent order's entry therefore
-depends on the inserts only, never on the host stream.
+queue is full. The first two terms are registers of their own. The table
+registers the OR of the exact-table report requests of all entries from its
+next state, and the report stage registers the room from the next counts of
+the FIFO, the report stage and the overload queue. The ready is therefore
+one gate behind registers, and in every cycle it has the value that a ready
+decided from the entry states would have. A frame done goes ahead of a
+waiting exact-table report on the report store's read port. The release of
+a sent order's entry therefore depends on the inserts only, never on the
+host stream.
 
 Entry state
 -----------
@@ -256,10 +262,15 @@ Reports
 -------
 
 Reports of unsent triggers leave through an 8-deep FIFO with
-``valid``/``ready``. Reports of sent orders and abort reports have no ready.
-They leave from output registers (``o_sent_rpt``, ``o_abort_rpt``), at most
-one of the two per cycle and in the order of their dones, and the host
-interface takes or drops each one at once. Reports that need a copy's
+``valid``/``ready``. Its head is a register, with a queue of seven behind
+it, so ``o_trig_rpt`` leaves from a register. A report that finds the queue
+empty is written straight into the head when the head is free or taken in
+the same cycle, so a report still leaves in the cycle after its push.
+
+Reports of sent orders and abort reports have no ready. They leave from
+output registers (``o_sent_rpt``, ``o_abort_rpt``), at most one of the two
+per cycle and in the order of their dones, and the host interface takes or
+drops each one at once. Reports that need a copy's
 arrival time and session read the feed's report store in the cycle the done
 (or the exact-table report) is taken, and are written to the FIFO or the
 output register in the next cycle.
@@ -384,6 +395,9 @@ Each module ends with concurrent assertions. Among them:
 * a swap happens only with the standby set clear and no scrub pending, and
   the old parity's count is zero at every swap,
 * the operation counts never underflow or overflow,
+* the registered request OR and report room equal the values they stand
+  for, and the queue behind the unsent report head holds reports only while
+  the head holds one,
 * report FIFOs are never pushed while full and every handshake holds its data,
   except that a waiting retire or unlink may give way to a frame done,
 * a sent or abort done is taken whenever both insert queues have room, and

@@ -182,7 +182,8 @@ The units synthesized alone with the unit budgets, all on the current RTL:
 Unit                     Make target                Cells     Worst slack   Worst path
 =======================  =========================  ========  ============  ==========================
 feed receive             ``make synth-feed_rx``     12,478    +308          into ``o_hdr_valid``
-dedup front              ``make synth-dedup``       109,793   +239          into ``o_trig_rpt``
+dedup front              ``make synth-dedup``       110,330   +200          ``i_done`` to the report
+                                                                            stage's ID register
 exact table              ``make synth-exact``       6,054     +492          into ``o_init_done``
 trigger scheduler        ``make synth-sched``       340,924   +114          ``i_tx_done_valid`` to the
                                                                             queue links
@@ -208,16 +209,21 @@ through the round-robin pick at a grant into the void flag of the port's
 header pipeline (depth 54). The same path had +393 ps in a run in which only
 the readback mask of the event pipeline differed, so its slack moves with
 area recovery elsewhere in the unit. The event pipeline's worst path, into
-the window announcement register, has +870 ps.
+the window announcement register, has +870 ps. In the dedup front the worst
+path runs from ``i_done`` through the read mux of the 64 entry IDs into the
+report stage's ID register (depth 23), where the select of the mux drives
+over 100 gates at small sizes. The unsent report output ``o_trig_rpt``, the
+worst path of earlier runs, now leaves from a register.
 
 Before the split of the two scheduler port pairs, ``make synth-sched`` gave
 -469.6 ps from ``i_ent_status`` to ``o_arrival_entry`` (depth 10) and
 -83.2 ps from ``i_enq_valid`` to ``o_hseg_ready``, against a required time
 of 800 ps. With the split these paths have +329 ps (depth 12) and +268 ps.
-On the receiving side none of the 2,000 paths reported by
-``make synth-dedup`` starts at ``i_arrival_entry``, and the least of them
-has +688 ps. None of those of ``make synth-host_if`` starts at
-``i_hseg_ready``, and the least has +666 ps.
+On the receiving side the worst path of ``make synth-dedup`` from
+``i_arrival_entry`` has +638 ps, into the read register of the
+arrival-cycle array. None of the 2,000 paths reported by
+``make synth-host_if`` starts at ``i_hseg_ready``, and the least of them
+has +666 ps.
 
 The host interface's staged host segment (``o_hseg``) leaves through the
 read mux of its queue, and the segment read data (``o_hseg_rd_data``)
@@ -244,7 +250,7 @@ Unit                     Outputs through logic (from an input)
 feed receive             ``o_hdr`` (+543), ``o_hdr_valid`` (+308)
 dedup front              ``o_action_done_ready``, ``o_arrival``,
                          ``o_fld_rd_data``, ``o_frame_done_ready``,
-                         ``o_trig_rpt``, ``o_xscrub_valid``
+                         ``o_xscrub_valid``
 exact table              none
 order builder            ``o_cfg_done``, ``o_fld_rd_copy`` (+359),
                          ``o_fld_rd_entry`` (+359), ``o_fld_rd_valid``
