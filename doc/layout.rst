@@ -10,7 +10,9 @@ the synthesis tool and their versions are given in ``tools/README.rst``.
 
 The settings are in ``pnr/config.mk``, which the flow reads as its design
 configuration, and the constraints are ``syn/gsk_toe.sdc``. Both are the same
-for every unit. The Makefile passes the unit's name, top module and netlist.
+for every unit, apart from the floorplan of the dedup front (see the dedup
+front at the product's sizes below). The Makefile passes the unit's name,
+top module and netlist.
 
 =========================  ==================================================
 Setting                    Value
@@ -23,7 +25,8 @@ Macros                     the fakeram and fakeregfile shapes that the
                            ``ADDITIONAL_LIBS``), placed by the flow's macro
                            placer with a 2 um halo, then moved onto the via
                            grid of their pins (``pnr/macro_pins.tcl``)
-Core utilization           40 %, placement density 0.60
+Core utilization           40 %, placement density 0.60 (0.50 for the dedup
+                           front)
 Pins                       every track of M4 and M6 (horizontal) and of M5
                            and M7 (vertical), because the units carry wide
                            buses between them
@@ -153,7 +156,7 @@ varies by a factor of two or more from run to run.
 Unit                   Size     Cells    Setup WC  Hold WC  Setup BC  Hold BC  DRC  Equivalence  Result  Minutes
 =====================  =======  =======  ========  =======  ========  =======  ===  ===========  ======  =======
 feed receive (feed A)  whole    12,478   +433.2    +48.2    +608.0    +19.2    0    proved       pass    3
-dedup front            reduced  81,721   +60.8     +50.4    +399.2    +23.1    0    proved       pass    22
+dedup front            whole    110,330  +9.9      +46.0    +374.5    +20.7    0    proved       pass    71
 exact table            whole    6,054    +99.2     +85.2    +394.9    +25.3    0    proved       pass    12
 trigger scheduler      reduced  70,764   +108.0    +54.3    +435.1    +26.9    0    proved       pass    23
 order builder          whole    37,033   +230.7    +68.5    +505.3    +10.8    0    proved       pass    19
@@ -169,11 +172,13 @@ now that each RAM macro is moved onto the via grid of its pins (see the
 macro pins below), and every routed netlist is proved equal to its
 sources.
 
-The dedup front, the trigger scheduler and the retransmit manager are laid
-out at the layout sizes. At the product's sizes the dedup front (115,060
-cells) stopped in global routing on congestion, and a run on an earlier
-version of the RTL routed clean and failed setup at the slow corner by
--293.4 ps on ``o_trig_rpt``.
+The trigger scheduler and the retransmit manager are laid out at the layout
+sizes. The dedup front is laid out at the product's sizes
+(``make pnr-dedup PNR_REDUCED=``), as described below. At the layout sizes
+it passed on the RTL before the report and ready registers of the dedup
+page and before its own floorplan settings (81,721 cells, setup +60.8 ps
+and hold +50.4 ps at the slow corner, setup +399.2 ps and hold +23.1 ps at
+the fast corner).
 The scheduler has 340,732 cells at the product's sizes, and its layout at
 that size was stopped at the floorplan. The retransmit manager at the
 product's sizes (128,627 cells) was stopped in detailed routing after
@@ -189,6 +194,107 @@ from ``i_port_raw`` and ``i_feed_raw`` into the write data of the raw store
 macros, because hold repair after clock tree synthesis found 13,951
 endpoints with hold violations and stopped at its buffer limit (23,244
 buffers). The first run repaired hold on the same paths.
+
+Dedup front at the product's sizes
+----------------------------------
+
+At the product's sizes (``make pnr-dedup PNR_REDUCED=``) the dedup front has
+110,330 cells after synthesis, about 23,700 of them registers, and 24
+macros, the twelve Bloom arrays (``fakeram_256x128``, 16.7 um by 84 um) and
+twelve register files of the field and report stores. The die is 300 um
+square.
+
+With the common settings the macro placer set the Bloom arrays side by side
+across the middle of the die, from 95 um to 187 um in y. The cells crowded
+below them, next to the 3,234 pins of the bottom edge, the upper part of the
+die stayed empty and the clock pin fell on the left edge. The first pass of
+global routing was over capacity on 14,285 gcell edges by 29,173 tracks.
+After eight passes of rerouting, 39 edges were still one track over, the
+tightest place (107 % of what detailed routing can fill) just below the
+Bloom arrays at (123, 94) um, and the run went on to timing repair.
+
+The clock tree reached the registers through up to 12 levels, 303 ps to
+643 ps after the edge at the clock pin. The unit ports are timed from the
+ideal clock edge, so this latency is taken off the 800 ps in which an output
+must leave, and it is added to the hold time of every register that an input
+reaches through a few gates, against the 50 ps minimum input delay. After
+the clock tree, setup failed by up to 325 ps on ``o_trig_rpt`` and
+``o_action_done_ready``, which left through logic, and hold failed at 8,535
+endpoints by up to 572 ps. The hold repair of that step stopped at its limit
+of 27,472 buffers, a quarter of the cells.
+
+Three things were changed for the dedup front:
+
+- ``o_trig_rpt`` and ``o_action_done_ready`` leave from registers (dedup
+  page, reports and readies), with no change of any cycle at the pins.
+- ``pnr/config.mk`` fences the macros into a band along the top edge, from
+  170 um up (``RTLMP_FENCE_LX`` to ``RTLMP_FENCE_UY``), so that the cells
+  form one block below them, and lowers the placement density to 0.50 to
+  leave room for hold buffers next to the input pins.
+- ``pnr/dedup_pins.tcl`` (``IO_CONSTRAINTS``) places the clock pin at the
+  middle of the bottom edge, below the cells.
+
+To find what moves the latency, the clock tree of the first run was built
+again in the router alone, on the same placement. Sink clusters of up to 64
+registers within 100 um gave 277 ps to 657 ps, a slew aim of 80 ps gave
+312 ps to 652 ps with 10 levels, and the clock pin at the middle of the
+bottom edge gave 228 ps to 524 ps. Only the position of the clock pin
+helped.
+
+Each row below is one run of ``make pnr-dedup PNR_REDUCED=`` with
+``PNR_THREADS=3``. The overflow is that of the first pass of global routing
+and, after the slash, what was left after rerouting. Slack is in ps at the
+slow corner, taken at the step named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 12 16 16 18
+
+   * - Run
+     - Global route overflow (tracks)
+     - Clock latency (ps)
+     - Setup WC
+     - Hold WC
+     - End
+   * - common settings, RTL before the change
+     - 29,173 / 39
+     - 303 to 643
+     - -304.6 after global routing
+     - -614.2 at 1,702 endpoints after global routing, before its repair
+     - stopped during timing repair after global routing
+   * - fence, density 0.50, clock pin, pins kept off the top edge
+     - 42,838 / 216
+     - 222 to 519
+     - -109.3 after the clock tree
+     - -463.3 at 8,040 endpoints after the clock tree, before its repair
+     - stopped during timing repair after global routing
+   * - fence, density 0.50, clock pin
+     - 30,599 / 9
+     - 223 to 534
+     - +9.9 at sign-off
+     - +46.0 at sign-off
+     - passed, no router violation
+
+In the second run the pins were kept off the top edge, and the register
+files of the field store, which the fence had put in the band, were far from
+their pins. ``o_fld_rd_data`` missed setup by 109 ps and the overflow
+gathered on M6 around those macros (x from 90 um to 110 um, y from 250 um
+up). In the third run the pin placer put 810 of the pins on the top edge,
+beside those macros, and the tightest place of global routing was at
+(131, 259) um with 105 %.
+
+The third run passes every check of this page, with the figures of the
+results table, and ``make equiv-dedup PNR_REDUCED=`` proves the routed
+netlist equal to the sources. Its hold repair after the clock tree again stopped at the
+buffer limit (27,141 buffers, 7,814 endpoints failing before it), and the
+repair after global routing met hold with 10,186 more. The worst setup path
+at the slow corner runs from the field store's copy select register
+(``u_store.fld_copy_r``) through the read mux into ``o_fld_rd_data``
+(+9.9 ps), and the worst hold path at the fast corner into the write port
+of a Bloom array (+20.7 ps). Timing repair placed 48,835 buffers in all,
+and the cell area after routing is 40,729 um2 (46 % of the core). The run
+took 71 minutes, with global routing started twice, because the first try
+was stopped and the flow was taken up again from the clock tree.
 
 Routing at the macro pins
 -------------------------
