@@ -154,22 +154,28 @@ endif
 
 # layout of each unit, outside CI
 
-# The units in PNR_REDUCED are laid out at the layout sizes of gsk_pkg
-# (GSK_LAYOUT_SIZES), every other unit whole. Each layout synthesizes its unit
-# into its own folder, so make synth-UNIT keeps the product's sizes.
-PNR_REDUCED ?= sched retx dedup
+# Every unit is laid out at the product's sizes. A unit named in PNR_REDUCED
+# is laid out at the layout sizes of gsk_pkg (GSK_LAYOUT_SIZES) instead, in
+# build/pnr-quick, so such a run never replaces a full-size one. Each layout
+# synthesizes its unit into its own folder, so make synth-UNIT keeps the
+# product's sizes.
+PNR_REDUCED ?=
+PNR_QUICK_UNITS ?= dedup sched retx
 PNR_THREADS ?= 3
 PNR_JOBS ?= 1
 PNR_TIMEOUT ?= 14400
 PNR_UNITS ?= $(SYNTH_UNITS)
 PNR_CONFIG := $(abspath pnr/config.mk)
 
-pnr_size = $(if $(filter $(call unit_name,$(1)),$(PNR_REDUCED)),reduced,whole)
-pnr_defines = $(SYNTH_DEFINES) $(if $(filter $(call unit_name,$(1)),$(PNR_REDUCED)),GSK_LAYOUT_SIZES)
-pnr_work = $(BUILD)/pnr/$(call unit_name,$(1))
+pnr_reduced = $(filter $(call unit_name,$(1)),$(PNR_REDUCED))
+pnr_size = $(if $(call pnr_reduced,$(1)),reduced,whole)
+pnr_defines = $(SYNTH_DEFINES) $(if $(call pnr_reduced,$(1)),GSK_LAYOUT_SIZES)
+pnr_root = $(BUILD)/$(if $(call pnr_reduced,$(1)),pnr-quick,pnr)
+pnr_work = $(call pnr_root,$(1))/$(call unit_name,$(1))
+equiv_work = $(BUILD)/$(if $(call pnr_reduced,$(1)),equiv-quick,equiv)/$(call unit_name,$(1))
 
 define pnr_rule
-.PHONY: pnr-$(call unit_name,$(1))
+.PHONY: pnr-$(call unit_name,$(1)) pnr-quick-$(call unit_name,$(1))
 pnr-$(call unit_name,$(1)):
 	@test -n "$(ROUTER_EXE)" || { echo "FAIL $(call unit_name,$(1)): the router is not on PATH"; exit 1; }
 	@rm -rf $(call pnr_work,$(1)) && mkdir -p $(call pnr_work,$(1))
@@ -184,22 +190,40 @@ pnr-$(call unit_name,$(1)):
 	  PNR_SDC=$(abspath $(SYNTH_SDC)) finish > flow.log 2>&1; echo $$$$? > flow.status; \
 	cd $(CURDIR) && $(PYTHON) pnr/check.py unit $(call unit_name,$(1)) $(call pnr_work,$(1)) \
 	  $(call pnr_work,$(1))/synth/summary.txt --size $(call pnr_size,$(1)) --seconds $$$$(( $$$$(date +%s) - start ))
+
+pnr-quick-$(call unit_name,$(1)):
+	-@$(MAKE) --no-print-directory pnr-$(call unit_name,$(1)) PNR_REDUCED=$(call unit_name,$(1))
+	-@test -f $(BUILD)/pnr-quick/$(call unit_name,$(1))/results/asap7/$(call unit_name,$(1))/base/6_final.v \
+	  && $(MAKE) --no-print-directory equiv-$(call unit_name,$(1)) PNR_REDUCED=$(call unit_name,$(1))
+	@$(PYTHON) pnr/check.py table $(BUILD)/pnr-quick $(call unit_name,$(1)) --size reduced
 endef
 
 $(foreach unit,$(UNITS),$(eval $(call pnr_rule,$(unit))))
 
 # Every unit is laid out and checked for equivalence even when an earlier one
-# fails, and the table at the end decides the exit code.
-.PHONY: pnr pnr-table
+# fails, and the table at the end decides the exit code. The table of
+# build/pnr fails every run that was not laid out whole.
+.PHONY: pnr pnr-table pnr-quick pnr-quick-table
 
 pnr:
+	@test -z "$(strip $(PNR_REDUCED))" || { echo "error: make pnr lays out every unit whole, use make pnr-quick for the layout sizes"; exit 1; }
 	@echo $(foreach unit,$(PNR_UNITS),$(call unit_name,$(unit))) | tr ' ' '\n' \
 	  | xargs -P $(PNR_JOBS) -I UNIT sh -c '$(MAKE) --no-print-directory pnr-UNIT; \
 	    test -f $(BUILD)/pnr/UNIT/results/asap7/UNIT/base/6_final.v && $(MAKE) --no-print-directory equiv-UNIT; true'
 	@$(MAKE) --no-print-directory pnr-table
 
 pnr-table:
-	@$(PYTHON) pnr/check.py table $(BUILD)/pnr $(foreach unit,$(PNR_UNITS),$(call unit_name,$(unit)))
+	@$(PYTHON) pnr/check.py table $(BUILD)/pnr $(foreach unit,$(PNR_UNITS),$(call unit_name,$(unit))) --size whole
+
+pnr-quick:
+	@echo $(PNR_QUICK_UNITS) | tr ' ' '\n' \
+	  | xargs -P $(PNR_JOBS) -I UNIT sh -c '$(MAKE) --no-print-directory pnr-UNIT PNR_REDUCED=UNIT; \
+	    test -f $(BUILD)/pnr-quick/UNIT/results/asap7/UNIT/base/6_final.v \
+	    && $(MAKE) --no-print-directory equiv-UNIT PNR_REDUCED=UNIT; true'
+	@$(MAKE) --no-print-directory pnr-quick-table
+
+pnr-quick-table:
+	@$(PYTHON) pnr/check.py table $(BUILD)/pnr-quick $(PNR_QUICK_UNITS) --size reduced
 
 # equivalence of each routed unit with its sources, outside CI
 
@@ -210,7 +234,7 @@ equiv-$(call unit_name,$(1)):
 	@test -d $(call pnr_work,$(1)) || { echo "FAIL $(call unit_name,$(1)) equivalence: no layout, run make pnr-$(call unit_name,$(1))"; exit 1; }
 	@$(SYNTH_ENV) SYNTH_DEFINES='$(call pnr_defines,$(1))' $(EQUIV_RUN) $(call unit_top,$(1)) \
 	  $(call pnr_work,$(1))/results/asap7/$(call unit_name,$(1))/base/6_final.v \
-	  $(call pnr_work,$(1))/synth/stages $(BUILD)/equiv/$(call unit_name,$(1)) \
+	  $(call pnr_work,$(1))/synth/stages $(call equiv_work,$(1)) \
 	  $(SYNTH_BASE) rtl/$(call unit_name,$(1)).f > $(call pnr_work,$(1))/equiv.log 2>&1; \
 	  status=$$$$?; echo $$$$status > $(call pnr_work,$(1))/equiv.status; \
 	  if [ $$$$status -eq 0 ]; then echo "PASS $(call unit_name,$(1)) equivalence: $$$$(tail -n 1 $(call pnr_work,$(1))/equiv.log)"; \

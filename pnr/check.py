@@ -239,7 +239,8 @@ def summarize(args):
         timed = bool(record["slack"])
         slack = [f"{record['slack'][f'{check} {corner}']:+.1f}" if timed else "not timed"
                  for corner in CORNERS for check in CHECKS]
-        passed = record["result"] == "pass" and equivalence == "proved"
+        sized = record["size"] == args.size
+        passed = record["result"] == "pass" and equivalence == "proved" and sized
         rows.append([UNIT_NAMES.get(unit, unit), record["size"] or "",
                      f"{record['cells']:,}" if record["cells"] is not None else "",
                      *slack, "" if record["drc"] is None else f"{record['drc']:,}", equivalence,
@@ -248,6 +249,8 @@ def summarize(args):
         reasons = [record["reason"]] if record["result"] != "pass" else []
         if equivalence != "proved":
             reasons.append(f"equivalence {equivalence}")
+        if record["size"] and not sized:
+            reasons.append(f"laid out at size {record['size']}, not {args.size}")
         verdicts.append(f"PASS {unit}" if passed else f"FAIL {unit}: {'; '.join(reasons)}")
 
     print(rst_table(header, rows))
@@ -268,6 +271,7 @@ def main():
     table = commands.add_parser("table")
     table.add_argument("root")
     table.add_argument("units", nargs="+")
+    table.add_argument("--size", required=True, choices=("whole", "reduced"))
     args = parser.parse_args()
     return check_unit(args) if args.command == "unit" else summarize(args)
 
