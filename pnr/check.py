@@ -11,6 +11,8 @@ NUMBER = r"-?[0-9.]+(?:e[-+]?[0-9]+)?"
 SLACK_LINE = re.compile(rf"slack (setup|hold) (WC|BC) ({NUMBER})$")
 PATH_LINE = re.compile(rf"path (setup|hold) (WC|BC) ({NUMBER}) (\S+) (\S+)$")
 UNROUTED_LINE = re.compile(r"unrouted (\d+)$")
+XOR_TYPES_LINE = re.compile(r"xor types (\d+)$")
+THROUGH_LINE = re.compile(rf"through (\S+) (A|B) cells (\d+) (setup|hold) (WC|BC) ({NUMBER}|none)$")
 DEF_PIN = re.compile(r"^\s*- (\S+) \+ NET \S+.*?\+ DIRECTION (INPUT|OUTPUT|INOUT)(.*)$")
 SDC_DELAY = re.compile(r"^set_(input|output)_delay \S+ -clock .*?(?:(-min|-max) )?(?:-add_delay )?"
                        r"\[get_ports \{([^}]*)\}\]$")
@@ -51,6 +53,8 @@ def read_signoff(report):
     slacks = {}
     paths = []
     unrouted = None
+    xor_types = None
+    through = []
     for number, line in enumerate(report.read_text().splitlines(), 1):
         if match := SLACK_LINE.match(line):
             slacks[match[1], match[2]] = float(match[3])
@@ -58,6 +62,10 @@ def read_signoff(report):
             paths.append((float(match[3]), match[1], match[2], match[4], match[5]))
         elif match := UNROUTED_LINE.match(line):
             unrouted = int(match[1])
+        elif match := XOR_TYPES_LINE.match(line):
+            xor_types = int(match[1])
+        elif match := THROUGH_LINE.match(line):
+            through.append((match[1], match[2], match[4], match[5], match[6]))
         else:
             raise Failure(f"{report}:{number}: unparsed line: {line.strip()[:80]}")
     for check in CHECKS:
@@ -66,7 +74,13 @@ def read_signoff(report):
                 raise Failure(f"no {check} slack at {corner} in {report}")
     if unrouted is None:
         raise Failure(f"no count of unrouted nets in {report}")
-    return slacks, sorted(paths), unrouted
+    if xor_types is None:
+        raise Failure(f"no paths through the XOR cells in {report}")
+    if len(through) != xor_types * 2 * len(CORNERS) * len(CHECKS):
+        raise Failure(f"{len(through)} XOR pin lines for {xor_types} cell types in {report}")
+    untimed = [f"{master}/{pin} {check} {corner}"
+               for master, pin, check, corner, slack in through if slack == "none"]
+    return slacks, sorted(paths), unrouted, untimed
 
 
 # the router writes one block per violation: a heading, then indented details
@@ -159,7 +173,7 @@ def check_unit(args):
             if not (results / name).is_file():
                 raise Failure(f"{results / name} not found")
         record["drc"] = read_drc(reports / "5_route_drc.rpt")
-        slacks, paths, unrouted = read_signoff(reports / "6_signoff.rpt")
+        slacks, paths, unrouted, untimed = read_signoff(reports / "6_signoff.rpt")
         record["slack"] = {f"{check} {corner}": slacks[check, corner]
                            for corner in CORNERS for check in CHECKS}
         record["unrouted"] = unrouted
@@ -177,6 +191,8 @@ def check_unit(args):
         problems.append(f"{unrouted} unrouted nets")
     if record["drc"]:
         problems.append(f"{record['drc']} DRC violations")
+    if untimed:
+        problems.append(f"no timed path through {len(untimed)} XOR cell pins ({', '.join(untimed[:4])})")
     if unbounded:
         problems.append(f"{len(unbounded)} ports without a minimum and a maximum delay "
                         f"({' '.join(unbounded[:5])})")
