@@ -38,9 +38,11 @@ is typical at both corners. The macros have no layout in the platform's GDS
 Sizes
 -----
 
-A unit past 40,000 cells may be laid out at reduced sizes, from the same
-settings and constraints. With the define ``GSK_LAYOUT_SIZES``, ``gsk_pkg``
-gives these sizes, and every other size stays the product's:
+Every unit is laid out at the product's sizes, and only such a run gives
+the unit's results. With the define ``GSK_LAYOUT_SIZES``, ``gsk_pkg`` gives
+the smaller layout sizes below, and every other size stays the product's.
+A run at the layout sizes takes a fraction of the time and is kept as a
+quick check of the settings on the three largest units.
 
 ============================================  =======  ======
 Size                                          Product  Layout
@@ -50,17 +52,22 @@ In-flight entries (``NUM_ENTRIES``)           64       16
 Retransmit blocks per port (``NUM_BLOCKS``)   2,048    512
 ============================================  =======  ======
 
-The Makefile lists the units that are laid out at these sizes in
-``PNR_REDUCED``: the dedup front, the trigger scheduler and the retransmit
-manager. The results give such a run the size ``reduced``. A layout
-run synthesizes its unit into its own folder, with the define where the unit
-is listed, so ``make synth-UNIT`` keeps the product's sizes. The equivalence
-check reads the sources with the same define. ``make pnr-UNIT PNR_REDUCED=``
-lays out a listed unit whole.
+``make pnr-quick-UNIT`` lays out one unit at the layout sizes, and
+``make pnr-quick`` the units of ``PNR_QUICK_UNITS`` (the dedup front, the
+trigger scheduler and the retransmit manager). These runs work in
+``build/pnr-quick`` and ``build/equiv-quick``, so they never replace a run
+at the product's sizes. Each run records its size, ``whole`` or ``reduced``,
+and the results table shows it. ``make pnr-table`` fails every unit whose
+run is not ``whole``, and ``make pnr-quick-table`` every unit whose run is
+not ``reduced``. ``make pnr`` refuses a non-empty ``PNR_REDUCED``, the list
+of units that the quick targets lay out at the layout sizes.
 
-The tests, lint and formal proofs run at the product's sizes only. The
-layout sizes are checked by synthesis and by the equivalence of the routed
-netlist with the sources at the same sizes, not by simulation.
+A layout run synthesizes its unit into its own folder, with the define
+where the run is at the layout sizes, so ``make synth-UNIT`` keeps the
+product's sizes. The equivalence check reads the sources with the same
+define. The tests, lint and formal proofs run at the product's sizes only,
+so a quick run is checked by synthesis and by equivalence at its own sizes,
+not by simulation.
 
 Checks
 ------
@@ -72,14 +79,17 @@ A unit passes when all of these hold:
 - the router's DRC report lists no violation,
 - every port but the clock has a minimum and a maximum delay in the final
   SDC,
+- each input of every XOR and XNOR cell type in the unit has a timed setup
+  and hold path at ``WC`` and at ``BC`` (see the fast-corner arcs below),
 - no path has negative setup or hold slack at ``WC`` or at ``BC``, after
   extraction, with the clock at 312.5 MHz and the minimum and maximum port
   delays of the constraints,
 - the routed netlist is proved equal to the unit's sources.
 
 The flow's final step runs ``pnr/signoff.tcl``, which writes the worst setup
-and hold slack at each corner, every failing path and the count of nets
-without a wire to ``6_signoff.rpt``. ``pnr/check.py`` reads that report, the
+and hold slack at each corner, every failing path, the count of nets
+without a wire and the worst slack through each input of the XOR and XNOR
+cells to ``6_signoff.rpt``. ``pnr/check.py`` reads that report, the
 router's DRC report, the pins of the final DEF, the port delays of the final
 SDC and the cell count of synthesis, prints one ``PASS`` or ``FAIL`` line and
 writes ``result.json`` into the run's folder. A missing report, a line that
@@ -94,33 +104,39 @@ sources leave a value open (an x), the netlist may take any value there.
 Running
 -------
 
-=======================  =====================================================
-Target                   Action
-=======================  =====================================================
-``make pnr``             synthesis, layout and equivalence of every unit, then
-                         the results table
-``make pnr-UNIT``        synthesis and layout of one unit (``make pnr-dedup``)
-``make equiv-UNIT``      equivalence of one unit, after ``make pnr-UNIT``
-``make equiv``           equivalence of every unit laid out
-``make pnr-table``       the results table of the runs in ``build/pnr``
-``make gate-test``       one top-level test on the netlist of ``make synth``
-``make gate-xstart``     the netlist of ``make synth`` from unknown state
-``make gate``            both gate-level checks
-=======================  =====================================================
+========================  ======================================================
+Target                    Action
+========================  ======================================================
+``make pnr``              synthesis, layout and equivalence of every unit at the
+                          product's sizes, then the results table
+``make pnr-UNIT``         synthesis and layout of one unit (``make pnr-dedup``)
+``make equiv-UNIT``       equivalence of one unit, after ``make pnr-UNIT``
+``make equiv``            equivalence of every unit laid out
+``make pnr-table``        the results table of the runs in ``build/pnr``
+``make pnr-quick-UNIT``   layout and equivalence of one unit at the layout
+                          sizes, then its row of the quick table
+``make pnr-quick``        the same for the units of ``PNR_QUICK_UNITS``
+``make pnr-quick-table``  the results table of the runs in ``build/pnr-quick``
+``make gate-test``        one top-level test on the netlist of ``make synth``
+``make gate-xstart``      the netlist of ``make synth`` from unknown state
+``make gate``             both gate-level checks
+========================  ======================================================
 
 ``make pnr`` goes on past a failing unit. It ends with a table in the form of
 the results below and one ``PASS`` or ``FAIL`` line per unit, and exits
-nonzero when any unit fails its layout or its equivalence, or has no result.
+nonzero when any unit fails its layout or its equivalence, has no result
+or was not laid out whole.
 ``PNR_UNITS`` chooses the units, ``PNR_JOBS`` the number of units laid out
 at once (1 by default) and ``PNR_THREADS`` the threads of each run. An
 equivalence result older than the netlist it checked is shown as stale and
 fails.
 
-A layout run works in ``build/pnr/UNIT``, with its synthesis in ``synth``,
+A layout run works in ``build/pnr/UNIT`` (``build/pnr-quick/UNIT`` at the
+layout sizes), with its synthesis in ``synth``,
 the flow's own ``logs``, ``reports`` and ``results`` folders, ``flow.log``,
 ``result.json`` and the log and exit status of the equivalence check
 (``equiv.log``, ``equiv.status``). The equivalence check works in
-``build/equiv/UNIT``.
+``build/equiv/UNIT`` (``build/equiv-quick/UNIT``).
 
 Gate-level checks
 -----------------
@@ -348,6 +364,49 @@ other jobs, and slack is in ps.
 Both units route clean with the shift, and ``pnr/config.mk`` keeps it. The
 run that keeps access vias inside M4 pins left 326 violations, as many as
 the run without it.
+
+Fast-corner arcs of the XOR cells
+---------------------------------
+
+In the platform's fast-corner library (``asap7sc7p5t_SIMPLE_RVT_FF``, whose
+library name ends in ``250407``), each input of the XOR2 and XNOR2 cells has
+three timing groups to ``Y``. Two of them carry a ``when`` condition on the
+other input: for input ``A`` of ``XOR2x1``, a positive-unate group under
+``!B`` and a negative-unate group under ``B``. The third is non-unate and has
+no condition. The slow-corner library has only the two conditional groups.
+The timer links every cell to its slow-corner library and takes from the
+fast-corner library only the groups that the linked cell also has, so the
+unconditional group is passed by at ``BC``, with a warning in every step
+(``tools/README.rst``). OpenSTA drops the same groups, for both inputs.
+
+The two conditions are complementary, so every transition at either input
+is still timed at ``BC``, by the conditional group that applies to it and
+with the fast-corner tables. The group passed by is a summary for tools
+that do not evaluate conditions. At every point of its delay tables its
+value lies between those of the two conditional groups for the same output
+edge, so it adds no delay that the conditional groups do not already cover.
+The same holds for the xp5 sizes, which synthesis does not use.
+
+In the MAC transmit layout (``make pnr-mac_tx``), ``report_checks
+-through`` the ``A`` pins of its 133 XOR2 and XNOR2 cells in OpenSTA, on the
+final netlist, SDC and SPEF with the libraries of each corner, gives these
+worst paths. Slack and cell delay are in ps.
+
+=====  ======  ========  ================  ==========
+Check  Corner  Slack     Cell on the path  Cell delay
+=====  ======  ========  ================  ==========
+setup  WC      +1,119.4  ``XNOR2x2``       72.0
+setup  BC      +1,789.0  ``XNOR2x2``       26.7
+hold   WC      +83.7     ``XOR2x2``        48.1
+hold   BC      +58.9     ``XOR2x2``        23.6
+=====  ======  ========  ================  ==========
+
+``pnr/signoff.tcl`` therefore keeps the timer as it is and checks the
+result: for each XOR2 and XNOR2 cell type in the unit, and for each of its
+inputs, it writes the worst setup and hold slack of the paths through that
+input at both corners. ``pnr/check.py`` fails the unit where such an input
+has no timed path, which would be the case if a library dropped a
+conditional group at one corner.
 
 Failing paths
 -------------
