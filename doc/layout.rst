@@ -157,26 +157,31 @@ AXI4-Lite ready and valid outputs, the host stream ``tvalid`` and
 Results
 -------
 
-Every figure below comes from ``make pnr-UNIT`` and ``make equiv-UNIT`` on
-the current RTL and constraints, slack in ps after extraction, as
+Every figure below comes from ``make pnr-UNIT`` and ``make equiv-UNIT``, or
+from ``make pnr`` with the unit in ``PNR_UNITS``, on the current RTL,
+constraints and layout flow, slack in ps after extraction, as
 ``make pnr-table`` prints it. Feed receive and MAC transmit are laid out
 once each, as the instance of feed A (``FEED`` 0) and of port 0
 (``PORT`` 0). The time is the wall time of synthesis and layout on the
-shared 8-core machine with 3 threads, while other jobs ran on it, so it
-varies by a factor of two or more from run to run.
+shared 8-core machine with 2 or 3 threads, while other jobs ran on it, so
+it varies by a factor of two or more from run to run. The flow is
+deterministic: feed receive, the exact table and MAC transmit gave the same
+slack, cell count and DRC count in their runs on the current flow
+(``make pnr PNR_UNITS="feed_rx:gsk_feed_rx exact:gsk_exact_table
+mac_tx:gsk_mac_tx"``, 3 threads) as in their runs before it.
 
 =====================  =======  =======  ========  =======  ========  =======  ===  ===========  ======  =======
 Unit                   Size     Cells    Setup WC  Hold WC  Setup BC  Hold BC  DRC  Equivalence  Result  Minutes
 =====================  =======  =======  ========  =======  ========  =======  ===  ===========  ======  =======
-feed receive (feed A)  whole    12,478   +433.2    +48.2    +608.0    +19.2    0    proved       pass    3
+feed receive (feed A)  whole    12,478   +433.2    +48.2    +608.0    +19.2    0    proved       pass    10
 dedup front            reduced  81,721   +60.8     +50.4    +399.2    +23.1    0    proved       pass    22
-exact table            whole    6,054    +99.2     +85.2    +394.9    +25.3    0    proved       pass    12
+exact table            whole    6,054    +99.2     +85.2    +394.9    +25.3    0    proved       pass    20
 trigger scheduler      reduced  70,764   +108.0    +54.3    +435.1    +26.9    0    proved       pass    23
 order builder          whole    37,033   +230.7    +68.5    +505.3    +10.8    0    proved       pass    19
 TCP transmit           whole    113,684  +140.5    +71.4    +432.7    +21.1    0    proved       pass    8
 retransmit manager     reduced  54,897   +102.1    +65.0    +420.7    +19.1    0    proved       pass    10
 TCP receive            whole    78,706   +119.4    +65.7    +441.5    +16.7    0    proved       pass    13
-MAC transmit (port 0)  whole    3,795    +578.1    +35.9    +689.3    +31.1    0    proved       pass    2
+MAC transmit (port 0)  whole    3,795    +578.1    +35.9    +689.3    +31.1    0    proved       pass    14
 host interface         whole    84,129   -35.8     -219.1   +351.6    -147.3   0    proved       fail    28
 =====================  =======  =======  ========  =======  ========  =======  ===  ===========  ======  =======
 
