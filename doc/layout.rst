@@ -179,7 +179,7 @@ exact table            whole    6,054    +99.2     +85.2    +394.9    +25.3    0
 trigger scheduler      reduced  70,764   +108.0    +54.3    +435.1    +26.9    0    proved       pass    23
 order builder          whole    37,033   +230.7    +68.5    +505.3    +10.8    0    proved       pass    19
 TCP transmit           whole    113,684  +140.5    +71.4    +432.7    +21.1    0    proved       pass    8
-retransmit manager     reduced  54,897   +102.1    +65.0    +420.7    +19.1    0    proved       pass    10
+retransmit manager     whole    128,333                                             not run      fail
 TCP receive            whole    78,706   +119.4    +65.7    +441.5    +16.7    0    proved       pass    13
 MAC transmit (port 0)  whole    3,795    +578.1    +35.9    +689.3    +31.1    0    proved       pass    14
 host interface         whole    84,129   -35.8     -219.1   +351.6    -147.3   0    proved       fail    28
@@ -190,15 +190,32 @@ now that each RAM macro is moved onto the via grid of its pins (see the
 macro pins below), and every routed netlist is proved equal to its
 sources.
 
-The dedup front, the trigger scheduler and the retransmit manager are laid
-out at the layout sizes. At the product's sizes the dedup front (115,060
+The dedup front and the trigger scheduler are laid out at the layout
+sizes. At the product's sizes the dedup front (115,060
 cells) stopped in global routing on congestion, and a run on an earlier
 version of the RTL routed clean and failed setup at the slow corner by
 -293.4 ps on ``o_trig_rpt``.
 The scheduler has 340,732 cells at the product's sizes, and its layout at
-that size was stopped at the floorplan. The retransmit manager at the
-product's sizes (128,627 cells) was stopped in detailed routing after
-65 minutes in a run without the macro shift.
+that size was stopped at the floorplan.
+
+The retransmit manager is laid out at the product's sizes (2,048 blocks per
+port and 64 sessions), 128,333 cells and 160 RAM macros on a die of 602 um
+square (``make pnr-retx``). Its run was stopped in detailed routing, so its
+row has no figures after extraction. The figures below are the flow's own
+timing at the slow corner before routing. The clock tree has a latency of
+494 to 529 ps, and hold repair placed 27,303 buffers after clock tree
+synthesis and 11,919 after global routing, and met hold. Setup failed: the
+worst slack was -369.0 ps at 112 endpoints after clock tree synthesis and
+-360.4 ps at 126 endpoints after global routing, both times at a bit of
+``o_hoff``, while the worst path between registers had +321.8 ps. The worst path runs
+from ``hoff_hold_r`` through the select of the handoff stream between the
+two ports (``hoff_port`` in ``gsk_retx.sv``) to ``o_hoff``: 501 ps of clock
+latency, 86 ps from the clock to the register's output and 582 ps of select
+logic and buffers across the die, against the 800 ps in which a unit output
+must leave. Synthesis, with an ideal clock, gave the same output +372 ps.
+A denser floorplan would shorten the clock tree and the wires, but the
+clock latency alone takes 500 of the 800 ps, so the output needs a register
+after the select (see the known issues).
 
 The host interface fails. Its first run on the current RTL, before the host
 segment ports were split (synthesis page), met hold and failed setup by
