@@ -185,10 +185,10 @@ MAC transmit (port 0)  whole    3,795    +578.1    +35.9    +689.3    +31.1    0
 host interface         whole    84,129   -35.8     -219.1   +351.6    -147.3   0    proved       fail    28
 =====================  =======  =======  ========  =======  ========  =======  ===  ===========  ======  =======
 
-Nine of the ten units pass. Every unit routes with no router violation,
-now that each RAM macro is moved onto the via grid of its pins (see the
-macro pins below), and every routed netlist is proved equal to its
-sources.
+A run at the layout sizes fails the table, whatever its figures (see
+Sizes). Every unit that was routed has no router violation, now that each
+RAM macro is moved onto the via grid of its pins (see the macro pins
+below), and every routed netlist is proved equal to its sources.
 
 The dedup front and the trigger scheduler are laid out at the layout
 sizes. At the product's sizes the dedup front (115,060
@@ -250,8 +250,11 @@ inner edge. The macro is moved to the position where an M3 and an M5 track
 give such a via on every pin column with the largest margin, and to the
 nearest one among equals. It is kept inside the core and off the other
 macros. The log of the macro placement step (``2_2_floorplan_macro.log``)
-lists each shift and the margin left, which was 8 nm or more in the runs
-of the order builder and TCP receive whose logs were read.
+lists each shift and the margin left. The margin was 8 nm or more at every
+macro in the runs of the order builder and TCP receive, and in those of
+the exact table (14 macros), TCP transmit (5) and the retransmit manager at
+the product's sizes (160), where no macro was left without such a
+position.
 
 Each row below is one run, with the command that repeats it on the current
 ``pnr/config.mk`` (``POST_MACRO_PLACE_TCL=`` leaves out the shift). The
