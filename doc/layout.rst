@@ -168,7 +168,10 @@ it varies by a factor of two or more from run to run. The flow is
 deterministic: feed receive, the exact table and MAC transmit gave the same
 slack, cell count and DRC count in their runs on the current flow
 (``make pnr PNR_UNITS="feed_rx:gsk_feed_rx exact:gsk_exact_table
-mac_tx:gsk_mac_tx"``, 3 threads) as in their runs before it.
+mac_tx:gsk_mac_tx"``, 3 threads) as in their runs before it, and so did TCP
+transmit (2 threads). The run of TCP transmit was stopped in global routing
+and resumed from its last finished step by the flow's own make, so its
+101 minutes include about 22 minutes in which it did not run.
 
 =====================  =======  =======  ========  =======  ========  =======  ===  ===========  ======  =======
 Unit                   Size     Cells    Setup WC  Hold WC  Setup BC  Hold BC  DRC  Equivalence  Result  Minutes
@@ -178,7 +181,7 @@ dedup front            reduced  81,721   +60.8     +50.4    +399.2    +23.1    0
 exact table            whole    6,054    +99.2     +85.2    +394.9    +25.3    0    proved       pass    20
 trigger scheduler      reduced  70,764   +108.0    +54.3    +435.1    +26.9    0    proved       pass    23
 order builder          whole    37,033   +230.7    +68.5    +505.3    +10.8    0    proved       pass    19
-TCP transmit           whole    113,684  +140.5    +71.4    +432.7    +21.1    0    proved       pass    8
+TCP transmit           whole    113,684  +140.5    +71.4    +432.7    +21.1    0    proved       pass    101
 retransmit manager     whole    128,333                                             not run      fail
 TCP receive            whole    78,706   +119.4    +65.7    +441.5    +16.7    0    proved       pass    13
 MAC transmit (port 0)  whole    3,795    +578.1    +35.9    +689.3    +31.1    0    proved       pass    14
