@@ -41,9 +41,11 @@ is typical at both corners. The macros have no layout in the platform's GDS
 Sizes
 -----
 
-A unit past 40,000 cells may be laid out at reduced sizes, from the same
-settings and constraints. With the define ``GSK_LAYOUT_SIZES``, ``gsk_pkg``
-gives these sizes, and every other size stays the product's:
+Every unit is laid out at the product's sizes, and only such a run gives
+the unit's results. With the define ``GSK_LAYOUT_SIZES``, ``gsk_pkg`` gives
+the smaller layout sizes below, and every other size stays the product's.
+A run at the layout sizes takes a fraction of the time and is kept as a
+quick check of the settings on the three largest units.
 
 ============================================  =======  ======
 Size                                          Product  Layout
@@ -53,17 +55,22 @@ In-flight entries (``NUM_ENTRIES``)           64       16
 Retransmit blocks per port (``NUM_BLOCKS``)   2,048    512
 ============================================  =======  ======
 
-The Makefile lists the units that are laid out at these sizes in
-``PNR_REDUCED``: the dedup front, the trigger scheduler and the retransmit
-manager. The results give such a run the size ``reduced``. A layout
-run synthesizes its unit into its own folder, with the define where the unit
-is listed, so ``make synth-UNIT`` keeps the product's sizes. The equivalence
-check reads the sources with the same define. ``make pnr-UNIT PNR_REDUCED=``
-lays out a listed unit whole.
+``make pnr-quick-UNIT`` lays out one unit at the layout sizes, and
+``make pnr-quick`` the units of ``PNR_QUICK_UNITS`` (the dedup front, the
+trigger scheduler and the retransmit manager). These runs work in
+``build/pnr-quick`` and ``build/equiv-quick``, so they never replace a run
+at the product's sizes. Each run records its size, ``whole`` or ``reduced``,
+and the results table shows it. ``make pnr-table`` fails every unit whose
+run is not ``whole``, and ``make pnr-quick-table`` every unit whose run is
+not ``reduced``. ``make pnr`` refuses a non-empty ``PNR_REDUCED``, the list
+of units that the quick targets lay out at the layout sizes.
 
-The tests, lint and formal proofs run at the product's sizes only. The
-layout sizes are checked by synthesis and by the equivalence of the routed
-netlist with the sources at the same sizes, not by simulation.
+A layout run synthesizes its unit into its own folder, with the define
+where the run is at the layout sizes, so ``make synth-UNIT`` keeps the
+product's sizes. The equivalence check reads the sources with the same
+define. The tests, lint and formal proofs run at the product's sizes only,
+so a quick run is checked by synthesis and by equivalence at its own sizes,
+not by simulation.
 
 Checks
 ------
@@ -75,14 +82,17 @@ A unit passes when all of these hold:
 - the router's DRC report lists no violation,
 - every port but the clock has a minimum and a maximum delay in the final
   SDC,
+- each input of every XOR and XNOR cell type in the unit has a timed setup
+  and hold path at ``WC`` and at ``BC`` (see the fast-corner arcs below),
 - no path has negative setup or hold slack at ``WC`` or at ``BC``, after
   extraction, with the clock at 312.5 MHz and the minimum and maximum port
   delays of the constraints,
 - the routed netlist is proved equal to the unit's sources.
 
 The flow's final step runs ``pnr/signoff.tcl``, which writes the worst setup
-and hold slack at each corner, every failing path and the count of nets
-without a wire to ``6_signoff.rpt``. ``pnr/check.py`` reads that report, the
+and hold slack at each corner, every failing path, the count of nets
+without a wire and the worst slack through each input of the XOR and XNOR
+cells to ``6_signoff.rpt``. ``pnr/check.py`` reads that report, the
 router's DRC report, the pins of the final DEF, the port delays of the final
 SDC and the cell count of synthesis, prints one ``PASS`` or ``FAIL`` line and
 writes ``result.json`` into the run's folder. A missing report, a line that
@@ -97,33 +107,39 @@ sources leave a value open (an x), the netlist may take any value there.
 Running
 -------
 
-=======================  =====================================================
-Target                   Action
-=======================  =====================================================
-``make pnr``             synthesis, layout and equivalence of every unit, then
-                         the results table
-``make pnr-UNIT``        synthesis and layout of one unit (``make pnr-dedup``)
-``make equiv-UNIT``      equivalence of one unit, after ``make pnr-UNIT``
-``make equiv``           equivalence of every unit laid out
-``make pnr-table``       the results table of the runs in ``build/pnr``
-``make gate-test``       one top-level test on the netlist of ``make synth``
-``make gate-xstart``     the netlist of ``make synth`` from unknown state
-``make gate``            both gate-level checks
-=======================  =====================================================
+========================  ======================================================
+Target                    Action
+========================  ======================================================
+``make pnr``              synthesis, layout and equivalence of every unit at the
+                          product's sizes, then the results table
+``make pnr-UNIT``         synthesis and layout of one unit (``make pnr-dedup``)
+``make equiv-UNIT``       equivalence of one unit, after ``make pnr-UNIT``
+``make equiv``            equivalence of every unit laid out
+``make pnr-table``        the results table of the runs in ``build/pnr``
+``make pnr-quick-UNIT``   layout and equivalence of one unit at the layout
+                          sizes, then its row of the quick table
+``make pnr-quick``        the same for the units of ``PNR_QUICK_UNITS``
+``make pnr-quick-table``  the results table of the runs in ``build/pnr-quick``
+``make gate-test``        one top-level test on the netlist of ``make synth``
+``make gate-xstart``      the netlist of ``make synth`` from unknown state
+``make gate``             both gate-level checks
+========================  ======================================================
 
 ``make pnr`` goes on past a failing unit. It ends with a table in the form of
 the results below and one ``PASS`` or ``FAIL`` line per unit, and exits
-nonzero when any unit fails its layout or its equivalence, or has no result.
+nonzero when any unit fails its layout or its equivalence, has no result
+or was not laid out whole.
 ``PNR_UNITS`` chooses the units, ``PNR_JOBS`` the number of units laid out
 at once (1 by default) and ``PNR_THREADS`` the threads of each run. An
 equivalence result older than the netlist it checked is shown as stale and
 fails.
 
-A layout run works in ``build/pnr/UNIT``, with its synthesis in ``synth``,
+A layout run works in ``build/pnr/UNIT`` (``build/pnr-quick/UNIT`` at the
+layout sizes), with its synthesis in ``synth``,
 the flow's own ``logs``, ``reports`` and ``results`` folders, ``flow.log``,
 ``result.json`` and the log and exit status of the equivalence check
 (``equiv.log``, ``equiv.status``). The equivalence check works in
-``build/equiv/UNIT``.
+``build/equiv/UNIT`` (``build/equiv-quick/UNIT``).
 
 Gate-level checks
 -----------------
@@ -144,45 +160,69 @@ AXI4-Lite ready and valid outputs, the host stream ``tvalid`` and
 Results
 -------
 
-Every figure below comes from ``make pnr-UNIT`` and ``make equiv-UNIT`` on
-the current RTL and constraints, slack in ps after extraction, as
+Every figure below comes from ``make pnr-UNIT`` and ``make equiv-UNIT``, or
+from ``make pnr`` with the unit in ``PNR_UNITS``, on the current RTL,
+constraints and layout flow, slack in ps after extraction, as
 ``make pnr-table`` prints it. Feed receive and MAC transmit are laid out
 once each, as the instance of feed A (``FEED`` 0) and of port 0
 (``PORT`` 0). The time is the wall time of synthesis and layout on the
-shared 8-core machine with 3 threads, while other jobs ran on it, so it
-varies by a factor of two or more from run to run.
+shared 8-core machine with 2 or 3 threads, while other jobs ran on it, so
+it varies by a factor of two or more from run to run. The flow is
+deterministic: feed receive, the exact table and MAC transmit gave the same
+slack, cell count and DRC count in their runs on the current flow
+(``make pnr PNR_UNITS="feed_rx:gsk_feed_rx exact:gsk_exact_table
+mac_tx:gsk_mac_tx"``, 3 threads) as in their runs before it, and so did TCP
+transmit (2 threads). The run of TCP transmit was stopped in global routing
+and resumed from its last finished step by the flow's own make, so its
+101 minutes include about 22 minutes in which it did not run.
 
 =====================  =======  =======  ========  =======  ========  =======  ===  ===========  ======  =======
 Unit                   Size     Cells    Setup WC  Hold WC  Setup BC  Hold BC  DRC  Equivalence  Result  Minutes
 =====================  =======  =======  ========  =======  ========  =======  ===  ===========  ======  =======
-feed receive (feed A)  whole    12,478   +433.2    +48.2    +608.0    +19.2    0    proved       pass    3
+feed receive (feed A)  whole    12,478   +433.2    +48.2    +608.0    +19.2    0    proved       pass    10
 dedup front            whole    110,330  +9.9      +46.0    +374.5    +20.7    0    proved       pass    71
-exact table            whole    6,054    +99.2     +85.2    +394.9    +25.3    0    proved       pass    12
+exact table            whole    6,054    +99.2     +85.2    +394.9    +25.3    0    proved       pass    20
 trigger scheduler      reduced  70,764   +108.0    +54.3    +435.1    +26.9    0    proved       pass    23
 order builder          whole    37,033   +230.7    +68.5    +505.3    +10.8    0    proved       pass    19
-TCP transmit           whole    113,684  +140.5    +71.4    +432.7    +21.1    0    proved       pass    8
-retransmit manager     reduced  54,897   +102.1    +65.0    +420.7    +19.1    0    proved       pass    10
+TCP transmit           whole    113,684  +140.5    +71.4    +432.7    +21.1    0    proved       pass    101
+retransmit manager     whole    128,333                                             not run      fail
 TCP receive            whole    78,706   +119.4    +65.7    +441.5    +16.7    0    proved       pass    13
-MAC transmit (port 0)  whole    3,795    +578.1    +35.9    +689.3    +31.1    0    proved       pass    2
+MAC transmit (port 0)  whole    3,795    +578.1    +35.9    +689.3    +31.1    0    proved       pass    14
 host interface         whole    84,129   -35.8     -219.1   +351.6    -147.3   0    proved       fail    28
 =====================  =======  =======  ========  =======  ========  =======  ===  ===========  ======  =======
 
-Nine of the ten units pass. Every unit routes with no router violation,
-now that each RAM macro is moved onto the via grid of its pins (see the
-macro pins below), and every routed netlist is proved equal to its
-sources.
+A run at the layout sizes fails the table, whatever its figures (see
+Sizes). Every unit that was routed has no router violation, now that each
+RAM macro is moved onto the via grid of its pins (see the macro pins
+below), and every routed netlist is proved equal to its sources.
 
-The trigger scheduler and the retransmit manager are laid out at the layout
-sizes. The dedup front is laid out at the product's sizes
-(``make pnr-dedup PNR_REDUCED=``), as described below. At the layout sizes
-it passed on the RTL before the report and ready registers of the dedup
-page and before its own floorplan settings (81,721 cells, setup +60.8 ps
-and hold +50.4 ps at the slow corner, setup +399.2 ps and hold +23.1 ps at
-the fast corner).
+The trigger scheduler is laid out at the layout sizes. The dedup front is
+laid out at the product's sizes (``make pnr-dedup PNR_REDUCED=``), as
+described below. At the layout sizes it passed on the RTL before the report
+and ready registers of the dedup page and before its own floorplan settings
+(81,721 cells, setup +60.8 ps and hold +50.4 ps at the slow corner, setup
++399.2 ps and hold +23.1 ps at the fast corner).
 The scheduler has 340,732 cells at the product's sizes, and its layout at
-that size was stopped at the floorplan. The retransmit manager at the
-product's sizes (128,627 cells) was stopped in detailed routing after
-65 minutes in a run without the macro shift.
+that size was stopped at the floorplan.
+
+The retransmit manager is laid out at the product's sizes (2,048 blocks per
+port and 64 sessions), 128,333 cells and 160 RAM macros on a die of 602 um
+square (``make pnr-retx``). Its run was stopped in detailed routing, so its
+row has no figures after extraction. The figures below are the flow's own
+timing at the slow corner before routing. The clock tree has a latency of
+494 to 529 ps, and hold repair placed 27,303 buffers after clock tree
+synthesis and 11,919 after global routing, and met hold. Setup failed: the
+worst slack was -369.0 ps at 112 endpoints after clock tree synthesis and
+-360.4 ps at 126 endpoints after global routing, both times at a bit of
+``o_hoff``, while the worst path between registers had +321.8 ps. The worst path runs
+from ``hoff_hold_r`` through the select of the handoff stream between the
+two ports (``hoff_port`` in ``gsk_retx.sv``) to ``o_hoff``: 501 ps of clock
+latency, 86 ps from the clock to the register's output and 582 ps of select
+logic and buffers across the die, against the 800 ps in which a unit output
+must leave. Synthesis, with an ideal clock, gave the same output +372 ps.
+A denser floorplan would shorten the clock tree and the wires, but the
+clock latency alone takes 500 of the 800 ps, so the output needs a register
+after the select (see the known issues).
 
 The host interface fails. Its first run on the current RTL, before the host
 segment ports were split (synthesis page), met hold and failed setup by
@@ -318,8 +358,11 @@ inner edge. The macro is moved to the position where an M3 and an M5 track
 give such a via on every pin column with the largest margin, and to the
 nearest one among equals. It is kept inside the core and off the other
 macros. The log of the macro placement step (``2_2_floorplan_macro.log``)
-lists each shift and the margin left, which was 8 nm or more in the runs
-of the order builder and TCP receive whose logs were read.
+lists each shift and the margin left. The margin was 8 nm or more at every
+macro in the runs of the order builder and TCP receive, and in those of
+the exact table (14 macros), TCP transmit (5) and the retransmit manager at
+the product's sizes (160), where no macro was left without such a
+position.
 
 Each row below is one run, with the command that repeats it on the current
 ``pnr/config.mk`` (``POST_MACRO_PLACE_TCL=`` leaves out the shift). The
@@ -454,6 +497,49 @@ other jobs, and slack is in ps.
 Both units route clean with the shift, and ``pnr/config.mk`` keeps it. The
 run that keeps access vias inside M4 pins left 326 violations, as many as
 the run without it.
+
+Fast-corner arcs of the XOR cells
+---------------------------------
+
+In the platform's fast-corner library (``asap7sc7p5t_SIMPLE_RVT_FF``, whose
+library name ends in ``250407``), each input of the XOR2 and XNOR2 cells has
+three timing groups to ``Y``. Two of them carry a ``when`` condition on the
+other input: for input ``A`` of ``XOR2x1``, a positive-unate group under
+``!B`` and a negative-unate group under ``B``. The third is non-unate and has
+no condition. The slow-corner library has only the two conditional groups.
+The timer links every cell to its slow-corner library and takes from the
+fast-corner library only the groups that the linked cell also has, so the
+unconditional group is passed by at ``BC``, with a warning in every step
+(``tools/README.rst``). OpenSTA drops the same groups, for both inputs.
+
+The two conditions are complementary, so every transition at either input
+is still timed at ``BC``, by the conditional group that applies to it and
+with the fast-corner tables. The group passed by is a summary for tools
+that do not evaluate conditions. At every point of its delay tables its
+value lies between those of the two conditional groups for the same output
+edge, so it adds no delay that the conditional groups do not already cover.
+The same holds for the xp5 sizes, which synthesis does not use.
+
+In the MAC transmit layout (``make pnr-mac_tx``), ``report_checks
+-through`` the ``A`` pins of its 133 XOR2 and XNOR2 cells in OpenSTA, on the
+final netlist, SDC and SPEF with the libraries of each corner, gives these
+worst paths. Slack and cell delay are in ps.
+
+=====  ======  ========  ================  ==========
+Check  Corner  Slack     Cell on the path  Cell delay
+=====  ======  ========  ================  ==========
+setup  WC      +1,119.4  ``XNOR2x2``       72.0
+setup  BC      +1,789.0  ``XNOR2x2``       26.7
+hold   WC      +83.7     ``XOR2x2``        48.1
+hold   BC      +58.9     ``XOR2x2``        23.6
+=====  ======  ========  ================  ==========
+
+``pnr/signoff.tcl`` therefore keeps the timer as it is and checks the
+result: for each XOR2 and XNOR2 cell type in the unit, and for each of its
+inputs, it writes the worst setup and hold slack of the paths through that
+input at both corners. ``pnr/check.py`` fails the unit where such an input
+has no timed path, which would be the case if a library dropped a
+conditional group at one corner.
 
 Failing paths
 -------------
