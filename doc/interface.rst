@@ -441,11 +441,44 @@ received, and when both feeds deliver it in the same cycle, feed A's copy is
 first. If the active copy turns out bad, the standby copy takes over, even
 when the active copy's order was already on the wire and had to be aborted.
 A copy that takes over is handled with its own session, template and patch
-values, which can differ from the first copy's when a byte was corrupted. A
-copy that takes over for another session joins the tail of that session's
-queue.
+values, which can differ from the first copy's when a byte was corrupted.
 When no good copy remains, the ID leaves the block without a trace, and a
 later copy of it is treated as new.
+
+A copy that takes over for another session joins the tail of that session's
+queue at the takeover decision, wherever the trigger is then: at any place
+in the first copy's queue, or issued, with its order offered, on the wire or
+being cancelled. The decision follows the end of the failed copy's frame on
+the feed pins. Let ``E`` be the cycle of the word that ends that frame, which
+is the word carrying its terminate character, or the word with the start
+character in lane 0 that cuts it short. For a frame that has not ended by
+then, ``E`` is the cycle of the word that would carry the terminate of a
+frame of ``H + max(L, 46) + 4`` bytes. A trigger of the new session whose
+first copy has its byte 11 on the feed pins in cycle ``E + 13`` or later joins
+behind the takeover copy, and one whose byte 11 is in cycle ``E + 6`` or
+earlier joins ahead of it. A byte 11 in cycles ``E + 7`` to ``E + 12`` can be
+handled either way. Two copies that take over for the same session join in
+the order of their ``E``, or in either order when their ``E`` are fewer than
+seven cycles apart. The entry caps of the new session are checked when the
+copy joins, and a copy over a cap is retired as ``OUT_BACKLOG`` once its
+verdict is good. A trigger that was over a cap when its first copy arrived
+is never queued, whatever session its takeover copy names.
+
+A copy that takes over for the same session keeps its trigger's place in the
+queue. If the trigger's order was offered or on the wire, the failed frame
+is cancelled or aborted, and the trigger goes back to the head of the queue
+when that frame has ended, ahead of every segment that joined after it.
+
+When the failed copy's order was already offered to its port, a copy that
+takes over for another session still joins the new queue at the decision,
+but its order cannot issue before the failed frame has ended at the order
+port of the first copy's session, and the segments behind it in the new
+queue wait for it. A frame aborted on the wire ends with the terminate after
+its complemented FCS, and the takeover copy's start character comes six or
+more cycles after the word that carries that terminate. A frame cancelled
+before its start character leaves nothing on the pins. It ends once the
+port has drained its header and payload, so a longer template holds the
+takeover copy back for longer.
 
 An ID is recorded when its trigger commits. It commits when its order has
 been sent whole with a good verdict, or when it is retired to the host for a
@@ -885,9 +918,10 @@ Sending
 ~~~~~~~
 
 A session's orders and host payload segments leave in the order in which they
-joined its queue. A trigger joins when its copy is accepted, and a host
-payload record joins once it has been staged and checked, which is after its
-last word has been accepted. A segment of
+joined its queue. A trigger joins when its copy is accepted, or at a takeover
+for another session as given under Deduplication, and a host payload record
+joins once it has been staged and checked, which is after its last word has
+been accepted. A segment of
 ``len`` bytes issues only when every one of these holds:
 
 * ``issue_nxt + len`` is at or below ``snd_una + snd_wnd``, where
