@@ -8,7 +8,8 @@ module gsk_sched_action
     input logic [NUM_QUEUES-1:0] i_request,
     input logic                  i_done_room,
     input ts_t                   i_ns_time,
-    input logic                  i_enq_valid,
+    // a takeover that needs the cycle
+    input logic                  i_stall,
 
     input node_t       [  NUM_QUEUES-1:0] i_head,
     input qlen_t       [  NUM_QUEUES-1:0] i_len,
@@ -64,7 +65,7 @@ module gsk_sched_action
 
   // One action is chosen every other cycle. The room for a done is checked
   // when the kind is known, so a retire that finds no room is dropped and
-  // chosen again later, while moves and drops of other queues go on.
+  // chosen again later, while drops of other queues go on.
   assign o_take = valid && !choice_r.valid;
 
   // choice, then kind and outcome of the chosen head a cycle later
@@ -90,7 +91,6 @@ module gsk_sched_action
     pick.queue_id = choice_r.queue_id;
     pick.node = choice_r.node;
     status = i_ent_status[choice_r.node[ENTRY_W-1:0]];
-    pick.session = status.session;
     pick.copy = status.active_copy;
     // the backlog queue holds entries of every session, so its port comes from the entry
     pick.port = choice_r.backlog ? i_port[status.session] : i_port[session];
@@ -114,7 +114,7 @@ module gsk_sched_action
       end
     end
     pick.valid = choice_r.valid && (((pick.kind == HEAD_RETIRE || pick.kind == HEAD_UNLINK)
-        && i_done_room) || pick.kind == HEAD_MOVE || pick.kind == HEAD_DROP)
+        && i_done_room) || pick.kind == HEAD_DROP)
         && (choice_r.backlog || !(i_disturb[session] || i_disturb_now[session]));
   end
 
@@ -128,12 +128,12 @@ module gsk_sched_action
 
   assign o_action = action_r;
 
-  // A change to the session between the choice and the action, or an
-  // enqueue that takes the append of a move, drops the action, and the queue
-  // is chosen again once its head has been evaluated anew. Only a pick, a
-  // returned frame or this action can change the head of a queue that holds
-  // an action, and the first two disturb the session.
-  assign o_fire   = action_r.valid && !(action_r.kind == HEAD_MOVE && i_enq_valid);
+  // A change to the session between the choice and the action, or a
+  // takeover that is ready in the same cycle, drops the action, and the
+  // queue is chosen again once its head has been evaluated anew. Only a pick,
+  // a returned frame or this action can change the head of a queue that
+  // holds an action, and the first two disturb the session.
+  assign o_fire   = action_r.valid && !i_stall;
 
   always_comb begin
     o_done_valid = o_fire && (action_r.kind == HEAD_RETIRE || action_r.kind == HEAD_UNLINK);
@@ -147,10 +147,6 @@ module gsk_sched_action
   end
 
 `ifndef SYNTHESIS
-  move_changes_session :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fire && action_r.kind == HEAD_MOVE |-> queue_t'(action_r.session) != action_r.queue_id);
-
   done_only_on_fire :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> o_fire && action_r.valid);
 
@@ -160,12 +156,12 @@ module gsk_sched_action
 
   fire_only_for_actions :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_fire |-> action_r.kind inside {HEAD_RETIRE, HEAD_UNLINK, HEAD_MOVE, HEAD_DROP});
+    o_fire |-> action_r.kind inside {HEAD_RETIRE, HEAD_UNLINK, HEAD_DROP});
 
-  // a move or drop never waits for room in the done FIFO
-  move_or_drop_without_room :
+  // a drop never waits for room in the done FIFO
+  drop_without_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    choice_r.valid && pick.kind inside {HEAD_MOVE, HEAD_DROP} && (choice_r.backlog
+    choice_r.valid && pick.kind == HEAD_DROP && (choice_r.backlog
       || !(i_disturb[choice_r.queue_id[SESS_W-1:0]] || i_disturb_now[choice_r.queue_id[SESS_W-1:0]]))
       |=> action_r.valid);
 

@@ -22,6 +22,8 @@ module gsk_sched_head
     input seg_len_t [NUM_HSEG_NODES-1:0] i_hseg_len,
     input logic     [   NUM_ENTRIES-1:0] i_stale,
     input logic     [   NUM_ENTRIES-1:0] i_age_wait,
+    // entries whose earlier frame has not yet ended at a port
+    input logic     [   NUM_ENTRIES-1:0] i_on_port,
 
     input logic [NUM_SESSIONS-1:0] i_installed,
     input logic [NUM_SESSIONS-1:0] i_closing,
@@ -138,12 +140,12 @@ module gsk_sched_head
         why = WHY_NONE;
       end
       o_why[e] = why;
-      dead[e] = status.dead;
-      retire_ok[e] = good && !hold;
+      dead[e] = status.dead && !i_on_port[e];
+      retire_ok[e] = good && !hold && !i_on_port[e];
 
       // as the head of the queue it is enqueued to, which matches its session
       send_queued[e] = !status.dead && !hold && send && why == WHY_NONE;
-      node_send[e] = send_queued[e] && on_queue && !i_age_wait[e];
+      node_send[e] = send_queued[e] && on_queue && !i_age_wait[e] && !i_on_port[e];
       enq_session[e] = status.session;
 
       node_sum[e].copy = status.active_copy;
@@ -151,11 +153,13 @@ module gsk_sched_head
       node_sum[e].blocks = tpl_blocks_r[e];
       node_sum[e].tpl = tpl_r[e];
       node_sum[e].patch_cnt = status.patch_cnt;
-      if (status.dead) begin
+      // A takeover node waits for the frame of its failed copy to end, and
+      // for its move while it is still on its old session's queue.
+      if (i_on_port[e]) begin
+        node_sum[e].code = NODE_WAIT;
+      end else if (status.dead) begin
         node_sum[e].code = NODE_UNLINK;
-      end else if (!on_queue) begin
-        node_sum[e].code = NODE_MOVE;
-      end else if (hold || i_age_wait[e]) begin
+      end else if (!on_queue || hold || i_age_wait[e]) begin
         node_sum[e].code = NODE_WAIT;
       end else if (good && why != WHY_NONE) begin
         node_sum[e].code = NODE_GOOD_OFF;
@@ -228,7 +232,6 @@ module gsk_sched_head
 
       case (sum.code)
         NODE_UNLINK: kind = HEAD_UNLINK;
-        NODE_MOVE: kind = HEAD_MOVE;
         NODE_GOOD_OFF: kind = HEAD_RETIRE;
         NODE_GOOD_SEND: kind = off ? HEAD_RETIRE : HEAD_SEND;
         NODE_GOOD_WAIT: kind = off ? HEAD_RETIRE : HEAD_WAIT;

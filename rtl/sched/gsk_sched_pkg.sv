@@ -83,21 +83,19 @@ package gsk_sched_pkg;
     HEAD_SEND   = 3'd2,
     HEAD_RETIRE = 3'd3,
     HEAD_UNLINK = 3'd4,
-    HEAD_MOVE   = 3'd5,
-    HEAD_DROP   = 3'd6
+    HEAD_DROP   = 3'd5
   } head_kind_e;
 
   // what a node would do at the head, before the session state is applied
   typedef enum logic [3:0] {
     NODE_WAIT      = 4'd0,
     NODE_UNLINK    = 4'd1,
-    NODE_MOVE      = 4'd2,
-    NODE_GOOD_OFF  = 4'd3,
-    NODE_GOOD_SEND = 4'd4,
-    NODE_GOOD_WAIT = 4'd5,
-    NODE_SPEC_SEND = 4'd6,
-    NODE_HSEG_0    = 4'd7,
-    NODE_HSEG_1    = 4'd8
+    NODE_GOOD_OFF  = 4'd2,
+    NODE_GOOD_SEND = 4'd3,
+    NODE_GOOD_WAIT = 4'd4,
+    NODE_SPEC_SEND = 4'd5,
+    NODE_HSEG_0    = 4'd6,
+    NODE_HSEG_1    = 4'd7
   } node_code_e;
 
   // why a good trigger is retired although its session can send
@@ -143,7 +141,6 @@ package gsk_sched_pkg;
     node_t      node;
     head_kind_e kind;
     outcome_e   outcome;
-    sess_t      session;
     logic       copy;
     logic       port;
   } action_t;

@@ -29,9 +29,16 @@ module gsk_sched_queues #(
     input logic [RETURN_COUNT-1:0]              i_return_pair,
     input logic [RETURN_COUNT-1:0][ NODE_W-1:0] i_return_second,
 
+    // a takeover node leaves its queue from any place, in a cycle in which
+    // that queue is neither popped, returned to nor appended to
+    input logic               i_take_valid,
+    input logic [ NODE_W-1:0] i_take_node,
+    input logic [QUEUE_W-1:0] i_take_queue,
+
     output logic [QUEUE_COUNT-1:0][ NODE_W-1:0] o_head,
     output logic [QUEUE_COUNT-1:0][ QLEN_W-1:0] o_len,
-    output logic [ NODE_COUNT-1:0][QUEUE_W-1:0] o_node_queue
+    output logic [ NODE_COUNT-1:0][QUEUE_W-1:0] o_node_queue,
+    output logic [ NODE_COUNT-1:0]              o_linked
 );
 
   // sizes of the product by default, smaller ones for the formal proof
@@ -68,20 +75,33 @@ module gsk_sched_queues #(
   node_t  [ NUM_PORTS-1:0] return_rest;
   node_t                   link_from_r;
   node_t                   link_to_r;
+  logic   [ NUM_NODES-1:0] linked_r;
+  logic   [ NUM_NODES-1:0] linked_nxt;
+  logic   [ NUM_NODES-1:0] leaving;
+  node_t  [ NUM_NODES-1:0] next_now;
+  logic   [ NUM_NODES-1:0] take_before;
+  logic                    take_mid;
+  node_t                   take_prev;
+  node_t                   take_next;
 
   assign o_head = head_r;
   assign o_len = len_r;
   assign o_node_queue = node_queue;
+  assign o_linked = linked_r;
 
   // Arrays are read through views padded to a power of two, so a read by
   // queue or node index stays in range.
   node_t [QUEUE_PAD-1:0] head_pad;
   qlen_t [QUEUE_PAD-1:0] len_pad;
   node_t [ NODE_PAD-1:0] next_pad;
+  node_t [QUEUE_PAD-1:0] tail_pad;
+  node_t [ NODE_PAD-1:0] next_now_pad;
 
   assign head_pad = (QUEUE_PAD * NODE_W)'(head_r);
-  assign len_pad  = (QUEUE_PAD * QLEN_W)'(len_r);
+  assign len_pad = (QUEUE_PAD * QLEN_W)'(len_r);
   assign next_pad = (NODE_PAD * NODE_W)'(next_r);
+  assign tail_pad = (QUEUE_PAD * NODE_W)'(tail_r);
+  assign next_now_pad = (NODE_PAD * NODE_W)'(next_now);
 
   queue_t append_queue;
   logic   append_nonempty;
@@ -110,6 +130,24 @@ module gsk_sched_queues #(
     for (int q = 0; q < NUM_QUEUES; q++) begin
       third[q] = link_r && link_from_r == second_r[q] ? link_to_r : next_pad[second_r[q]];
     end
+  end
+
+  // The node ahead of a taken node is found by matching the next pointers of
+  // the linked nodes of its queue, the pending link included. Only that queue
+  // is touched in the cycle, so the pointers read are current.
+  always_comb begin
+    for (int n = 0; n < NUM_NODES; n++) begin
+      next_now[n] = link_r && link_from_r == node_t'(n) ? link_to_r : next_r[n];
+      take_before[n] = linked_r[n] && node_queue[n] == i_take_queue
+          && node_t'(n) != tail_pad[i_take_queue] && next_now[n] == i_take_node;
+    end
+    take_prev = '0;
+    for (int n = 0; n < NUM_NODES; n++) begin
+      take_prev = take_prev | (take_before[n] ? node_t'(n) : '0);
+    end
+    take_next = next_now_pad[i_take_node];
+    take_mid = i_take_valid && i_take_node != head_pad[i_take_queue]
+        && i_take_node != tail_pad[i_take_queue];
   end
 
   // per queue update: pop, then append at the tail, then returns at the front
@@ -188,6 +226,20 @@ module gsk_sched_queues #(
       end else if (return_hit && kept == '0) begin
         tail_nxt[q] = last;
       end
+
+      // a take from the head acts as a pop, and one behind it closes the gap
+      if (i_take_valid && i_take_queue == queue_t'(q)) begin
+        len_nxt[q] = len_r[q] - 1'b1;
+        if (i_take_node == head_r[q]) begin
+          head_nxt[q]   = second_r[q];
+          second_nxt[q] = third[q];
+        end else if (i_take_node == second_r[q]) begin
+          second_nxt[q] = third[q];
+        end
+        if (i_take_node == tail_r[q]) begin
+          tail_nxt[q] = take_prev;
+        end
+      end
     end
   end
 
@@ -264,40 +316,21 @@ module gsk_sched_queues #(
         end
       end
     end
-  end
-
-`ifndef SYNTHESIS
-  logic        [ NUM_NODES-1:0] linked_r;
-  logic        [ NUM_NODES-1:0] linked_nxt;
-  logic        [ NUM_NODES-1:0] leaving;
-  qlen_t       [NUM_QUEUES-1:0] member_count;
-  logic        [NUM_QUEUES-1:0] nonempty;
-  node_t       [  NUM_POPS-1:0] selected_head;
-  int unsigned                  append_count_r;
-  int unsigned                  append_order_r [ NUM_NODES];
-  logic        [ NUM_NODES-1:0] head_of_queue  [NUM_QUEUES];
-  queue_t                       named_queue;
-
-  assign named_queue = i_append_backlog ? queue_t'(BACKLOG_QUEUE) : i_append_queue;
-
-  always_comb begin
-    selected_head = '0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      nonempty[q] = len_r[q] != '0;
-      for (int k = 0; k < NUM_POPS; k++) begin
-        if (i_pop_select[k][q]) begin
-          selected_head[k] = head_r[q];
-        end
-      end
+    if (take_mid) begin
+      next_r[take_prev] <= take_next;
     end
   end
 
+  // nodes linked in a queue
   always_comb begin
     leaving = '0;
     for (int k = 0; k < NUM_POPS; k++) begin
       if (i_pop_valid[k] && i_pop_select[k] != '0) begin
         leaving[i_pop_node[k]] = 1'b1;
       end
+    end
+    if (i_take_valid) begin
+      leaving[i_take_node] = 1'b1;
     end
     linked_nxt = linked_r & ~leaving;
     if (i_append_valid) begin
@@ -318,6 +351,29 @@ module gsk_sched_queues #(
       linked_r <= '0;
     end else begin
       linked_r <= linked_nxt;
+    end
+  end
+
+`ifndef SYNTHESIS
+  qlen_t       [NUM_QUEUES-1:0] member_count;
+  logic        [NUM_QUEUES-1:0] nonempty;
+  node_t       [  NUM_POPS-1:0] selected_head;
+  int unsigned                  append_count_r;
+  int unsigned                  append_order_r [ NUM_NODES];
+  logic        [ NUM_NODES-1:0] head_of_queue  [NUM_QUEUES];
+  queue_t                       named_queue;
+
+  assign named_queue = i_append_backlog ? queue_t'(BACKLOG_QUEUE) : i_append_queue;
+
+  always_comb begin
+    selected_head = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      nonempty[q] = len_r[q] != '0;
+      for (int k = 0; k < NUM_POPS; k++) begin
+        if (i_pop_select[k][q]) begin
+          selected_head[k] = head_r[q];
+        end
+      end
     end
   end
 
@@ -353,6 +409,21 @@ module gsk_sched_queues #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_append_valid |-> !linked_r[i_append_node] || leaving[i_append_node]);
 
+  take_of_linked_node :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_take_valid |-> linked_r[i_take_node] && node_queue[i_take_node] == i_take_queue);
+
+  // the taken node joins another queue in the same cycle
+  take_moves_node :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_take_valid |-> i_append_valid && i_append_node == i_take_node && !i_append_hit[i_take_queue]);
+
+  take_finds_one_node_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_take_valid && i_take_node != head_r[i_take_queue] |-> $onehot(
+      take_before
+  ));
+
   append_hit_matches_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_append_hit == (i_append_valid ? NUM_QUEUES'(1) << named_queue : '0));
@@ -371,6 +442,10 @@ module gsk_sched_queues #(
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_return_valid[p] |-> node_queue[i_return_first[p]] == i_return_queue[p]
         && (!i_return_pair[p] || node_queue[i_return_second[p]] == i_return_queue[p]));
+
+    no_take_with_return :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_return_valid[p] && i_take_valid |-> i_return_queue[p] != i_take_queue);
 
     for (genvar k = 0; k < NUM_POPS; k++) begin : g_no_pop
       no_pop_with_return :
@@ -391,6 +466,10 @@ module gsk_sched_queues #(
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_valid[k] |-> $onehot0(
         i_pop_select[k]
     ));
+
+    no_pop_with_take :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pop_valid[k] && i_take_valid |-> !i_pop_select[k][i_take_queue]);
 
     pop_of_head :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -15,9 +15,13 @@ module gsk_sched_session
     input logic  i_release_valid,
     input sess_t i_release,
 
-    // entries that leave a removed session: head actions and commits
+    // entries that leave a removed session: head actions, takeovers to
+    // another session and commits
     input logic                       i_action_pop,
     input queue_t                     i_action_queue,
+    input logic                       i_take_valid,
+    input sess_t                      i_take_session,
+    input logic                       i_take_head,
     input logic    [   NUM_PORTS-1:0] i_commit,
     input sess_t   [   NUM_PORTS-1:0] i_commit_session,
     input qlen_t   [NUM_SESSIONS-1:0] i_queue_len,
@@ -99,7 +103,8 @@ module gsk_sched_session
         // after the release. One reached later finds the session uninstalled.
         head_removed_r[s] <= (removing_r[s] && !(i_release_valid && i_release == sess_t'(s)))
             || ((removing_r[s] || head_removed_r[s]) && i_queue_len[s] != '0
-                && !(i_action_pop && i_action_queue == queue_t'(s)));
+                && !(i_action_pop && i_action_queue == queue_t'(s))
+                && !(i_take_valid && i_take_head && i_take_session == sess_t'(s)));
 
         if (i_sess_cmd_valid && i_sess_cmd.session == sess_t'(s)) begin
           if (install) begin
@@ -122,7 +127,8 @@ module gsk_sched_session
   // entries that leave each session this cycle
   always_comb begin
     for (int s = 0; s < NUM_SESSIONS; s++) begin
-      gone[s] = qlen_t'(i_action_pop && i_action_queue == queue_t'(s));
+      gone[s] = qlen_t'(i_action_pop && i_action_queue == queue_t'(s))
+          + qlen_t'(i_take_valid && i_take_session == sess_t'(s));
       for (int p = 0; p < NUM_PORTS; p++) begin
         gone[s] = gone[s] + qlen_t'(i_commit[p] && i_commit_session[p] == sess_t'(s));
       end

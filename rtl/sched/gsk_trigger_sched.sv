@@ -75,6 +75,7 @@ module gsk_trigger_sched
   localparam int ACTION_COUNT_W = $clog2(ACTION_DONE_DEPTH + 1);
   localparam int NEW_COUNT_W = $clog2(ISSUE_SLOTS + 1);
   localparam int DONE_ACTION = NUM_PORTS;
+  localparam int TAKE_WAIT_MAX = 6;
 
   // session table
   logic          [    NUM_SESSIONS-1:0]                   installed_r;
@@ -120,6 +121,27 @@ module gsk_trigger_sched
   node_t         [      NUM_QUEUES-1:0]                   head;
   qlen_t         [      NUM_QUEUES-1:0]                   queue_len;
   queue_t        [       NUM_NODES-1:0]                   node_queue;
+  logic          [       NUM_NODES-1:0]                   linked;
+  logic          [       NUM_PORTS-1:0]                   requeue_valid;
+  node_t         [       NUM_PORTS-1:0]                   requeue_first;
+  logic          [       NUM_PORTS-1:0]                   requeue_pair;
+  queue_t        [        NODE_PAD-1:0]                   node_queue_pad;
+
+  // takeovers to another session
+  logic          [     NUM_ENTRIES-1:0]                   on_port_r;
+  logic          [     NUM_ENTRIES-1:0]                   take_want;
+  logic          [     NUM_ENTRIES-1:0]                   take_next;
+  entry_t                                                 take_pick;
+  logic                                                   take_valid_r;
+  entry_t                                                 take_entry_r;
+  queue_t                                                 take_from_r;
+  sess_t                                                  take_session_r;
+  logic                                                   take_returning;
+  logic                                                   take_ready;
+  logic                                                   take_go;
+  logic                                                   take_linked;
+  logic                                                   take_head;
+  logic          [    NUM_SESSIONS-1:0]                   take_touch;
 
   // heads, windows and readiness
   head_info_t    [    NUM_SESSIONS-1:0]                   head_info;
@@ -204,7 +226,6 @@ module gsk_trigger_sched
   // verilator lint_on UNUSEDSIGNAL
   logic                                                   action_fire;
   logic                                                   action_counted;
-  logic                                                   move_fire;
 
   // done events
   logic          [NUM_DONE_SOURCES-1:0]                   done_push;
@@ -243,6 +264,9 @@ module gsk_trigger_sched
       .i_release         (i_release),
       .i_action_pop      (action_fire),
       .i_action_queue    (action_r.queue_id),
+      .i_take_valid      (take_go),
+      .i_take_session    (take_from_r[SESS_W-1:0]),
+      .i_take_head       (take_head),
       .i_commit          (end_commit),
       .i_commit_session  (end_session),
       .i_queue_len       (queue_len[NUM_SESSIONS-1:0]),
@@ -259,8 +283,7 @@ module gsk_trigger_sched
   );
 
   // appends in priority order
-  assign move_fire = action_fire && action_r.kind == HEAD_MOVE;
-  assign o_hseg_ready = !i_enq_valid && !(action_r.valid && action_r.kind == HEAD_MOVE);
+  assign o_hseg_ready = !i_enq_valid && !take_valid_r;
   assign hseg_take = i_hseg_valid && o_hseg_ready;
   assign hseg_in_node = hseg_node(i_hseg.port, i_hseg.slot);
 
@@ -274,10 +297,10 @@ module gsk_trigger_sched
       append_node = node_t'(i_enq.entry);
       append_session = i_enq.session;
       append_entry = 1'b1;
-    end else if (move_fire) begin
+    end else if (take_go) begin
       append_valid = 1'b1;
-      append_node = action_r.node;
-      append_session = action_r.session;
+      append_node = node_t'(take_entry_r);
+      append_session = take_session_r;
       append_entry = 1'b1;
     end else if (hseg_take) begin
       append_valid = 1'b1;
@@ -290,18 +313,16 @@ module gsk_trigger_sched
   // priority choice among the sources. The enqueue is chosen last, so the
   // valid bit passes one multiplexer only.
   always_comb begin
-    logic move_pending;
-    move_pending = action_r.valid && action_r.kind == HEAD_MOVE;
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       logic enq_to;
       logic other_to;
       enq_to = i_enq.session == sess_t'(s) && !over_cap[s];
-      other_to = move_pending ? action_r.session == sess_t'(s) && !over_cap[s]
+      other_to = take_valid_r ? take_ready && take_session_r == sess_t'(s) && !over_cap[s]
                               : i_hseg_valid && i_hseg.session == sess_t'(s);
       append_hit[s] = i_enq_valid ? enq_to : other_to;
     end
     append_hit[BACKLOG_QUEUE] = i_enq_valid ? over_cap[i_enq.session]
-                                            : move_pending && over_cap[action_r.session];
+                                            : take_ready && over_cap[take_session_r];
   end
 
   assign append_backlog = append_hit[BACKLOG_QUEUE];
@@ -350,9 +371,9 @@ module gsk_trigger_sched
       .i_append_session (append_session),
       .i_append_backlog (append_backlog),
       .o_over_cap       (over_cap),
-      .i_leave_valid    (action_counted),
-      .i_leave_session  (action_r.queue_id[SESS_W-1:0]),
-      .i_leave_entry    (action_r.node[ENTRY_W-1:0]),
+      .i_leave_valid    (action_counted || take_go),
+      .i_leave_session  (take_go ? take_from_r[SESS_W-1:0] : action_r.queue_id[SESS_W-1:0]),
+      .i_leave_entry    (take_go ? take_entry_r : action_r.node[ENTRY_W-1:0]),
       .i_sent_valid     (sent_valid),
       .i_sent_session   (end_session),
       .i_sent_entry     (end_entry),
@@ -376,11 +397,23 @@ module gsk_trigger_sched
       return_second[p] = end_second[p].is_hseg ? hseg_node(1'(p), end_second[p].hslot) :
           node_t'(end_second[p].entry);
     end
+    // a node that a takeover moved to another queue stays there
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic keep_first;
+      logic keep_second;
+      keep_first = node_queue_pad[return_first[p]] == return_queue[p];
+      keep_second = end_pair[p] && node_queue_pad[return_second[p]] == return_queue[p];
+      requeue_valid[p] = return_valid[p] && (keep_first || keep_second);
+      requeue_first[p] = keep_first ? return_first[p] : return_second[p];
+      requeue_pair[p] = keep_first && keep_second;
+    end
     pop_valid[POP_ACTION] = action_fire;
     pop_select[POP_ACTION] = '0;
     pop_select[POP_ACTION][action_r.queue_id] = 1'b1;
     pop_node[POP_ACTION] = action_r.node;
   end
+
+  assign node_queue_pad = (NODE_PAD * QUEUE_W)'(node_queue);
 
   gsk_sched_queues u_queues (
       .i_clk           (i_clk),
@@ -393,15 +426,87 @@ module gsk_trigger_sched
       .i_pop_valid     (pop_valid),
       .i_pop_select    (pop_select),
       .i_pop_node      (pop_node),
-      .i_return_valid  (return_valid),
+      .i_return_valid  (requeue_valid),
       .i_return_queue  (return_queue),
-      .i_return_first  (return_first),
-      .i_return_pair   (end_pair),
+      .i_return_first  (requeue_first),
+      .i_return_pair   (requeue_pair),
       .i_return_second (return_second),
+      .i_take_valid    (take_go && take_linked),
+      .i_take_node     (node_t'(take_entry_r)),
+      .i_take_queue    (take_from_r),
       .o_head          (head),
       .o_len           (queue_len),
-      .o_node_queue    (node_queue)
+      .o_node_queue    (node_queue),
+      .o_linked        (linked)
   );
+
+  // Takeovers to another session. The entry leaves its old queue from any
+  // place, or its failed frame is left at the port, and it joins the tail of
+  // its new session's queue as soon as the append is free. One is chosen
+  // per cycle and carried out from a register.
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      take_want[e] = i_ent_status[e].busy && !i_ent_status[e].dead
+          && (linked[e] || on_port_r[e]) && node_queue[e] != queue_t'(BACKLOG_QUEUE)
+          && node_queue[e] != queue_t'(i_ent_status[e].session);
+    end
+    take_next = take_want;
+    if (take_valid_r) begin
+      take_next[take_entry_r] = 1'b0;
+    end
+    take_pick = '0;
+    for (int e = NUM_ENTRIES - 1; e >= 0; e--) begin
+      if (take_next[e]) begin
+        take_pick = entry_t'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_valid_r <= 1'b0;
+    end else if (!take_valid_r || take_go || !take_want[take_entry_r]) begin
+      take_valid_r <= |take_next;
+    end
+    if (!take_valid_r || take_go || !take_want[take_entry_r]) begin
+      take_entry_r   <= take_pick;
+      take_from_r    <= node_queue[take_pick];
+      take_session_r <= i_ent_status[take_pick].session;
+    end
+  end
+
+  // A take waits for an enqueue and for a frame returning to its old queue,
+  // and a head action that meets it is dropped.
+  always_comb begin
+    take_returning = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      take_returning = take_returning
+          || (return_valid[p] && queue_t'(end_session[p]) == take_from_r);
+    end
+    take_ready = take_valid_r && take_want[take_entry_r] && !take_returning;
+    take_go = take_ready && !i_enq_valid;
+    take_linked = linked[node_t'(take_entry_r)];
+    take_head = take_linked && head[take_from_r[SESS_W-1:0]] == node_t'(take_entry_r);
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      take_touch[s] = take_valid_r && (take_from_r == queue_t'(s) || take_session_r == sess_t'(s));
+    end
+  end
+
+  // entries with a frame at a port, from the pick to the frame's end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      on_port_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (end_valid[p] && !end_slot[p].req.is_hseg) begin
+          on_port_r[end_entry[p]] <= 1'b0;
+        end
+        if (pick_fire[p] && !pick_req[p].is_hseg) begin
+          on_port_r[pick_req[p].entry] <= 1'b1;
+        end
+      end
+    end
+  end
 
   gsk_sched_head u_head (
       .i_clk          (i_clk),
@@ -419,6 +524,7 @@ module gsk_trigger_sched
       .i_hseg_len     (hseg_len_r),
       .i_stale        (stale_r),
       .i_age_wait     (age_wait),
+      .i_on_port      (on_port_r),
       .i_installed    (installed_r),
       .i_closing      (closing_r),
       .i_draining     (draining),
@@ -485,7 +591,7 @@ module gsk_trigger_sched
         // a pick counts by its grant bit, with the session's own block
         // applied late, so the frame end does not pass through the pick
         for (int p = 0; p < NUM_PORTS; p++) begin
-          if (pick_try[p] && pick_grant[p][s] && !failing[s] && !enq_kill[s]) begin
+          if (pick_try[p] && pick_grant[p][s] && !failing[s] && !enq_kill[s] && !take_touch[s]) begin
             count = count + 1'b1;
           end
           if (end_commit[p] && end_session[p] == sess_t'(s)) begin
@@ -505,12 +611,9 @@ module gsk_trigger_sched
   // other than an enqueue are found per source, with i_enq_valid applied
   // last, as in the append decode.
   always_comb begin
-    logic action_move;
-    action_move = action_r.valid && action_r.kind == HEAD_MOVE;
     for (int s = 0; s < NUM_SESSIONS; s++) begin
-      logic move_or_hseg;
-      move_or_hseg = action_move ? action_r.session == sess_t'(s)
-                                 : i_hseg_valid && i_hseg.session == sess_t'(s);
+      logic hseg_to;
+      hseg_to = !take_valid_r && i_hseg_valid && i_hseg.session == sess_t'(s);
       disturb[s] = (i_sess_cmd_valid && i_sess_cmd.session == sess_t'(s))
           || (cmd_r && cmd_session_r == sess_t'(s))
           || (i_sess_close_valid && i_sess_close == sess_t'(s))
@@ -522,9 +625,8 @@ module gsk_trigger_sched
             || (end_valid[p] && end_session[p] == sess_t'(s));
       end
       event_other[s] = disturb[s] || (upd_valid && upd_session == sess_t'(s))
-          || (action_take && action_grant[s])
-          || (action_r.valid && action_r.queue_id == queue_t'(s) && !(action_move && i_enq_valid))
-          || (!i_enq_valid && move_or_hseg);
+          || (action_take && action_grant[s]) || (action_r.valid && action_r.queue_id == queue_t'(s))
+          || take_touch[s] || (!i_enq_valid && hseg_to);
       event_now[s] = event_other[s] || (i_enq_valid && i_enq.session == sess_t'(s));
     end
     backlog_event = append_hit[BACKLOG_QUEUE]
@@ -580,8 +682,7 @@ module gsk_trigger_sched
           && (last.is_hseg || token_ok[s]) && last_window && last_port_room
           && last_blocks > (BLOCK_CNT_W + 1)'(block_cap_r[s]);
 
-      act_nxt[s] = (info.kind == HEAD_RETIRE || info.kind == HEAD_UNLINK
-                    || info.kind == HEAD_MOVE || info.kind == HEAD_DROP)
+      act_nxt[s] = (info.kind == HEAD_RETIRE || info.kind == HEAD_UNLINK || info.kind == HEAD_DROP)
           && !event_now[s] && !hold_r[s] && !poisoned[s] && flight_r[s] == '0;
     end
     act_nxt[BACKLOG_QUEUE] = (backlog_kind == HEAD_RETIRE || backlog_kind == HEAD_UNLINK)
@@ -666,9 +767,10 @@ module gsk_trigger_sched
     end
 
     // A frame of the session failing now rolls issue_nxt back under the
-    // pick, and a stale enqueue is not offered. Both are applied per session,
-    // so the queue pop needs no reduction over the grant.
-    assign pick_block[p] = pick_grant[p] & (failing | enq_kill);
+    // pick, a stale enqueue is not offered, and a queue that a takeover is
+    // about to change is not popped. All are applied per session, so the
+    // queue pop needs no reduction over the grant.
+    assign pick_block[p] = pick_grant[p] & (failing | enq_kill | take_touch);
     assign behind_failure = |(pick_grant[p] & failing);
 
     assign can_pick = !o_tx_req_valid[p] && int'(new_count[p]) < ISSUE_SLOTS && !port_hold_r[p]
@@ -759,7 +861,7 @@ module gsk_trigger_sched
       .i_request     (act_r),
       .i_done_room   (action_done_room),
       .i_ns_time     (i_ns_time),
-      .i_enq_valid   (i_enq_valid),
+      .i_stall       (take_ready),
       .i_head        (head),
       .i_len         (queue_len),
       .i_head_info   (head_info),
@@ -944,6 +1046,22 @@ module gsk_trigger_sched
     action_fire && action_r.queue_id != queue_t'(BACKLOG_QUEUE)
       |-> flight_r[action_r.queue_id[SESS_W-1:0]] == '0);
 
+  take_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take_go && action_fire));
+
+  take_session_is_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_go |-> i_ent_status[take_entry_r].session == take_session_r
+      && node_queue[take_entry_r] == take_from_r);
+
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_entry_check
+    // the bound behind the join window of the interface specification
+    takeover_joins_soon :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+        take_want[e]
+    ) |-> ##[1:TAKE_WAIT_MAX] !take_want[e]);
+  end
+
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session_check
     head_send_is_send_kind :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -954,6 +1072,11 @@ module gsk_trigger_sched
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
+    // a node whose earlier frame is still at a port is not picked again
+    never_picked_twice :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_fire[p] && !pick_req[p].is_hseg |-> !on_port_r[pick_req[p].entry]);
+
     never_behind_uncertain :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pick_fire[p] |-> !uncertain[pick_session[p]] && !poisoned[pick_session[p]]);
@@ -995,7 +1118,7 @@ module gsk_trigger_sched
     ready_session_is_offered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pick_valid[p] && g_port[p].can_pick && !g_port[p].behind_failure
-        && !(|(pick_grant[p] & enq_kill))
+        && !(|(pick_grant[p] & (enq_kill | take_touch)))
         |-> pick_fire[p]);
   end
 `endif

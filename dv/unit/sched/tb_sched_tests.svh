@@ -982,6 +982,110 @@ task automatic test_latency_deadline();
   check_all_final();
 endtask
 
+// A copy that takes over for another session joins that queue at the
+// takeover, ahead of a later trigger of the session: once while its failed
+// order is still on the wire of the old session's port, and once from the
+// middle of its old queue.
+task automatic test_takeover_join();
+  int x;
+  int y;
+  int w;
+  int u;
+  int v;
+  int x_new_grant;
+  int x_old_end;
+  plan_t p;
+  do_reset();
+  set_defaults();
+  spec_en <= 1'b1;
+  tpl_info[40].len <= TPL_LEN_W'(256);
+  tpl_info[40].enabled <= 1'b1;
+  tpl_info[41].len <= TPL_LEN_W'(20);
+  tpl_info[41].enabled <= 1'b1;
+  @(posedge clk);
+  install(60, 1'b0, 8000, 64, 0, 0, 0);
+  install(61, 1'b1, 8000, 64, 0, 0, 0);
+
+  // the failed order is long, so it stays on port 0 well after the takeover
+  p = simple_plan(60, 40);
+  p.verdict0 = cycle + 40;
+  p.promise = p.verdict0;
+  p.good0 = 1'b0;
+  p.has_copy1 = 1'b1;
+  p.session1 = 61;
+  p.tpl1 = 41;
+  p.present1 = cycle + 1;
+  p.fields1 = cycle + 3;
+  p.verdict1 = cycle + 45;
+  p.good1 = 1'b1;
+  p.unordered = 1'b1;
+  x = add_trigger(p);
+  while (!ent_switched[x]) begin
+    @(posedge clk);
+  end
+  check(first_grant[x] >= 0 && frames[0].size() != 0, "takeover join: the first order is not on the wire");
+  repeat (8) @(posedge clk);
+  y = add_trigger(simple_plan(61, 41));
+  x_new_grant = -1;
+  x_old_end = -1;
+  while (x_new_grant < 0) begin
+    @(posedge clk);
+    if (tx_done_valid[0]) begin
+      x_old_end = cycle;
+    end
+    if (grant_valid[1] && grant[1].class_id == CLS_NEW && int'(tx_req[1].entry) == x) begin
+      x_new_grant = cycle;
+    end
+    check(!(grant_valid[1] && grant[1].class_id == CLS_NEW && int'(tx_req[1].entry) == y)
+          || x_new_grant >= 0, "takeover join: the later trigger was issued first");
+    check(cycle < plan[x].verdict0 + 2000, "takeover join: the takeover copy was never issued");
+  end
+  check(x_old_end >= 0 && x_old_end < x_new_grant,
+        "takeover join: the takeover copy issued before its failed frame ended");
+  wait_quiet(4000);
+  check(sent_seq[y] == sent_seq[x] + seq_t'(20), $sformatf(
+        "takeover join: session 61 sent %0h then %0h", sent_seq[x], sent_seq[y]));
+  check(abort_count == 1, "takeover join: the failed order was not aborted");
+  check_all_final();
+
+  // from the middle of a queue whose head waits for a late verdict
+  install(62, 1'b0, 8000, 64, 0, 0, 0);
+  install(63, 1'b1, 8000, 64, 0, 0, 0);
+  p = simple_plan(62, 41);
+  p.verdict0 = cycle + 400;
+  p.promise = p.verdict0;
+  w = add_trigger(p);
+  u = add_trigger(simple_plan(62, 41));
+  p = simple_plan(62, 41);
+  p.verdict0 = cycle + 30;
+  p.promise = p.verdict0;
+  p.good0 = 1'b0;
+  p.has_copy1 = 1'b1;
+  p.session1 = 63;
+  p.present1 = cycle + 1;
+  p.fields1 = cycle + 3;
+  p.verdict1 = cycle + 35;
+  p.good1 = 1'b1;
+  p.unordered = 1'b1;
+  x = add_trigger(p);
+  v = add_trigger(simple_plan(62, 41));
+  while (!ent_switched[x]) begin
+    @(posedge clk);
+  end
+  repeat (8) @(posedge clk);
+  y = add_trigger(simple_plan(63, 41));
+  while (cycle < plan[w].verdict0) begin
+    @(posedge clk);
+  end
+  wait_quiet(4000);
+  check(first_grant[x] < first_grant[w], "takeover join: the takeover waited behind its old head");
+  check(sent_seq[y] == sent_seq[x] + seq_t'(20), $sformatf(
+        "takeover join: session 63 sent %0h then %0h", sent_seq[x], sent_seq[y]));
+  check(sent_seq[u] == sent_seq[w] + seq_t'(20) && sent_seq[v] == sent_seq[u] + seq_t'(20),
+        "takeover join: the old session lost its order");
+  check_all_final();
+endtask
+
 task automatic run_named(input string name);
   case (name)
     "basic": test_basic();
@@ -1009,6 +1113,7 @@ task automatic run_named(input string name);
     "pending_link": test_pending_link();
     "latency_deadline": test_latency_deadline();
     "action_stall": test_action_stall();
+    "takeover_join": test_takeover_join();
     default: check(1'b0, {"unknown test ", name});
   endcase
 endtask
@@ -1053,6 +1158,7 @@ initial begin
     test_pending_link();
     test_latency_deadline();
     test_action_stall();
+    test_takeover_join();
   end
   $display("checks %0d, errors %0d", checks, errors);
   if (errors == 0 && checks > (only.len() != 0 ? 0 : 1000)) begin
