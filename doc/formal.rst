@@ -80,7 +80,7 @@ task, which checks that the states the properties speak about are reached.
        its appends, and every entry is freed exactly once. See :doc:`sched`,
        section "Formal proof".
      - 3 queues, 4 nodes, 2 ports
-     - smtbmc (Yices), k-induction
+     - smtbmc (Bitwuzla), k-induction
      - unbounded, induction depth 2
      - PASS
 

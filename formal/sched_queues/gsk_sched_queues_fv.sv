@@ -21,6 +21,14 @@ module gsk_sched_queues_fv #(
     input logic [RETURN_COUNT-1:0]              i_return_valid,
     input logic [RETURN_COUNT-1:0][QUEUE_W-1:0] i_return_queue,
 
+    // a takeover moves a queued node, or one on the wire, to another queue
+    input logic               i_take_valid,
+    input logic [QUEUE_W-1:0] i_take_queue,
+    input logic [ NODE_W-1:0] i_take_index,
+    input logic               i_away_valid,
+    input logic [QUEUE_W-1:0] i_away_queue,
+    input logic               i_away_slot,
+
     input logic               i_commit_valid,
     input logic [QUEUE_W-1:0] i_commit_queue
 );
@@ -38,9 +46,12 @@ module gsk_sched_queues_fv #(
   logic   [ QUEUE_COUNT-1:0]                  append_hit;
   logic   [   POP_COUNT-1:0][QUEUE_COUNT-1:0] pop_select;
   node_t  [   POP_COUNT-1:0]                  pop_node;
+  logic   [RETURN_COUNT-1:0]                  return_valid;
   node_t  [RETURN_COUNT-1:0]                  return_first;
   node_t  [RETURN_COUNT-1:0]                  return_second;
   logic   [RETURN_COUNT-1:0]                  return_pair;
+  node_t                                      take_node;
+  node_t                                      away_node;
   node_t  [ QUEUE_COUNT-1:0]                  head;
   qlen_t  [ QUEUE_COUNT-1:0]                  len;
   queue_t [  NODE_COUNT-1:0]                  node_queue;
@@ -51,12 +62,15 @@ module gsk_sched_queues_fv #(
   qlen_t  [ QUEUE_COUNT-1:0]                  list_len_r;
   node_t  [ QUEUE_COUNT-1:0][ FLIGHT_MAX-1:0] flight_r;
   logic   [ QUEUE_COUNT-1:0][            1:0] flight_len_r;
+  logic   [ QUEUE_COUNT-1:0][ FLIGHT_MAX-1:0] away_r;
+  logic   [ QUEUE_COUNT-1:0][ FLIGHT_MAX-1:0] away_nxt;
   node_t  [ QUEUE_COUNT-1:0][ NODE_COUNT-1:0] list_nxt;
   qlen_t  [ QUEUE_COUNT-1:0]                  list_len_nxt;
   node_t  [ QUEUE_COUNT-1:0][ FLIGHT_MAX-1:0] flight_nxt;
   logic   [ QUEUE_COUNT-1:0][            1:0] flight_len_nxt;
   logic   [  NODE_COUNT-1:0]                  listed;
   logic   [  NODE_COUNT-1:0]                  flying;
+  logic   [  NODE_COUNT-1:0]                  flying_away;
   logic   [  NODE_COUNT-1:0][    QUEUE_W-1:0] owner;
 
   // reset in the first cycle only
@@ -84,14 +98,18 @@ module gsk_sched_queues_fv #(
       .i_pop_valid     (i_pop_valid),
       .i_pop_select    (pop_select),
       .i_pop_node      (pop_node),
-      .i_return_valid  (i_return_valid),
+      .i_return_valid  (return_valid),
       .i_return_queue  (i_return_queue),
       .i_return_first  (return_first),
       .i_return_pair   (return_pair),
       .i_return_second (return_second),
+      .i_take_valid    (i_take_valid),
+      .i_take_node     (take_node),
+      .i_take_queue    (i_take_queue),
       .o_head          (head),
       .o_len           (len),
-      .o_node_queue    (node_queue)
+      .o_node_queue    (node_queue),
+      .o_linked        ()
   );
 
   // the scheduler decodes the append once and pops the head it sees
@@ -107,18 +125,27 @@ module gsk_sched_queues_fv #(
       pop_select[k][i_pop_queue[k]] = i_pop_valid[k];
       pop_node[k] = head[i_pop_queue[k]];
     end
+    // a frame whose node has moved to another queue is not returned
     for (int p = 0; p < RETURN_COUNT; p++) begin
-      return_first[p]  = flight_r[i_return_queue[p]][0];
+      logic keep_first;
+      logic keep_second;
+      keep_first = !away_r[i_return_queue[p]][0];
+      keep_second = flight_len_r[i_return_queue[p]] == 2'd2 && !away_r[i_return_queue[p]][1];
+      return_valid[p] = i_return_valid[p] && (keep_first || keep_second);
+      return_first[p]  = keep_first ? flight_r[i_return_queue[p]][0] : flight_r[i_return_queue[p]][1];
       return_second[p] = flight_r[i_return_queue[p]][1];
-      return_pair[p]   = flight_len_r[i_return_queue[p]] == 2'd2;
+      return_pair[p] = keep_first && keep_second;
     end
+    take_node = list_r[i_take_queue][i_take_index];
+    away_node = flight_r[i_away_queue][i_away_slot];
   end
 
   // where every node is in the reference
   always_comb begin
     listed = '0;
     flying = '0;
-    owner  = '0;
+    flying_away = '0;
+    owner = '0;
     for (int q = 0; q < QUEUE_COUNT; q++) begin
       for (int i = 0; i < NODE_COUNT; i++) begin
         if (i < int'(list_len_r[q])) begin
@@ -127,7 +154,9 @@ module gsk_sched_queues_fv #(
         end
       end
       for (int i = 0; i < FLIGHT_MAX; i++) begin
-        if (i < int'(flight_len_r[q])) begin
+        if (i < int'(flight_len_r[q]) && away_r[q][i]) begin
+          flying_away[flight_r[q][i]] = 1'b1;
+        end else if (i < int'(flight_len_r[q])) begin
           flying[flight_r[q][i]] = 1'b1;
           owner[flight_r[q][i]]  = queue_t'(q);
         end
@@ -146,6 +175,9 @@ module gsk_sched_queues_fv #(
           assume (!i_pop_valid[k] || (int'(i_pop_queue[k]) < BACKLOG
                   && int'(flight_len_r[i_pop_queue[k]]) < FLIGHT_MAX));
         end
+        // a node whose old frame is still on the wire is never popped
+        assume (!i_pop_valid[k] || !flying_away[head[i_pop_queue[k]]]);
+        assume (!(i_pop_valid[k] && i_take_valid && i_pop_queue[k] == i_take_queue));
         for (int other = k + 1; other < POP_COUNT; other++) begin
           assume (!(i_pop_valid[k] && i_pop_valid[other] && i_pop_queue[k] == i_pop_queue[other]));
         end
@@ -154,41 +186,67 @@ module gsk_sched_queues_fv #(
         end
       end
 
-      // a fresh node, or a move of the node that the head action pops
-      assume (!i_append_valid || (!listed[i_append_node] && !flying[i_append_node])
-              || (i_pop_valid[ACTION] && list_r[i_pop_queue[ACTION]][0] == i_append_node
-                  && i_pop_queue[ACTION] != append_target));
+      // a fresh node, or the node of a takeover to another queue
+      assume (!i_append_valid || i_take_valid || i_away_valid
+              || (!listed[i_append_node] && !flying[i_append_node]
+                  && !flying_away[i_append_node]));
+      assume (!(i_take_valid && i_away_valid));
+      assume (!i_take_valid || (int'(i_take_queue) < QUEUE_COUNT
+              && qlen_t'(i_take_index) < list_len_r[i_take_queue] && i_append_valid
+              && i_append_node == take_node && append_target != i_take_queue));
+      assume (!i_away_valid || (int'(i_away_queue) < BACKLOG
+              && 32'(i_away_slot) < 32'(flight_len_r[i_away_queue])
+              && !away_r[i_away_queue][i_away_slot] && i_append_valid
+              && i_append_node == away_node && append_target != i_away_queue));
 
       // a failed frame returns with every later frame of its session
       for (int p = 0; p < RETURN_COUNT; p++) begin
         assume (int'(i_return_queue[p]) < BACKLOG);
         assume (!i_return_valid[p] || flight_len_r[i_return_queue[p]] != '0);
         assume (!(i_return_valid[p] && i_commit_valid && i_commit_queue == i_return_queue[p]));
+        assume (!(i_return_valid[p] && i_take_valid && i_take_queue == i_return_queue[p]));
+        assume (!(i_return_valid[p] && i_away_valid && i_away_queue == i_return_queue[p]));
         for (int other = p + 1; other < RETURN_COUNT; other++) begin
           assume (!(i_return_valid[p] && i_return_valid[other]
                     && i_return_queue[p] == i_return_queue[other]));
         end
       end
       assume (!i_commit_valid || (int'(i_commit_queue) < BACKLOG
-              && flight_len_r[i_commit_queue] != '0));
+              && flight_len_r[i_commit_queue] != '0 && !away_r[i_commit_queue][0]));
+      assume (!(i_commit_valid && i_away_valid && i_commit_queue == i_away_queue && !i_away_slot));
     end
   end
 
-  // reference update: commit, pop, return to the front, then append
+  // reference update: takeover, commit, pop, return to the front, then append
   always_comb begin
     list_nxt = list_r;
     list_len_nxt = list_len_r;
     flight_nxt = flight_r;
     flight_len_nxt = flight_len_r;
+    away_nxt = away_r;
     for (int q = 0; q < QUEUE_COUNT; q++) begin
+      if (i_away_valid && i_away_queue == queue_t'(q)) begin
+        away_nxt[q][i_away_slot] = 1'b1;
+      end
       if (i_commit_valid && i_commit_queue == queue_t'(q)) begin
-        flight_nxt[q][0]  = flight_nxt[q][1];
+        flight_nxt[q][0] = flight_nxt[q][1];
+        away_nxt[q][0] = away_nxt[q][1];
+        away_nxt[q][1] = 1'b0;
         flight_len_nxt[q] = flight_len_nxt[q] - 1'b1;
+      end
+      if (i_take_valid && i_take_queue == queue_t'(q)) begin
+        for (int i = 0; i + 1 < NODE_COUNT; i++) begin
+          if (i >= int'(i_take_index)) begin
+            list_nxt[q][i] = list_nxt[q][i+1];
+          end
+        end
+        list_len_nxt[q] = list_len_nxt[q] - 1'b1;
       end
       for (int k = 0; k < POP_COUNT; k++) begin
         if (i_pop_valid[k] && i_pop_queue[k] == queue_t'(q)) begin
           if (k != ACTION) begin
             flight_nxt[q][flight_len_nxt[q][0]] = list_nxt[q][0];
+            away_nxt[q][flight_len_nxt[q][0]] = 1'b0;
             flight_len_nxt[q] = flight_len_nxt[q] + 1'b1;
           end
           for (int i = 0; i + 1 < NODE_COUNT; i++) begin
@@ -198,16 +256,23 @@ module gsk_sched_queues_fv #(
         end
       end
       for (int p = 0; p < RETURN_COUNT; p++) begin
-        if (i_return_valid[p] && i_return_queue[p] == queue_t'(q)) begin
+        if (return_valid[p] && i_return_queue[p] == queue_t'(q)) begin
+          int back;
+          back = return_pair[p] ? 2 : 1;
           for (int i = NODE_COUNT - 1; i >= 0; i--) begin
-            if (i >= int'(flight_len_r[q])) begin
-              list_nxt[q][i] = list_nxt[q][i-int'(flight_len_r[q])];
+            if (i >= back) begin
+              list_nxt[q][i] = list_nxt[q][i-back];
+            end else if (i == 0) begin
+              list_nxt[q][i] = return_first[p];
             end else begin
-              list_nxt[q][i] = flight_r[q][i];
+              list_nxt[q][i] = return_second[p];
             end
           end
-          list_len_nxt[q]   = list_len_nxt[q] + qlen_t'(flight_len_r[q]);
+          list_len_nxt[q] = list_len_nxt[q] + qlen_t'(back);
+        end
+        if (i_return_valid[p] && i_return_queue[p] == queue_t'(q)) begin
           flight_len_nxt[q] = '0;
+          away_nxt[q] = '0;
         end
       end
       if (i_append_valid && append_target == queue_t'(q)) begin
@@ -223,11 +288,13 @@ module gsk_sched_queues_fv #(
       list_len_r <= '0;
       flight_r <= '0;
       flight_len_r <= '0;
+      away_r <= '0;
     end else begin
       list_r <= list_nxt;
       list_len_r <= list_len_nxt;
       flight_r <= flight_nxt;
       flight_len_r <= flight_len_nxt;
+      away_r <= away_nxt;
     end
   end
 
@@ -267,6 +334,14 @@ module gsk_sched_queues_fv #(
         end
       end
       assert (!u_dut.link_r || listed[u_dut.link_to_r]);
+      for (int n = 0; n < NODE_COUNT; n++) begin
+        assert (u_dut.linked_r[n] == listed[n]);
+        assert (!flying_away[n] || listed[n]);
+      end
+      for (int q = 0; q < QUEUE_COUNT; q++) begin
+        assert (away_r[q][0] == 1'b0 || flight_len_r[q] != '0);
+        assert (away_r[q][1] == 1'b0 || flight_len_r[q] == 2'd2);
+      end
       for (int a = 0; a < QUEUE_COUNT * (NODE_COUNT + FLIGHT_MAX); a++) begin
         for (int b = a + 1; b < QUEUE_COUNT * (NODE_COUNT + FLIGHT_MAX); b++) begin
           int qa;
@@ -281,8 +356,10 @@ module gsk_sched_queues_fv #(
           ia = a % (NODE_COUNT + FLIGHT_MAX);
           qb = b / (NODE_COUNT + FLIGHT_MAX);
           ib = b % (NODE_COUNT + FLIGHT_MAX);
-          held_a = ia < NODE_COUNT ? ia < int'(list_len_r[qa]) : ia - NODE_COUNT < int'(flight_len_r[qa]);
-          held_b = ib < NODE_COUNT ? ib < int'(list_len_r[qb]) : ib - NODE_COUNT < int'(flight_len_r[qb]);
+          held_a = ia < NODE_COUNT ? ia < int'(list_len_r[qa])
+                                   : ia - NODE_COUNT < int'(flight_len_r[qa]) && !away_r[qa][ia-NODE_COUNT];
+          held_b = ib < NODE_COUNT ? ib < int'(list_len_r[qb])
+                                   : ib - NODE_COUNT < int'(flight_len_r[qb]) && !away_r[qb][ib-NODE_COUNT];
           node_a = ia < NODE_COUNT ? list_r[qa][ia] : flight_r[qa][ia-NODE_COUNT];
           node_b = ib < NODE_COUNT ? list_r[qb][ib] : flight_r[qb][ib-NODE_COUNT];
           assert (!(held_a && held_b && node_a == node_b));

@@ -3,7 +3,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS gsk_pkg.sv gsk_sched_pkg.sv gsk_sched_queues.sv gsk_sched_queues_fv.sv --top gsk_sched_queues_fv
