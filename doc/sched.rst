@@ -22,7 +22,8 @@ Structure
        bits, template hold
    * - ``gsk_sched_queues``
      - head, second node, tail and length of 65 queues (64 sessions and
-       the backlog), next pointers of 72 nodes
+       the backlog), next pointers and linked bits of 72 nodes, takes from
+       any place
    * - ``gsk_sched_head``
      - template facts and speculation test per entry, node summaries, head
        kind per session
@@ -39,24 +40,26 @@ Structure
      - done events written in source order, one instance of eight for the
        ports' frame dones and one of four for the head actions' dones
    * - ``gsk_trigger_sched``
-     - appends, ready and action bits, per-port pick, frames in flight,
-       statistics
+     - appends, takeovers, ready and action bits, per-port pick, frames in
+       flight, statistics
 
 Queues
 ------
 
 Nodes 0 to 63 are the in-flight entries. Nodes 64 to 71 are the host-segment
 slots, port 0 first, in slot order. One node is appended per cycle, with the
-dedup front first, then a session move, then a host segment, so
-``o_hseg_ready`` is low in any cycle with ``i_enq_valid`` or a pending move.
+dedup front first, then a takeover, then a host segment, so
+``o_hseg_ready`` is low in any cycle with ``i_enq_valid`` or a pending
+takeover.
 
 A queue holds the nodes that have not been issued. A pick pops the head, and
 the node then lives in the port's offer register and issue slots until its
 frame ends. A frame that is aborted or cancelled puts its node back at the
 front of its queue, together with the frame of the same session issued
 behind it, if there is one. The returned node is evaluated again at the head,
-which covers the switch of the active copy and a dead entry. Pops come from
-the two picks and one head action, always on different queues.
+which covers the switch of the active copy within its session and a dead
+entry. Pops come from the two picks and one head action, always on different
+queues.
 
 Every queue also holds the node behind its head in a register, which is
 updated on each append, pop and return. A pop loads that register into the
@@ -67,6 +70,39 @@ appended node is written one cycle after the append, and a read in that
 cycle takes the node from the pending link instead. The queue of an
 appended node is recorded one cycle late as well and read through the
 pending write meanwhile.
+
+Takeovers
+---------
+
+An entry whose active copy names another session than the queue it was
+appended to is a takeover for that session, when the entry is linked in a
+session queue or has a frame at a port. Backlog entries stay on the backlog.
+In the cycle in which the status shows the new copy, the lowest such entry
+is registered, and in the next cycle it is appended to the tail of its new
+session's queue, or to the backlog when the new session is over a cap. The
+take waits while ``i_enq_valid`` is high and while a frame of the old
+session returns to its queue, and a head action that meets a ready take is
+dropped. The take is carried out within five cycles of the status change,
+which gives the window of the interface specification, and the assertion
+``takeover_joins_soon`` checks that bound.
+
+A linked entry leaves its old queue in the same cycle from wherever it is.
+From the head the take acts as a pop. Behind the head, the node ahead of it
+is found by matching the next pointers of the linked nodes of that queue
+(``o_linked`` and the pending link), and its next pointer is written past the
+taken node. The second node register and the tail are updated when the taken
+node was one of them. No pick pops the old queue while a take for it is
+registered, so the old queue takes no other change in that cycle.
+
+An entry with a frame at a port is taken as well, while the frame is still
+offered, granted or on the wire. ``on_port_r`` marks every entry from its
+pick to the end of its frame, and a node so marked waits at any head, so the
+new session issues nothing behind it until the old frame has ended. When
+that frame fails, its session's ``issue_nxt`` rolls back as usual, but only
+nodes whose recorded queue is still that session go back to its front, so
+the taken node stays where it is. The take counts as an entry leaving the
+old session for the entry caps and for the drain of a removed session, and
+a take from the head counts as a pop there.
 
 Head evaluation
 ---------------
@@ -86,10 +122,13 @@ first match in this order decides.
 
    * - Head
      - Kind
+   * - entry with a frame at a port
+     - wait
    * - entry ``dead``
      - unlink, ``DONE_UNLINK``
-   * - active copy's session differs from the queue
-     - move to the tail of that session's queue, caps checked there
+   * - active copy's session differs from the queue (a takeover, see
+       Takeovers)
+     - wait
    * - ``exact_pend``, active verdict known bad, or template facts not yet
        registered
      - wait
@@ -123,7 +162,7 @@ a stale one never offered.
 The age of every entry, ``i_cycle`` less its arrival, is registered for the
 cycle of the offer that a ready bit taken in the next cycle would make. The
 session's deadline is copied to the entry in the cycle after it is appended
-to a session queue, including a move, and a deadline of zero turns the check
+to a session queue, including a takeover, and a deadline of zero turns the check
 off. The entry's stale bit is cleared at the append and masked, with the
 head waiting, until it has been computed from the copied deadline. An entry is
 stale once that age passes its deadline, and the stale bit is read
@@ -201,15 +240,16 @@ a session sends at most ``token_burst`` orders after its install.
 Head actions
 ------------
 
-Retire, unlink, move and drop are chosen by a round-robin arbiter over the
+Retire, unlink and drop are chosen by a round-robin arbiter over the
 registered action bits of the 64 sessions and the backlog. The kind and
 outcome of the chosen head are taken in the next cycle, and the action is
 carried out in the cycle after that. A choice is made at most every other
 cycle. The action is dropped and chosen again later if its session changed
 in the cycle of the choice or the next, if the head is no longer a retire,
-unlink, move or drop, if a move meets an enqueue, or if a retire or unlink
-finds no room in the action done FIFO. The room is checked when the kind is
-known, so moves and drops go on while the host stream holds back retires. Only a pick, a returned frame or
+unlink or drop, if it meets a takeover that is ready to be carried out, or
+if a retire or unlink finds no room in the action done FIFO. The room is
+checked when the kind is known, so drops go on while the host stream holds
+back retires. Only a pick, a returned frame or
 the action itself can change the head of a queue that holds an action, and
 the first two count as changes of the session.
 A session is eligible only while none of its frames is offered or granted, so
@@ -337,6 +377,9 @@ Latencies
    * - ``i_ent_status`` or ``i_grant_valid``
      - ``o_wire_vrd``
      - 1
+   * - ``i_ent_status`` names another session for a queued or issued entry
+     - append to that session's queue
+     - 1, at most 5
    * - frame end of a host segment
      - ``o_hseg_free_valid``
      - 2
@@ -367,6 +410,15 @@ twelve orders sent and their dones taken, and a takeover copy moved to its
 new session and sent, while eight retires wait on a stopped action ready. The testbench checks on every cycle that a waiting done
 is withdrawn only when it is a retire or unlink replaced by a frame done.
 
+In ``takeover_join`` a speculative order of 256 bytes fails on port 0 and
+its standby copy takes over for a session on port 1, and a trigger of that
+session is enqueued eight cycles later, while the failed frame is still on
+the wire. The takeover copy must be granted first, and only after the failed
+frame has ended. In a second part the copy that takes over is third in a
+queue whose head waits for a late verdict, and it must be sent on its new
+session ahead of a later trigger there, before the old head is granted.
+Both parts check the order of issue by sequence number.
+
 Three directed cases reach queue states that random traffic does not. In
 ``remove_release`` triggers join the queue of a session under removal, one
 of them with its verdict after the release, and one reaches the head only
@@ -393,11 +445,11 @@ the same bound, and its figures are not given here.
      - Port 0
      - Port 1
    * - ``sched_unit`` (seed 1)
-     - 99.9 %
      - 100.0 %
+     - 99.9 %
    * - ``sched_unit_seed2`` (seed 2)
      - 99.9 %
-     - 99.9 %
+     - 100.0 %
 
 Formal proof
 ------------
@@ -406,11 +458,13 @@ Formal proof
 SymbiYosys at 3 queues (two sessions and the backlog), 4 nodes, two ports and
 three pops a cycle, sizes set through the module's parameters. The harness
 drives every input freely within the rules the scheduler keeps: one append a
-cycle of a node that is in no queue or that the head action moves to another
-queue, pops of nonempty heads on distinct queues, at most two frames on the
-wire per session, frames that end oldest first, and a failed frame that
-returns with every later frame of its session, never on a queue popped in
-the same cycle. A reference model holds each queue as a list in issue order
+cycle of a node that is in no queue, or of a node that a takeover moves from
+any place in another queue or from a frame on the wire, pops of nonempty
+heads on distinct queues, at most two frames on the wire per session, frames
+that end oldest first, and a failed frame that returns with every later
+frame of its session that was not taken, never on a queue popped or taken
+from in the same cycle. A node whose frame is on the wire after a takeover is
+never popped. A reference model holds each queue as a list in issue order
 and the frames on the wire. The properties are these.
 
 .. list-table::
@@ -429,12 +483,17 @@ and the frames on the wire. The properties are these.
      - the length equals the reference count
      - ``count_matches_members``
 
-The proof is unbounded, by k-induction of depth 2 with the ``smtbmc yices``
-engine. It is made inductive by invariants that tie the head, second node,
-tail, next pointers and pending link to the reference list and keep every
-node in the reference at most once. The same harness fails within five
-cycles when the three-step length sum is inverted, or when the second node
-is refilled without the pending link. The result is given in :doc:`formal`.
+The proof is unbounded, by k-induction of depth 2 with the
+``smtbmc bitwuzla`` engine. It is made inductive by invariants that tie the
+head, second node, tail, next pointers, pending link and linked bits to the
+reference list, keep every node in the reference at most once, and keep a
+node whose frame is on the wire after a takeover on a list. With Yices the
+induction step of this harness had not ended after 29 minutes. The same
+harness fails within five cycles when the three-step length sum is inverted,
+or when the second node is refilled without the pending link, and its
+induction step fails when a take from the middle of a queue leaves the next
+pointer of the node ahead of it unchanged. The result is given in
+:doc:`formal`.
 
 Known limits
 ------------
