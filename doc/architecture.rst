@@ -307,7 +307,9 @@ session's list in the retransmit manager, pops the entry in the scheduler and
 makes the dedup front write the ID to the exact table and to the Bloom set
 that is current. A rollback leaves ``snd_nxt`` alone, returns the segment's
 blocks, moves ``issue_nxt`` back, and either lets the standby copy take over
-at the head of the queue or releases the entry. An ID stays in the compare
+or releases the entry. A standby copy of the same session takes over at the
+head of the queue, and one of another session joins the tail of its own
+session's queue at the takeover, whether or not the failed frame has ended. An ID stays in the compare
 until a later lookup would find it in both arrays, and a lookup reads the
 arrays no earlier than it compares, so every copy meets its ID in one place or
 the other.

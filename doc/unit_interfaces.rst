@@ -81,9 +81,11 @@ when it reaches the head of its queue.
 
 A takeover copy may carry a different session index than the copy that
 allocated the entry (a corrupted session byte on one feed). The scheduler
-compares ``session`` with the queue that holds the entry when the entry is at
-the head. On a mismatch it pops the entry and appends it to the queue of the
-new session, and repeats the session and cap checks there.
+compares ``session`` with the queue that holds the entry in every cycle. On a
+mismatch it takes the entry out of that queue, from any place, or leaves its
+failed frame at the port, and appends it to the queue of the new session
+within five cycles, with the cap checks of that session. The entry's order
+issues only after the failed frame has ended.
 
 The scheduler reports the end of its use of an entry on ``o_done``
 (``done_t``). The dedup front takes the offered done on
