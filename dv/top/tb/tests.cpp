@@ -1066,34 +1066,128 @@ bool tm_throughput(Env& env) {
   return ok && env.check.failures.empty();
 }
 
+// one latency case: the patch count and the shape of the copy that wins
+struct LatencyCase {
+  int patches = 0;
+  int feed = 0;
+  bool tagged = false;
+  size_t last_byte = 0;
+  uint64_t orders = 0;
+  uint64_t least = ~0ull;
+  uint64_t most = 0;
+};
+
 bool tm_latency(Env& env) {
   TopTest test(env);
   test.default_config(4);
   env.config.speculation = true;
+  // feed B also takes untagged frames, so both shapes run on both feeds
+  env.config.feed_vlan[1].tag_required = false;
+  env.config.feed_vlan[1].untagged_ok = true;
   env.watchdog_cycles = 500000;
   if (!test.bring_up()) return false;
-  for (int count = 0; count <= gsk::kNumSlots; count++) {
-    for (int tail : {0, 9, 32}) {
-      for (int session : test.sessions) {
-        gsk::Trigger trigger = test.random_trigger(session, count == 0 ? 0 : 2);
-        trigger.patch_count = static_cast<uint8_t>(count);
-        trigger.trail.assign(tail, 0x6B);
-        test.send_pair(trigger, 0, {}, {}, true, true, test.feeds_free() + 2500);
+
+  constexpr uint64_t kTarget = 12;
+  constexpr uint64_t kGap = 1000;
+  // the other feed's copy follows the measured one by this many cycles
+  constexpr uint64_t kOtherSkew = 4;
+
+  std::vector<LatencyCase> cases;
+  for (int patches = 0; patches <= gsk::kNumSlots; patches++) {
+    for (int feed = 0; feed < gsk::kNumFeeds; feed++) {
+      for (bool tagged : {false, true}) {
+        LatencyCase latency_case;
+        latency_case.patches = patches;
+        latency_case.feed = feed;
+        latency_case.tagged = tagged;
+        cases.push_back(latency_case);
       }
     }
   }
-  test.min_orders = 5 * 3 * test.sessions.size();
+
+  // every template that takes the patch count, each with and without trailing bytes
+  auto header_word = [](const Bytes& frame) {
+    return (kPreambleBytes + gsk::parse_frame(frame).l4_offset + 8 + 11) / 4;
+  };
+  std::map<uint64_t, size_t> case_of;
+  size_t next_session = 0;
+  for (size_t index = 0; index < cases.size(); index++) {
+    const LatencyCase& latency_case = cases[index];
+    for (int tpl : test.templates) {
+      if (env.config.templates[tpl].slot_count < latency_case.patches) continue;
+      for (int tail : {0, 32}) {
+        int session = test.sessions[next_session++ % test.sessions.size()];
+        gsk::Trigger trigger = test.random_trigger(session, tpl);
+        trigger.patch_count = static_cast<uint8_t>(latency_case.patches);
+        trigger.trail.assign(tail, 0x6B);
+        int other = 1 - latency_case.feed;
+        int tagged = latency_case.tagged ? 1 : 0;
+        Bytes first = test.trigger_frame(latency_case.feed, trigger, -1, false, tagged);
+        Bytes second = test.trigger_frame(other, trigger, -1, false, tagged);
+        int sent = test.send_one(latency_case.feed, first, test.feeds_free() + kGap);
+        uint64_t header = env.sent_copies[sent].frame.start_cycle + header_word(first);
+        test.send_one(other, second, header + kOtherSkew - header_word(second));
+        case_of[trigger.id] = index;
+      }
+    }
+  }
+  test.min_orders = case_of.size();
   test.allow_aborts = false;
   bool ok = test.finish();
-  uint64_t worst = 0;
+
+  // each order measured on an idle port, from the last field byte of the copy that won
   for (const gsk::Commit& commit : test.dedup->commits()) {
+    auto found = case_of.find(commit.id);
     auto order = test.scoreboard->sent_orders.find(commit.id);
-    if (order == test.scoreboard->sent_orders.end()) continue;
+    if (found == case_of.end() || order == test.scoreboard->sent_orders.end()) continue;
+    LatencyCase& latency_case = cases[found->second];
+    const gsk::FeedCopy& copy = test.dedup->copies()[commit.copy_index];
+    std::string what = "trigger " + std::to_string(commit.id);
+    if (commit.feed != latency_case.feed) {
+      env.check.fail(what + ": won by the later copy");
+      continue;
+    }
+    bool idle = true;
+    for (const ReceivedFrame& frame : env.block_frames[order->second.port]) {
+      if (frame.start_cycle >= order->second.start_cycle) break;
+      idle = idle && frame.end_cycle < commit.fields_cycle;
+    }
+    if (!idle) {
+      env.check.fail(what + ": port not idle after the last field byte");
+      continue;
+    }
     uint64_t latency = order->second.start_cycle - commit.fields_cycle;
-    worst = std::max(worst, latency);
+    size_t header = gsk::parse_frame(copy.frame).l4_offset + 8 + 11;
+    latency_case.last_byte = header + 8 * latency_case.patches;
+    latency_case.orders++;
+    latency_case.least = std::min(latency_case.least, latency);
+    latency_case.most = std::max(latency_case.most, latency);
+  }
+
+  uint64_t worst = 0;
+  std::printf(
+      "latency table: patches, feed, tag, last field byte, lane, orders, least, most, target\n");
+  for (const LatencyCase& latency_case : cases) {
+    std::string name = "latency case " + std::to_string(latency_case.patches) + " patches, feed " +
+                       (latency_case.feed == 0 ? "A" : "B") +
+                       (latency_case.tagged ? ", tagged" : ", untagged");
+    if (latency_case.orders == 0) {
+      env.check.fail(name + ": not measured");
+      continue;
+    }
+    std::printf("latency row: %d, %s, %s, %zu, %zu, %llu, %llu, %llu, <=%llu\n",
+                latency_case.patches, latency_case.feed == 0 ? "A" : "B",
+                latency_case.tagged ? "yes" : "no",
+                latency_case.last_byte, latency_case.last_byte % 4,
+                static_cast<unsigned long long>(latency_case.orders),
+                static_cast<unsigned long long>(latency_case.least),
+                static_cast<unsigned long long>(latency_case.most),
+                static_cast<unsigned long long>(kTarget));
+    env.check.expect(latency_case.most <= kTarget,
+                     name + ": " + std::to_string(latency_case.most) + " cycles");
+    worst = std::max(worst, latency_case.most);
   }
   test.figure("trigger_to_order_latency", static_cast<double>(worst), "cycles", "<=12");
-  env.check.expect(worst <= 12, "latency target missed: " + std::to_string(worst) + " cycles");
   return ok && env.check.failures.empty();
 }
 

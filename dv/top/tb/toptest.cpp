@@ -125,13 +125,13 @@ gsk::Trigger TopTest::random_trigger(int session, int tpl) {
 }
 
 Bytes TopTest::trigger_frame(int feed, const gsk::Trigger& trigger, int group,
-                             bool zero_udp_checksum) {
+                             bool zero_udp_checksum, int tagged) {
   if (group < 0) group = groups[trigger.id % groups.size()];
   const gsk::GroupConfig& config = env.config.groups[group];
   gsk::Packet packet;
   packet.eth.destination = gsk::multicast_mac(config.ip);
   packet.eth.source = gsk::mac_from_u64(0x0A0000F00000ull + feed);
-  packet.eth.vlan = env.config.feed_vlan[feed].tag_required;
+  packet.eth.vlan = tagged < 0 ? env.config.feed_vlan[feed].tag_required : tagged != 0;
   packet.eth.tci = static_cast<uint16_t>((5 << 13) | env.config.feed_vlan[feed].vlan_id);
   packet.ip.source = 0x0A090901u + feed;
   packet.ip.destination = config.ip;

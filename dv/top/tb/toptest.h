@@ -40,8 +40,9 @@ class TopTest {
 
   // stimulus
   gsk::Trigger random_trigger(int session = -1, int tpl = -1);
+  // tagged below zero follows the feed's tag rule
   gsk::Bytes trigger_frame(int feed, const gsk::Trigger& trigger, int group = -1,
-                           bool zero_udp_checksum = false);
+                           bool zero_udp_checksum = false, int tagged = -1);
   PairTiming send_pair(const gsk::Trigger& trigger, int skew, const LineFault& fault_a = {},
                        const LineFault& fault_b = {}, bool send_a = true, bool send_b = true,
                        uint64_t earliest = 0);
