@@ -113,10 +113,10 @@ Feed receive registers the XGMII inputs, delineates frames and checks the FCS
 four bytes a cycle. It checks the VLAN tag, the IPv4 header and the UDP header
 and matches the group table as the bytes stream past. A frame that passes
 raises three events, each a single-cycle pulse with no backpressure. The
-header event follows payload byte 11 and carries the ID, session, template,
-patch count, the malformed flag for the rules it can see, the arrival
-timestamp and the promised verdict cycle. The fields event is raised in the
-third cycle after the one in which the last patch byte is on the pins. The
+header event is raised in the cycle after payload byte 11 is on the pins and
+carries the ID, session, template, patch count, the malformed flag for the
+rules it can see, the arrival timestamp and the promised verdict cycle. The
+fields event is raised two cycles after the last patch byte is on the pins. The
 verdict comes no later than the promised cycle, including for a frame that
 never ends, because the scheduler's speculation test relies on that bound. The
 promised cycle is that of the word which would carry the terminate of a frame
@@ -209,69 +209,130 @@ Latency budget
 The latency of an order is counted at the pins, from the cycle in which the
 last trigger field byte is on the feed's RXD (the last patch byte, or byte 11
 when the trigger has no patch) to the cycle in which the order's start
-character is on TXD. The target is 12 cycles on an idle port. Each row below
-is one register stage, and the cycle is the one in which the stage's
-register holds the result, with cycle 0 the one that carries the last field
+character is on TXD. The target is 12 cycles on an idle port, on which no
+frame is offered, granted or on the wire from the last field byte to the
+order's grant. A pure ACK or a retransmission granted first holds the port
+for its whole frame.
+
+Every field ahead of the last field byte has a fixed length, so for a trigger
+with ``c`` patches that byte is frame byte 53 + 8c, or 57 + 8c with a VLAN
+tag, and it is always in lane 1 of its word. The tag and the feed move it by
+whole words, and trailing bytes follow it, so the latency depends on the
+patch count alone. Byte 11 is on the pins 2c cycles before the last field
 byte.
+
+An order is offered once its session head is sendable, which needs both the
+entry that the header event creates and the fields. On the header path the
+dedup front allocates and enqueues the entry, and the scheduler then holds
+the head until it has registered the entry's template facts, its speculation
+test and its stale bit. The stale bit comes last, in the fourth cycle after
+the entry's first busy cycle. On the fields path the fields event sets
+``fields_in``. Without a patch both paths start at byte 11 and the header
+path decides. With one patch the header path starts two cycles earlier and
+still decides, and with two or more patches the fields path decides. The
+scheduler can also take an enqueue straight to its ready bit, but only for
+an entry that is sendable in the enqueue cycle. A first copy has no verdict
+by then and its speculation test is not yet registered, so an order always
+starts from its queue head.
+
+The table gives the cycles of each stage on the path that decides. Rows
+that lie on the other path, or ahead of the last field byte, count 0. With
+one patch the header event is raised in cycle -1 and the entry is enqueued
+in cycle 2, so the head is sendable in cycle 5, two cycles after
+``fields_in``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 18 74
+   :widths: 16 48 12 12 12
 
-   * - Cycle
-     - Unit
-     - Register stage
-   * - 1
-     - feed receive
-     - XGMII input register
-   * - 2
-     - feed receive
-     - field extract, the byte lands in the patch or header register
-   * - 3
-     - feed receive
-     - fields event (``o_fld_valid``) and, for byte 11, header event
-       (``o_hdr_valid``)
-   * - 4
-     - dedup front
-     - ID compare and entry allocation, hash indices registered, fields
-       written to the field store and ``fields_in`` exported
-   * - 5
-     - dedup front
-     - Bloom partitions read
-   * - 6
-     - dedup front
-     - Bloom result, enqueue (``o_enq_valid``)
-   * - 7
-     - scheduler
-     - ready bit of the session head
-   * - 8
-     - scheduler
-     - pick, new-segment offer (``o_tx_req_valid``)
-   * - 9
-     - MAC transmit
-     - grant
-   * - 10
-     - MAC transmit
-     - start word register
-   * - 11
-     - MAC transmit
+   * - Unit
+     - Stage
+     - 0 patches
+     - 1 patch
+     - 2 to 4 patches
+   * - feed receive
+     - XGMII input register, with the register that holds the next word's
+       first two bytes
+     - 1
+     - 1
+     - 1
+   * - feed receive
+     - header event (``o_hdr_valid``), decoded from the input registers in
+       the same cycle
+     - 0
+     - 0
+     - 0
+   * - feed receive
+     - fields event register (``o_fld_valid``)
+     - 0
+     - 1
+     - 1
+   * - dedup front
+     - header input register, ID compare and entry allocation
+     - 1
+     - 0
+     - 0
+   * - dedup front
+     - Bloom result, ``exact_pend`` cleared
+     - 1
+     - 0
+     - 0
+   * - dedup front
+     - enqueue register (``o_enq_valid``)
+     - 1
+     - 0
+     - 0
+   * - dedup front
+     - ``fields_in`` set in the entry status
+     - 0
+     - 1
+     - 1
+   * - scheduler
+     - head held for the new entry's speculation test and stale bit
+     - 3
+     - 2
+     - 0
+   * - scheduler
+     - ready bit register, pick from the ready bits
+     - 1
+     - 1
+     - 1
+   * - scheduler
+     - offer register (``o_tx_req_valid``)
+     - 1
+     - 1
+     - 1
+   * - MAC transmit
+     - grant register, start word chosen
+     - 1
+     - 1
+     - 1
+   * - MAC transmit
+     - encoder word register
+     - 1
+     - 1
+     - 1
+   * - MAC transmit
      - TXD output register, start character on the pins
+     - 1
+     - 1
+     - 1
+   * - total
+     -
+     - 12
+     - 10
+     - 8
 
-A trigger with patches gives its header event at least two cycles before its
-fields event, so its enqueue has landed by cycle 4 and the path runs through
-rows 1 to 4 and 7 to 11, ready bit in cycle 5 and start character in cycle 9.
-A trigger without a patch takes every row, 11 cycles, and one cycle of the
-target is spare. The MAC starts a frame on the grant alone. The start and
-preamble words give TCP transmit two cycles to present the first header beat,
-and the order builder has until 15 cycles after the grant to present the
-first payload beat (16 with a VLAN tag), because the 54-byte header ends in
-lanes 0 and 1 of its fourteenth beat. Neither is on the latency path. The
-target holds on an idle port, on which no frame is offered, granted or on the
-wire from the last field byte to the order's grant. A pure ACK or a
-retransmission granted first holds the port for its whole frame.
+``tm_latency`` measures every patch count on both feeds, each with and
+without a VLAN tag, and every case gives the total of its column. The MAC
+starts a frame on the grant alone. The start and preamble words give TCP
+transmit two cycles to present the first header beat, and the order builder
+has until 15 cycles after the grant to present the first payload beat (16
+with a VLAN tag), because the 54-byte header ends in lanes 0 and 1 of its
+fourteenth beat. Neither is on the latency path.
 
-The unit shares are therefore these, each counted from the cycle in which its
-input is registered at the unit's boundary:
+The unit shares are these, each counted from the cycle in which the unit's
+input event is valid:
 
 .. list-table::
    :header-rows: 1
@@ -280,15 +341,17 @@ input is registered at the unit's boundary:
    * - Unit
      - Share
    * - feed receive
-     - header and fields events in cycle 3 of the byte that completes them
+     - ``o_hdr_valid`` one cycle after byte 11 is on the pins,
+       ``o_fld_valid`` two cycles after the last patch byte
    * - dedup front
-     - ``fields_in`` of the copy exported one cycle after ``o_fld_valid``,
-       ``o_enq_valid`` three cycles after ``o_hdr_valid`` (compare, Bloom
-       read, result)
+     - ``o_enq_valid`` three cycles after ``o_hdr_valid`` (compare, Bloom
+       result, enqueue register), ``fields_in`` one cycle after
+       ``o_fld_valid``
    * - scheduler
-     - ``o_tx_req_valid`` two cycles after the last of the head's
-       conditions (enqueue, ``fields_in``, exact result, verdict) becomes
-       true on an idle port with a free issue slot
+     - ``o_tx_req_valid`` two cycles after the head becomes sendable on an
+       idle port with a free issue slot. The head of a new entry becomes
+       sendable no earlier than four cycles after the entry's first busy
+       cycle, so the offer follows ``o_enq_valid`` by at least five cycles.
    * - MAC transmit
      - start character on TXD three cycles after a new-segment offer on an
        idle port
