@@ -1,7 +1,8 @@
 module gsk_fifo_ram #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 512,
-    parameter bit READY_REG = 1'b0
+    parameter bit READY_REG = 1'b0,
+    parameter bit IN_REG = 1'b0
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -28,6 +29,11 @@ module gsk_fifo_ram #(
     $error("gsk_fifo_ram: DEPTH must be at least 2");
   end
 
+  // the registered push holds one place, so two would not stream a word a cycle
+  if (IN_REG && DEPTH < 3) begin : g_bad_in_reg_depth
+    $error("gsk_fifo_ram: IN_REG needs a DEPTH of at least 3");
+  end
+
   logic [COUNT_W-1:0] count_r;
   logic [COUNT_W-1:0] count_nxt;
   // only the gated ready reads the full flag
@@ -36,6 +42,9 @@ module gsk_fifo_ram #(
   // verilator lint_on UNUSEDSIGNAL
   logic push;
   logic pop;
+  logic core_push;
+  logic [WIDTH-1:0] core_data;
+  logic in_flight;
 
   logic [COUNT_W-1:0] ram_count_r;
   logic [PTR_W-1:0] wr_ptr_r;
@@ -83,11 +92,41 @@ module gsk_fifo_ram #(
   assign pop = o_valid && i_ready;
   assign count_nxt = count_r + COUNT_W'(push) - COUNT_W'(pop);
 
+  // With IN_REG a push waits one cycle in a register before it reaches the
+  // slots or the RAM, so the RAM write pins are driven from flops and not
+  // from the unit's inputs. It is counted from the cycle it is taken, so
+  // ready and the count see the same depth, and only the head shows it a
+  // cycle later.
+  if (IN_REG) begin : g_in_reg
+    logic in_valid_r;
+    logic [WIDTH-1:0] in_data_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        in_valid_r <= 1'b0;
+      end else begin
+        in_valid_r <= push;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      in_data_r <= i_data;
+    end
+
+    assign core_push = in_valid_r;
+    assign core_data = in_data_r;
+    assign in_flight = in_valid_r;
+  end else begin : g_in_direct
+    assign core_push = push;
+    assign core_data = i_data;
+    assign in_flight = 1'b0;
+  end
+
   // A push skips the RAM while the RAM holds nothing, even with a read in
   // flight, so the RAM is only used once the slots are nearly full.
   assign slot_kept = slot_count_r - SLOT_W'(pop);
-  assign bypass = push && ram_count_r == '0 && (slot_kept + SLOT_W'(read_pending_r)) < SLOT_LIMIT;
-  assign ram_write = push && !bypass;
+  assign bypass = core_push && ram_count_r == '0 && (slot_kept + SLOT_W'(read_pending_r)) < SLOT_LIMIT;
+  assign ram_write = core_push && !bypass;
   assign ram_read = ram_count_r != '0 && (slot_count_r + SLOT_W'(read_pending_r)) < SLOT_LIMIT;
 
   // slots, read data lands ahead of a bypassed push
@@ -102,7 +141,7 @@ module gsk_fifo_ram #(
       slot_data_nxt[slot_kept] = ram_rdata;
     end
     if (bypass) begin
-      slot_data_nxt[slot_kept+SLOT_W'(read_pending_r)] = i_data;
+      slot_data_nxt[slot_kept+SLOT_W'(read_pending_r)] = core_data;
     end
     slot_count_nxt = slot_kept + SLOT_W'(read_pending_r) + SLOT_W'(bypass);
   end
@@ -142,7 +181,7 @@ module gsk_fifo_ram #(
       .i_clk(i_clk),
       .i_wr_en(ram_write),
       .i_wr_addr(wr_ptr_r),
-      .i_wr_data(i_data),
+      .i_wr_data(core_data),
       .i_rd_en(ram_read),
       .i_rd_addr(rd_ptr_r),
       .o_rd_data(ram_rdata)
@@ -166,7 +205,8 @@ module gsk_fifo_ram #(
   end
 
   valid_when_not_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (count_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid == (count_r != COUNT_W'(in_flight)));
 
   no_push_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> count_r < FULL_COUNT);
@@ -179,7 +219,7 @@ module gsk_fifo_ram #(
 
   count_is_sum_of_parts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(count_r) == int'(ram_count_r) + int'(read_pending_r) + int'(slot_count_r));
+    int'(count_r) == int'(ram_count_r) + int'(read_pending_r) + int'(slot_count_r) + int'(in_flight));
 
   slots_never_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(slot_count_r) <= PREFETCH);
@@ -187,6 +227,14 @@ module gsk_fifo_ram #(
   ram_used_only_behind_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ram_count_r != '0 |-> int'(slot_count_r) + int'(read_pending_r) >= PREFETCH - 1);
+
+  // a registered push still finds its RAM word free, and no read takes a word in its write cycle
+  ram_write_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_write |-> int'(ram_count_r) < DEPTH);
+
+  no_read_of_word_being_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ram_read && ram_write |-> rd_ptr_r != wr_ptr_r);
 
   head_stable_while_stalled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

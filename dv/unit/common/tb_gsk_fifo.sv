@@ -1,9 +1,11 @@
 module tb_gsk_fifo;
 
   localparam int WIDTH = 16;
-  localparam int NUM_CASES = 11;
-  localparam int CASE_DEPTH[NUM_CASES] = '{2, 3, 5, 8, 16, 2, 3, 4, 7, 100, 512};
-  localparam bit CASE_RAM[NUM_CASES] = '{0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1};
+  localparam int NUM_CASES = 14;
+  localparam int CASE_DEPTH[NUM_CASES] = '{2, 3, 5, 8, 16, 2, 3, 4, 7, 100, 512, 3, 5, 512};
+  localparam bit CASE_RAM[NUM_CASES] = '{0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1, 1, 1};
+  // a registered push reaches the head one cycle later
+  localparam bit CASE_IN_REG[NUM_CASES] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1};
   localparam int PHASE_CYCLES = 1500;
   localparam int NUM_PHASES = 24;
   localparam int WATCHDOG_CYCLES = PHASE_CYCLES * NUM_PHASES + 1000;
@@ -76,11 +78,13 @@ module tb_gsk_fifo;
     int stream_cycles;
     int stream_pops;
     bit after_reset;
+    int last_push;
 
     if (CASE_RAM[case_index]) begin : g_ram
       gsk_fifo_ram #(
-          .WIDTH(WIDTH),
-          .DEPTH(DEPTH)
+          .WIDTH (WIDTH),
+          .DEPTH (DEPTH),
+          .IN_REG(CASE_IN_REG[case_index])
       ) u_dut (
           .i_clk  (clk),
           .i_rst_n(rst_n),
@@ -118,6 +122,7 @@ module tb_gsk_fifo;
       stream_cycles = 0;
       stream_pops = 0;
       after_reset = 1'b0;
+      last_push = 0;
       forever begin
         @(posedge clk);
         if (!rst_n) begin
@@ -126,6 +131,7 @@ module tb_gsk_fifo;
           end
           model.delete();
           after_reset = 1'b1;
+          last_push   = 0;
           in_valid  <= 1'b1;
           in_data   <= WIDTH'($urandom);
           out_ready <= 1'b0;
@@ -134,9 +140,9 @@ module tb_gsk_fifo;
           if (int'(count) != model.size()) begin
             $fatal(1, "case %0d: count %0d, model holds %0d", case_index, count, model.size());
           end
-          if (out_valid != (model.size() != 0)) begin
-            $fatal(1, "case %0d: o_valid %0b with %0d entries", case_index, out_valid,
-                   model.size());
+          if (out_valid != (model.size() - (CASE_IN_REG[case_index] ? last_push : 0) != 0)) begin
+            $fatal(1, "case %0d: o_valid %0b with %0d entries, %0d taken last cycle", case_index,
+                   out_valid, model.size(), last_push);
           end
           if (in_ready != (model.size() < DEPTH)) begin
             $fatal(1, "case %0d: o_ready %0b with %0d entries", case_index, in_ready, model.size());
@@ -154,9 +160,11 @@ module tb_gsk_fifo;
             void'(model.pop_front());
             pops++;
           end
+          last_push = 0;
           if (in_valid && in_ready) begin
             model.push_back(in_data);
             pushes++;
+            last_push = 1;
           end
 
           // full rate on both sides must move a word every cycle
@@ -183,9 +191,9 @@ module tb_gsk_fifo;
         $fatal(1, "case %0d: %0d pops in %0d streaming cycles", case_index, stream_pops,
                stream_cycles);
       end
-      $display("case %0d depth %0d %s: %0d pushes, %0d pops, %0d of %0d streaming cycles moved",
-               case_index, DEPTH, CASE_RAM[case_index] ? "ram" : "flop", pushes, pops, stream_pops,
-               stream_cycles);
+      $display("case %0d depth %0d %s%s: %0d pushes, %0d pops, %0d of %0d streaming cycles moved",
+               case_index, DEPTH, CASE_RAM[case_index] ? "ram" : "flop",
+               CASE_IN_REG[case_index] ? " in_reg" : "", pushes, pops, stream_pops, stream_cycles);
     end
   end
 
