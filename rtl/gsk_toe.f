@@ -68,6 +68,7 @@ rtl/host_if/gsk_host_if_rx_fixed.sv
 rtl/host_if/gsk_host_if_rx_raw.sv
 rtl/host_if/gsk_host_if_rx_pay.sv
 rtl/host_if/gsk_host_if_rx.sv
+rtl/host_if/gsk_host_if_queue.sv
 rtl/host_if/gsk_host_if_tx_raw.sv
 rtl/host_if/gsk_host_if_tx.sv
 rtl/host_if/gsk_host_if.sv

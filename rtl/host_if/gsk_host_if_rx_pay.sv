@@ -72,7 +72,8 @@ module gsk_host_if_rx_pay
   gsk_fifo_ram #(
       .WIDTH(32),
       .DEPTH(DEPTH),
-      .READY_REG(1'b1)
+      .READY_REG(1'b1),
+      .IN_REG(1'b1)
   ) u_data (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

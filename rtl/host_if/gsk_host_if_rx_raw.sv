@@ -110,8 +110,9 @@ module gsk_host_if_rx_raw
   end
 
   gsk_fifo_ram #(
-      .WIDTH(32),
-      .DEPTH(RAW_DEPTH)
+      .WIDTH (32),
+      .DEPTH (RAW_DEPTH),
+      .IN_REG(1'b1)
   ) u_data (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

@@ -296,7 +296,7 @@ module gsk_host_if_tx
   assign staged_in.len = seg_len_t'(length_r);
   assign staged_in.psum = psum;
 
-  gsk_fifo #(
+  gsk_host_if_queue #(
       .WIDTH($bits(hseg_t)),
       .DEPTH(HSEG_STAGED_DEPTH)
   ) u_staged (
@@ -311,12 +311,39 @@ module gsk_host_if_tx
       .o_count(staged_count)
   );
 
+  // Body words reach the slot and raw stores a cycle after the beat, so the
+  // macro write pins are driven from flops and not from the host stream.
+  // The record commits three cycles after its last beat, so its last word
+  // is written before the scheduler or the MAC can ask for it.
+  logic                   wr_valid_r;
+  logic                   wr_raw_r;
+  logic                   wr_port_r;
+  logic [HSEG_SLOT_W-1:0] wr_slot_r;
+  logic [HSEG_WORD_W-1:0] wr_addr_r;
+  logic [           31:0] wr_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_valid_r <= 1'b0;
+    end else begin
+      wr_valid_r <= write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_raw_r  <= is_raw_r;
+    wr_port_r <= port_r;
+    wr_slot_r <= slot_r;
+    wr_addr_r <= HSEG_WORD_W'(index_r);
+    wr_data_r <= i_htx_tdata;
+  end
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic slot_write;
     logic raw_write;
 
-    assign slot_write = write && !is_raw_r && port_r == 1'(p);
-    assign raw_write  = write && is_raw_r && port_r == 1'(p);
+    assign slot_write = wr_valid_r && !wr_raw_r && wr_port_r == 1'(p);
+    assign raw_write  = wr_valid_r && wr_raw_r && wr_port_r == 1'(p);
 
     gsk_ram_1r1w #(
         .DEPTH(HSEG_SLOTS * HSEG_WORDS),
@@ -324,8 +351,8 @@ module gsk_host_if_tx
     ) u_slots (
         .i_clk    (i_clk),
         .i_wr_en  (slot_write),
-        .i_wr_addr({slot_r, HSEG_WORD_W'(index_r)}),
-        .i_wr_data(i_htx_tdata),
+        .i_wr_addr({wr_slot_r, wr_addr_r}),
+        .i_wr_data(wr_data_r),
         .i_rd_en  (i_hseg_rd_valid[p]),
         .i_rd_addr({i_hseg_rd_slot[p], i_hseg_rd_addr[p]}),
         .o_rd_data(o_hseg_rd_data[p])
@@ -335,8 +362,8 @@ module gsk_host_if_tx
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_wr_en        (raw_write),
-        .i_wr_addr      (HTX_RAW_ADDR_W'(index_r)),
-        .i_wr_data      (i_htx_tdata),
+        .i_wr_addr      (wr_addr_r),
+        .i_wr_data      (wr_data_r),
         .i_stage        (stage_raw && port_r == 1'(p)),
         .i_len          (seg_len_t'(length_r)),
         .o_empty        (raw_empty[p]),
@@ -378,6 +405,13 @@ module gsk_host_if_tx
   raw_frame_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     write && is_raw_r |-> int'(index_r) < HTX_RAW_WORDS);
+
+  write_done_before_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == TX_COMMIT |-> !wr_valid_r);
+
+  slot_written_while_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_valid_r && !wr_raw_r |-> !slot_free_r[wr_port_r][wr_slot_r]);
 
   one_refusal_reason :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

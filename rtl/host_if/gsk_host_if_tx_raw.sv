@@ -71,7 +71,8 @@ module gsk_host_if_tx_raw
   assign fetch_beat.last = read_r == words;
   assign fetch_beat.keep = (read_r == words) ? last_keep(len_r[1:0]) : 4'hf;
 
-  gsk_fifo #(
+  // the head of the prefetch queue is a register, so o_raw_pay leaves from flops
+  gsk_host_if_queue #(
       .WIDTH($bits(beat_t)),
       .DEPTH(PREFETCH)
   ) u_prefetch (
