@@ -14,73 +14,87 @@ module gsk_host_if_queue #(
 );
 
   localparam int COUNT_W = $clog2(DEPTH + 1);
-  localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(DEPTH);
 
-  if (DEPTH < 2) begin : g_bad_depth
-    $error("gsk_host_if_queue: DEPTH must be at least 2");
+  if (DEPTH < 3) begin : g_bad_depth
+    $error("gsk_host_if_queue: DEPTH must be at least 3");
   end
 
-  logic [DEPTH-1:0][WIDTH-1:0] slot_r;
-  logic [DEPTH-1:0][WIDTH-1:0] slot_nxt;
+  logic               head_valid_r;
+  logic [  WIDTH-1:0] head_r;
+  logic               head_free;
+  logic               pop;
+  logic               rest_ready;
+  logic               rest_push;
+  logic               rest_valid;
+  logic               rest_pop;
+  logic [  WIDTH-1:0] rest_data;
   logic [COUNT_W-1:0] count_r;
-  logic [COUNT_W-1:0] count_nxt;
-  logic [COUNT_W-1:0] kept;
-  logic full_r;
-  logic valid_r;
-  logic push;
-  logic pop;
 
-  // The head is always slot 0, so the output leaves from flops and a pop
-  // shifts every slot down by one.
-  assign o_ready = i_rst_n && !full_r;
-  assign o_valid = valid_r;
-  assign o_data = slot_r[0];
+  // The head is a register of its own in front of a fifo of the other
+  // entries, so the output leaves from flops and a pop loads only the head.
+  // A word goes straight to the head when the fifo behind it is empty.
+  assign pop = head_valid_r && i_ready;
+  assign head_free = !head_valid_r || pop;
+  assign rest_pop = head_free && rest_valid;
+  assign rest_push = i_valid && rest_ready && !(head_free && !rest_valid);
+
+  assign o_ready = rest_ready;
+  assign o_valid = head_valid_r;
+  assign o_data = head_r;
   assign o_count = count_r;
 
-  assign push = i_valid && o_ready;
-  assign pop = o_valid && i_ready;
-  assign kept = count_r - COUNT_W'(pop);
-  assign count_nxt = kept + COUNT_W'(push);
-
-  always_comb begin
-    slot_nxt = slot_r;
-    if (pop) begin
-      for (int slot = 0; slot < DEPTH - 1; slot++) begin
-        slot_nxt[slot] = slot_r[slot+1];
-      end
-    end
-    for (int slot = 0; slot < DEPTH; slot++) begin
-      if (push && kept == COUNT_W'(slot)) begin
-        slot_nxt[slot] = i_data;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    slot_r <= slot_nxt;
-  end
+  gsk_fifo #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH - 1)
+  ) u_rest (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rest_push),
+      .o_ready(rest_ready),
+      .i_data (i_data),
+      .o_valid(rest_valid),
+      .i_ready(rest_pop),
+      .o_data (rest_data),
+      // the count of the whole queue is kept below
+      // verilator lint_off PINCONNECTEMPTY
+      .o_count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_r <= '0;
-      full_r  <= 1'b0;
-      valid_r <= 1'b0;
+      head_valid_r <= 1'b0;
+      count_r      <= '0;
     end else begin
-      count_r <= count_nxt;
-      full_r  <= count_nxt == FULL_COUNT;
-      valid_r <= count_nxt != '0;
+      if (head_free) begin
+        head_valid_r <= rest_valid || (i_valid && rest_ready);
+      end
+      count_r <= count_r + COUNT_W'(i_valid && rest_ready) - COUNT_W'(pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (head_free) begin
+      head_r <= rest_valid ? rest_data : i_data;
     end
   end
 
 `ifndef SYNTHESIS
-  ready_only_when_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready == (count_r < FULL_COUNT));
-
   valid_when_not_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (count_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (o_count != '0));
 
   count_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_count) <= DEPTH);
+
+  // the head is refilled at once, so the fifo behind it never holds the oldest word
+  rest_only_behind_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rest_valid |-> head_valid_r);
+
+  ready_only_when_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |-> int'(o_count) < DEPTH);
+
+  ready_when_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_count) < DEPTH |-> o_ready);
 
   head_stable_while_stalled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -88,17 +102,9 @@ module gsk_host_if_queue #(
       o_data
   ));
 
-  // a word pushed into an empty queue is the head in the next cycle
   push_into_empty_is_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push && count_r == '0 |=> o_valid && o_data == $past(
-      i_data
-  ));
-
-  // a word pushed behind the head moves up one slot at each pop
-  push_behind_head_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push && count_r == COUNT_W'(1) && !pop |=> slot_r[1] == $past(
+    i_valid && o_ready && o_count == '0 |=> o_valid && o_data == $past(
       i_data
   ));
 `endif

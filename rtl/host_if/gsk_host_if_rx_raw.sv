@@ -29,6 +29,8 @@ module gsk_host_if_rx_raw
   } raw_desc_t;
 
   // write side
+  logic                                   valid_r;
+  raw_beat_t                              beat_r;
   logic                                   in_frame_r;
   logic                                   admitted_r;
   logic                                   overflow_r;
@@ -61,8 +63,23 @@ module gsk_host_if_rx_raw
   logic      [            RAW_WORD_W-1:0] out_words;
   logic                                   skipping;
 
+  // Every beat waits one cycle in a register, so the admission logic, the
+  // descriptor fifo and the RAM write pins are all driven from flops. The
+  // whole write side runs one cycle behind the input.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= 1'b0;
+    end else begin
+      valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    beat_r <= i_beat;
+  end
+
   always_comb begin
-    case (i_beat.keep)
+    case (beat_r.keep)
       4'h1: beat_bytes = 3'd1;
       4'h3: beat_bytes = 3'd2;
       4'h7: beat_bytes = 3'd3;
@@ -73,18 +90,18 @@ module gsk_host_if_rx_raw
   // admission
   assign admitted = in_frame_r ? admitted_r : desc_room;
   assign overflow = overflow_r || (admitted && !data_room);
-  assign data_write = i_valid && admitted && !overflow;
+  assign data_write = valid_r && admitted && !overflow;
   assign words_in = words_r + RAW_WORD_W'(data_write);
   assign bytes_in = bytes_r + BYTE_W'(beat_bytes);
 
-  assign desc_push = i_valid && i_beat.last && admitted;
-  assign desc_in.keep = !i_beat.bad && !overflow;
+  assign desc_push = valid_r && beat_r.last && admitted;
+  assign desc_in.keep = !beat_r.bad && !overflow;
   assign desc_in.out_words = desc_in.keep ? RAW_WORD_W'(body_words(bytes_in)) : '0;
   assign desc_in.words = words_in;
   assign desc_in.length = bytes_in;
 
   // a good frame that lost words or found no descriptor room is a counted drop
-  assign o_drop = i_valid && i_beat.last && !i_beat.bad && (!admitted || overflow);
+  assign o_drop = valid_r && beat_r.last && !beat_r.bad && (!admitted || overflow);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -93,8 +110,8 @@ module gsk_host_if_rx_raw
       overflow_r <= 1'b0;
       words_r    <= '0;
       bytes_r    <= '0;
-    end else if (i_valid) begin
-      if (i_beat.last) begin
+    end else if (valid_r) begin
+      if (beat_r.last) begin
         in_frame_r <= 1'b0;
         overflow_r <= 1'b0;
         words_r    <= '0;
@@ -110,15 +127,14 @@ module gsk_host_if_rx_raw
   end
 
   gsk_fifo_ram #(
-      .WIDTH (32),
-      .DEPTH (RAW_DEPTH),
-      .IN_REG(1'b1)
+      .WIDTH(32),
+      .DEPTH(RAW_DEPTH)
   ) u_data (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(data_write),
       .o_ready(data_room),
-      .i_data (i_beat.data),
+      .i_data (beat_r.data),
       .o_valid(data_valid),
       .i_ready(data_pop),
       .o_data (data_head),
@@ -192,7 +208,7 @@ module gsk_host_if_rx_raw
       full_after_drop_r <= 1'b0;
     end else if (data_pop) begin
       full_after_drop_r <= 1'b0;
-    end else if (i_valid && overflow) begin
+    end else if (valid_r && overflow) begin
       full_after_drop_r <= 1'b1;
     end
   end
