@@ -32,6 +32,9 @@ built from the modules below.
        session payload and for unacknowledged data
    * - ``gsk_host_if_tx``, ``gsk_host_if_tx_raw``
      - host transmit stream, staging of raw frames and session segments
+   * - ``gsk_host_if_queue``
+     - queue with its head in a register, for the raw prefetch and the
+       staged session segments
 
 Host receive stream
 -------------------
@@ -105,9 +108,34 @@ session table when the record enters its FIFO. It is the session's port if the
 session is installed, and zero otherwise. Every other report carries the port
 of its done event.
 
+No write pin of a RAM macro is driven from an input of the unit. A raw
+store registers every beat of its feed or port on input, and its admission,
+descriptor and data logic work on the registered beat, one cycle behind the
+pins. The payload store and the unacked store take each word into a register
+and write it to the RAM or to its prefetch slots in the next cycle. That
+word counts in the store from the cycle it is taken, so the depths, the ready
+and ``o_pay_space`` are those of the table above, and the word reaches the
+head of its store one cycle later.
+
 The unacked store holds the largest segment (1,460 bytes, 365 words), so a
 segment can always complete once the store has drained, and a stalled
 handoff cannot dead-lock the framer.
+
+Host transmit stream
+--------------------
+
+The body words of a record are written into the session segment slots or the
+raw frame store of their port one cycle after their beat on the stream, from
+registers. A record commits three cycles after its last beat, so its last
+word is in the RAM before the scheduler or the MAC can ask for it.
+
+The staged session segments and the raw prefetch queue of each port keep
+their head in a register of its own in front of a FIFO of the other entries
+(``gsk_host_if_queue``), so ``o_hseg`` and ``o_raw_pay`` leave the unit from
+flops and a pop loads only the head. A word that arrives while the FIFO is
+empty goes straight to the head, so it is valid in the next cycle, as with
+an ordinary FIFO. A raw frame starts prefetching into its queue of three
+words when it is staged.
 
 Statistics counters
 -------------------
