@@ -193,7 +193,7 @@ retransmit manager       ``make synth-retx``        128,333   +372          into
 TCP receive              ``make synth-tcp_rx``      78,706    +328          into ``o_pay_desc``
 MAC transmit             ``make synth-mac_tx``      3,795     +560          ``i_new_pay_valid`` to the
                                                                             payload readies
-host interface           ``make synth-host_if``     84,129    +335          into ``o_raw_pay``
+host interface           ``make synth-host_if``     85,116    +395          into ``o_hoff_idle``
 =======================  =========================  ========  ============  ==========================
 
 No unit has a negative slack. The exact table, the retransmit manager,
@@ -219,17 +219,18 @@ On the receiving side none of the 2,000 paths reported by
 has +688 ps. None of those of ``make synth-host_if`` starts at
 ``i_hseg_ready``, and the least has +666 ps.
 
-The host interface's staged host segment (``o_hseg``) leaves through the
-read mux of its queue, and the segment read data (``o_hseg_rd_data``)
-through the bank mux behind the segment macros. Their unit run met the
-budget by +252 ps before placement, but the layout of the host interface
-missed it by up to 161.5 ps at the slow corner. These two port pairs are
-split at 1,200 ps. The scheduler and the order builder take them into
+The host interface's segment read data (``o_hseg_rd_data``) leaves through
+the bank mux behind the segment macros. It met the budget by +252 ps before
+placement in an earlier run, together with the staged host segment
+(``o_hseg``), which then left through the read mux of its queue, but the
+layout of the host interface missed it by up to 161.5 ps at the slow corner
+on both. These two port pairs are split at 1,200 ps. ``o_hseg`` now leaves
+from the head register of its queue. The scheduler and the order builder take them into
 registers after little logic: none of the 2,000 worst paths of
 ``make synth-sched`` starts at ``i_hseg`` (the least has +807 ps) and none
 of those of the synthesis in ``make pnr-build`` starts at ``i_hseg_rd_data`` (the least
-has +1,140 ps). With the split, ``make synth-host_if`` gives +620 ps into
-``o_hseg`` and +551 ps into ``o_hseg_rd_data``.
+has +1,140 ps). With the split, ``make synth-host_if`` gives +601 ps into
+``o_hseg_rd_data``.
 
 A unit run times its ports against the unit budgets above, so a path between
 two units is checked in both runs, each against its share of the period. The
@@ -252,11 +253,11 @@ order builder            ``o_cfg_done``, ``o_fld_rd_copy`` (+359),
 trigger scheduler        ``o_done`` (+298), ``o_done_valid`` (+545),
                          ``o_stat`` (+617), ``o_arrival_entry`` (+329),
                          ``o_hseg_ready`` (+268) (the last two from inputs)
-host interface           ``o_abort_rpt_ready``, ``o_hoff_idle``,
-                         ``o_hoff_ready``, ``o_hseg``, ``o_hseg_rd_data``,
-                         ``o_pay_ready``, ``o_pay_space``, ``o_raw_pay``,
-                         ``o_raw_pay_valid``, ``o_raw_tx_valid``,
-                         ``o_sess_rd_valid``, ``o_tpl_cfg_valid``,
+host interface           ``o_hoff_idle``, ``o_hoff_ready``,
+                         ``o_hseg_rd_data``, ``o_pay_ready``,
+                         ``o_pay_space``, ``o_raw_pay_valid``,
+                         ``o_raw_tx_valid``, ``o_sess_rd_valid``,
+                         ``o_tpl_cfg_valid``,
                          ``o_axil_arready``, ``o_axil_awready``,
                          ``o_axil_wready``, ``o_htx_tready`` (the last four
                          from inputs)
