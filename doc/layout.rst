@@ -161,10 +161,10 @@ TCP transmit           whole    113,684  +140.5    +71.4    +432.7    +21.1    0
 retransmit manager     reduced  54,897   +102.1    +65.0    +420.7    +19.1    0    proved       pass    10
 TCP receive            whole    78,706   +119.4    +65.7    +441.5    +16.7    0    proved       pass    13
 MAC transmit (port 0)  whole    3,795    +578.1    +35.9    +689.3    +31.1    0    proved       pass    2
-host interface         whole    84,129   -35.8     -219.1   +351.6    -147.3   0    proved       fail    28
+host interface         whole    85,116   +30.6     +64.4    +391.2    +9.1     0    proved       pass    71
 =====================  =======  =======  ========  =======  ========  =======  ===  ===========  ======  =======
 
-Nine of the ten units pass. Every unit routes with no router violation,
+All ten units pass. Every unit routes with no router violation,
 now that each RAM macro is moved onto the via grid of its pins (see the
 macro pins below), and every routed netlist is proved equal to its
 sources.
@@ -179,16 +179,32 @@ that size was stopped at the floorplan. The retransmit manager at the
 product's sizes (128,627 cells) was stopped in detailed routing after
 65 minutes in a run without the macro shift.
 
-The host interface fails. Its first run on the current RTL, before the host
-segment ports were split (synthesis page), met hold and failed setup by
--161.5 ps at the slow corner on ``o_hseg_rd_data`` and ``o_hseg``. In the
-run above, with the split, those ports pass, and setup fails by -35.8 ps on
-``o_raw_pay``, which leaves through the read mux of the raw prefetch queue.
-Hold fails by -219.1 ps at the slow corner and -147.3 ps at the fast corner
-from ``i_port_raw`` and ``i_feed_raw`` into the write data of the raw store
-macros, because hold repair after clock tree synthesis found 13,951
-endpoints with hold violations and stopped at its buffer limit (23,244
-buffers). The first run repaired hold on the same paths.
+The clock tree of the host interface reaches its flip-flops up to 600 ps
+after the clock pin and its 70 RAM macros about 220 ps after it, so a path
+from an input of the unit into a flip-flop needs up to 500 ps of hold
+buffers. In the run above, hold repair after clock tree synthesis found
+9,767 endpoints and stopped at its buffer limit after 23,177 buffers, and
+the repair after global routing found 3,468 and stopped at its limit after
+27,804 buffers, with -15.1 ps of hold and -30.3 ps of setup left. After
+detailed routing and extraction both were met. The worst setup path runs
+from ``i_hseg_ready``, which arrives at 1,400 ps, into the FIFO behind the
+head of the staged segment queue, and the worst hold path at the fast corner
+from the unacked store's write pointer into the write address of its RAM.
+
+No earlier run of the host interface passed. Before the host segment ports
+were split (synthesis page), a run met hold and failed setup by -161.5 ps at
+the slow corner on ``o_hseg_rd_data`` and ``o_hseg``. With the split, a run failed
+setup by -35.8 ps on ``o_raw_pay``, which then left through the read mux of
+the raw prefetch queue, and hold by -219.1 ps at the slow corner and
+-147.3 ps at the fast corner from ``i_port_raw`` and ``i_feed_raw`` into the
+write data of the raw store macros. Hold repair had found 13,951 endpoints
+after clock tree synthesis and stopped at its buffer limit. The RAM write
+pins and the heads of the two queues were then registered, and in a run of
+that RTL the repair after global routing stopped at its limit with -172.7 ps
+of hold left, from ``i_hseg_rd_addr`` into the read address of the segment
+macros. That run was stopped in detailed routing. Registering every raw
+beat on input then took about 4,600 flip-flops of the raw stores'
+descriptor FIFOs off the unit's inputs, which gave the run above.
 
 Routing at the macro pins
 -------------------------
@@ -348,20 +364,6 @@ other jobs, and slack is in ps.
 Both units route clean with the shift, and ``pnr/config.mk`` keeps it. The
 run that keeps access vias inside M4 pins left 326 violations, as many as
 the run without it.
-
-Failing paths
--------------
-
-These paths fail after extraction in the last run of the host interface
-(``make pnr-host_if``). The slack is that of the worst endpoint of each
-group.
-
-=====  ======  =============================================  =====================================  ======  ======
-Check  Corner  Start                                          End                                    Slack   Other
-=====  ======  =============================================  =====================================  ======  ======
-setup  WC      ``u_tx.g_port[0].u_raw.u_prefetch.rd_ptr_r``   ``o_raw_pay``                          -35.8   met BC
-hold   WC      ``i_port_raw``, ``i_feed_raw``                 write data of the raw store macros     -219.1  -147.3 BC
-=====  ======  =============================================  =====================================  ======  ======
 
 Gate-level results
 ------------------
