@@ -216,8 +216,9 @@ Before the split of the two scheduler port pairs, ``make synth-sched`` gave
 of 800 ps. With the split these paths have +329 ps (depth 12) and +268 ps.
 On the receiving side none of the 2,000 paths reported by
 ``make synth-dedup`` starts at ``i_arrival_entry``, and the least of them
-has +688 ps. None of those of ``make synth-host_if`` starts at
-``i_hseg_ready``, and the least has +666 ps.
+has +688 ps. In ``make synth-host_if`` the worst path from
+``i_hseg_ready`` has +635 ps (depth 9), into the FIFO behind the head
+register of the staged segment queue.
 
 The host interface's segment read data (``o_hseg_rd_data``) leaves through
 the bank mux behind the segment macros. It met the budget by +252 ps before
