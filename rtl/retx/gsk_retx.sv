@@ -130,6 +130,10 @@ module gsk_retx
   logic                                             hoff_hold_r;
   logic                                             hoff_port_r;
   logic                                             hoff_port;
+  logic                                             hoff_sel_valid;
+  logic                                             hoff_sel_ready;
+  hoff_beat_t                                       hoff_sel;
+  logic        [             1:0]                   hoff_out_count;
 
   logic                                             timer_init_done;
   logic                                             expire_valid;
@@ -510,12 +514,12 @@ module gsk_retx
   // handoff beats, one segment at a time from either port
   assign hoff_port = hoff_hold_r ? hoff_port_r
       : (port_hoff_valid[!hoff_port_r] ? !hoff_port_r : hoff_port_r);
-  assign o_hoff_valid = port_hoff_valid[hoff_port];
-  assign o_hoff = port_hoff[hoff_port];
+  assign hoff_sel_valid = port_hoff_valid[hoff_port];
+  assign hoff_sel = port_hoff[hoff_port];
 
   always_comb begin
     port_hoff_ready = '0;
-    port_hoff_ready[hoff_port] = i_hoff_ready;
+    port_hoff_ready[hoff_port] = hoff_sel_ready;
   end
 
   always_ff @(posedge i_clk) begin
@@ -523,10 +527,27 @@ module gsk_retx
       hoff_hold_r <= 1'b0;
       hoff_port_r <= 1'b0;
     end else begin
-      hoff_hold_r <= o_hoff_valid && !(i_hoff_ready && o_hoff.beat.last);
+      hoff_hold_r <= hoff_sel_valid && !(hoff_sel_ready && hoff_sel.beat.last);
       hoff_port_r <= hoff_port;
     end
   end
+
+  // The handoff stream leaves from registers, because the select between
+  // the ports sits behind half a cycle of clock tree on a die of this size.
+  gsk_fifo #(
+      .WIDTH($bits(hoff_beat_t)),
+      .DEPTH(2)
+  ) u_hoff_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(hoff_sel_valid),
+      .o_ready(hoff_sel_ready),
+      .i_data (hoff_sel),
+      .o_valid(o_hoff_valid),
+      .i_ready(i_hoff_ready),
+      .o_data (o_hoff),
+      .o_count(hoff_out_count)
+  );
 
   // A removal completes once every block of the session is back and no
   // resend of it is queued or on the wire. After a handoff it also waits
@@ -536,7 +557,7 @@ module gsk_retx
     if (!i_rst_n) begin
       hoff_idle_r <= 1'b0;
     end else begin
-      hoff_idle_r <= i_hoff_idle && !o_hoff_valid;
+      hoff_idle_r <= i_hoff_idle && !o_hoff_valid && !hoff_sel_valid;
     end
   end
 
@@ -721,6 +742,15 @@ module gsk_retx
       o_hoff_valid && !i_hoff_ready |=> o_hoff_valid && $stable(
       o_hoff
   ));
+
+  hoff_select_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hoff_sel_valid && !hoff_sel_ready |=> hoff_sel_valid && $stable(
+      hoff_sel
+  ));
+
+  hoff_out_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hoff_out_count <= 2'd2);
 
   removed_only_when_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
