@@ -202,6 +202,40 @@ Outcome DedupModel::removal_outcome(uint64_t queued, uint64_t when, int session)
   return Outcome::kSent;
 }
 
+uint64_t frame_end_cycle(const FeedCopy& copy) {
+  ParsedFrame parsed = parse_frame(copy.frame);
+  if (!parsed.is_ipv4) return copy.end_cycle;
+  size_t longest = parsed.l2_bytes + std::max<size_t>(parsed.packet.ip.total_length, 46) + kFcsBytes;
+  return std::min(copy.end_cycle, copy.start_cycle + (kFeedLeadBytes + longest) / 4);
+}
+
+// The decision follows the end of the failed copy's frame. A standby whose
+// byte 11 comes after that end attaches only then, so the decision is taken
+// to follow its byte 11 by up to the same span, with every trigger whose
+// byte 11 comes earlier still ahead.
+QueueJoin DedupModel::takeover_join(const FeedCopy& failed, const FeedCopy& standby) const {
+  QueueJoin join;
+  join.moved = true;
+  join.anchor = frame_end_cycle(failed);
+  join.earliest = join.anchor + kTakeoverAhead + 1;
+  if (standby.header_cycle > join.anchor) {
+    join.anchor = standby.header_cycle;
+    join.earliest = standby.header_cycle;
+  }
+  join.latest = join.anchor + kTakeoverBehind - 1;
+  return join;
+}
+
+bool may_overtake(const QueueJoin& later, const QueueJoin& earlier) {
+  if (!later.moved && !earlier.moved) return false;
+  if (later.moved && earlier.moved) {
+    uint64_t apart = later.anchor > earlier.anchor ? later.anchor - earlier.anchor
+                                                   : earlier.anchor - later.anchor;
+    if (apart < kTakeoverApart) return true;
+  }
+  return later.earliest <= earlier.latest;
+}
+
 int DedupModel::add(const FeedCopy& copy) {
   copies_.push_back(copy);
   return static_cast<int>(copies_.size()) - 1;
@@ -297,7 +331,7 @@ void DedupModel::resolve() {
         report.feed = copy.feed;
         report.copy_index = index;
         report.outcome = reported->second;
-        report.queue_cycle = when;
+        report.queue = {when, when};
         report.verdict_cycle = copy.end_cycle;
         report.fields_cycle = copy.fields_cycle;
         duplicate_reports.push_back(report);
@@ -377,7 +411,11 @@ void DedupModel::resolve() {
     commit.session = cls.trigger.session_byte & 0x3F;
     commit.feed = copy.feed;
     commit.copy_index = entry.winner;
-    commit.queue_cycle = entry.queue_cycle;
+    commit.queue = {entry.queue_cycle, entry.queue_cycle};
+    const FeedCopy& first = copies_[entry.members.front()];
+    if (entry.winner != entry.members.front() && commit.session != entry.session) {
+      commit.queue = takeover_join(first, copy);
+    }
     commit.verdict_cycle = copy.end_cycle;
     commit.fields_cycle = copy.fields_cycle;
     if (cls.malformed) {
@@ -418,8 +456,8 @@ void DedupModel::resolve() {
 
   std::stable_sort(commits_.begin(), commits_.end(),
                    [](const Commit& a, const Commit& b) {
-                     if (a.queue_cycle != b.queue_cycle) {
-                       return a.queue_cycle < b.queue_cycle;
+                     if (a.queue.earliest != b.queue.earliest) {
+                       return a.queue.earliest < b.queue.earliest;
                      }
                      return a.feed < b.feed;
                    });

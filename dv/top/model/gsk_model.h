@@ -178,11 +178,40 @@ enum class CopyFate : uint8_t {
 
 const char* fate_name(CopyFate fate);
 
+// start character, preamble and SFD ahead of frame byte 0 on the feed pins
+constexpr uint64_t kFeedLeadBytes = 8;
+
+// A takeover for another session joins behind a trigger of its new session
+// whose byte 11 is at most kTakeoverAhead cycles after the end of the failed
+// copy's frame, and ahead of one at kTakeoverBehind or later. Two such
+// takeovers keep the order of their ends when kTakeoverApart or more apart.
+constexpr uint64_t kTakeoverAhead = 6;
+constexpr uint64_t kTakeoverBehind = 13;
+constexpr uint64_t kTakeoverApart = 7;
+
+// cycle of the word that ends a copy's frame on the feed pins, or that would
+// carry the terminate of its longest allowed frame if it runs on past that
+uint64_t frame_end_cycle(const FeedCopy& copy);
+
 struct CopyResult {
   CopyFate fate = CopyFate::kNotTrigger;
   CopyClass copy_class;
   int entry_index = -1;
 };
+
+// byte 11 cycles between which a trigger joins its session's queue, equal
+// but for a takeover by a copy of another session
+struct QueueJoin {
+  uint64_t earliest = 0;
+  uint64_t latest = 0;
+  bool moved = false;
+  // cycle that the takeover decision follows, for a moved trigger
+  uint64_t anchor = 0;
+};
+
+// whether a segment that joined LATER may still leave ahead of one that
+// joined EARLIER, which only a takeover for another session allows
+bool may_overtake(const QueueJoin& later, const QueueJoin& earlier);
 
 // the final outcome of one dedup entry that commits
 struct Commit {
@@ -191,7 +220,7 @@ struct Commit {
   int feed = 0;
   int copy_index = 0;
   Outcome outcome = Outcome::kSent;
-  uint64_t queue_cycle = 0;
+  QueueJoin queue;
   uint64_t verdict_cycle = 0;
   uint64_t fields_cycle = 0;
   Bytes payload;
@@ -246,6 +275,7 @@ class DedupModel {
 
  private:
   Outcome removal_outcome(uint64_t queued, uint64_t when, int session);
+  QueueJoin takeover_join(const FeedCopy& failed, const FeedCopy& standby) const;
 
   Bytes order_payload(const Trigger& trigger, Outcome& outcome) const;
 

@@ -1,5 +1,6 @@
 #include <cstdio>
 #include <cstring>
+#include <map>
 #include <string>
 
 #include "gsk_model.h"
@@ -244,8 +245,8 @@ void test_dedup() {
   if (commits.size() == 3) {
     EXPECT(commits[0].id == 100 && commits[0].feed == 0);
     EXPECT(commits[1].id == 200 && commits[1].feed == 1 &&
-           commits[1].queue_cycle == 2000);
-    EXPECT(commits[2].id == 400 && commits[2].queue_cycle == 4500);
+           commits[1].queue.earliest == 2000);
+    EXPECT(commits[2].id == 400 && commits[2].queue.earliest == 4500);
     EXPECT(commits[0].outcome == Outcome::kSent &&
            commits[0].payload.size() == 33);
   }
@@ -284,6 +285,63 @@ void test_dedup() {
   reports.resolve();
   EXPECT(reports.commits().size() == 1 &&
          reports.commits()[0].outcome == Outcome::kNoSession);
+}
+
+// a takeover for another session joins its new queue after the failed
+// copy's frame has ended, with a window of either order
+void test_takeover_join() {
+  BlockConfig config = make_config();
+  config.sessions[6] = config.sessions[5];
+  config.sessions[6].port = 0;
+  Trigger moved = sample_trigger(500);
+  Trigger wrong = moved;
+  wrong.session_byte = 6;
+
+  DedupModel model(config);
+  model.add(copy_at(trigger_frame(config, wrong), 0, 1000, false));
+  model.add(copy_at(trigger_frame(config, moved), 1, 1003, true));
+  model.add(copy_at(trigger_frame(config, sample_trigger(501)), 1, 1014, true));
+  model.add(copy_at(trigger_frame(config, sample_trigger(502)), 0, 1015, true));
+  model.add(copy_at(trigger_frame(config, sample_trigger(503)), 0, 1021, true));
+  model.resolve();
+  EXPECT(model.stimulus_errors().empty());
+  std::map<uint64_t, QueueJoin> joins;
+  for (const Commit& commit : model.commits()) joins[commit.id] = commit.queue;
+  EXPECT(joins.size() == 4 && model.commits().front().id == 501 &&
+         model.commits().back().id == 503);
+  const QueueJoin& join = joins[500];
+  EXPECT(join.moved && join.anchor == 1008 && join.earliest == 1015 && join.latest == 1020);
+  EXPECT(!may_overtake(join, joins[501]));
+  EXPECT(may_overtake(join, joins[502]) && may_overtake(joins[502], join));
+  EXPECT(!may_overtake(joins[503], join) && !may_overtake(joins[503], joins[502]));
+
+  // the same session keeps the place of the first copy
+  DedupModel same(config);
+  same.add(copy_at(trigger_frame(config, moved), 0, 1000, false));
+  same.add(copy_at(trigger_frame(config, moved), 1, 1003, true));
+  same.resolve();
+  EXPECT(same.commits().size() == 1 && !same.commits()[0].queue.moved &&
+         same.commits()[0].queue.earliest == 1000);
+
+  // a standby that arrives after the failed frame's end anchors the decision
+  DedupModel late(config);
+  late.add(copy_at(trigger_frame(config, wrong), 0, 2000, false));
+  late.add(copy_at(trigger_frame(config, moved), 1, 2010, true));
+  late.resolve();
+  EXPECT(late.commits().size() == 1 && late.commits()[0].queue.moved &&
+         late.commits()[0].queue.anchor == 2010 && late.commits()[0].queue.earliest == 2010 &&
+         late.commits()[0].queue.latest == 2022);
+
+  // a frame that runs on ends at its longest allowed length
+  FeedCopy endless = copy_at(trigger_frame(config, wrong), 0, 3000, false);
+  endless.end_cycle = 3600;
+  EXPECT(frame_end_cycle(endless) == endless.start_cycle + (8 + 14 + 64 + 4) / 4);
+
+  // two takeovers keep the order of their ends only when seven or more apart
+  QueueJoin first{2007, 2012, true, 2000};
+  QueueJoin near{2013, 2018, true, 2006};
+  QueueJoin far{2014, 2019, true, 2007};
+  EXPECT(may_overtake(near, first) && !may_overtake(far, first));
 }
 
 // exact lookups of one bucket pair, and copies sampled around a close
@@ -546,6 +604,7 @@ int main(int argc, char** argv) {
   test_template();
   test_classify();
   test_dedup();
+  test_takeover_join();
   test_tables();
   test_order_frame(pcap);
   test_session();

@@ -515,6 +515,72 @@ void check_scoreboard(Random& random) {
   }
 }
 
+// a takeover for another session may leave ahead of a trigger that joined
+// before it only inside its window, and the reverse likewise
+void check_takeover_order(Random& random) {
+  gsk::BlockConfig config = make_config();
+  struct Case {
+    uint64_t trigger_byte11;
+    bool takeover_first;
+    bool passes;
+  };
+  // the takeover's failed copy ends at cycle 1000, so its window is 1007 to 1012
+  const Case cases[] = {{1006, false, true}, {1006, true, false}, {1007, true, true},
+                        {1007, false, true}, {1012, false, true}, {1013, true, true},
+                        {1013, false, false}};
+  for (const Case& item : cases) {
+    gsk::Commit moved;
+    moved.id = 1;
+    moved.session = 3;
+    moved.payload = random_bytes(random, 7);
+    moved.queue = {1007, 1012, true, 1000};
+    gsk::Commit later;
+    later.id = 2;
+    later.session = 3;
+    later.payload = random_bytes(random, 32);
+    later.queue = {item.trigger_byte11, item.trigger_byte11};
+    std::vector<gsk::Commit> joined = {moved, later};
+    if (item.trigger_byte11 < moved.queue.earliest) std::swap(joined[0], joined[1]);
+
+    Checker local;
+    local.quiet = true;
+    Scoreboard scoreboard(config, local);
+    scoreboard.expect_commits(joined);
+    std::vector<ReceivedFrame> block;
+    uint32_t seq = config.sessions[3].snd_nxt;
+    uint64_t cycle = 2000;
+    std::vector<const gsk::Commit*> sent = {&later, &moved};
+    if (item.takeover_first) std::swap(sent[0], sent[1]);
+    for (const gsk::Commit* commit : sent) {
+      gsk::OrderFields fields;
+      fields.session = 3;
+      fields.seq = seq;
+      fields.ack = config.sessions[3].rcv_nxt;
+      fields.window = config.sessions[3].rcv_wnd_raw;
+      fields.payload = commit->payload;
+      ReceivedFrame frame;
+      frame.bytes = gsk::build_order_frame(config, fields);
+      frame.start_cycle = cycle;
+      frame.end_cycle = cycle + 30;
+      block.push_back(frame);
+      seq += static_cast<uint32_t>(fields.payload.size());
+      cycle += 100;
+    }
+    scoreboard.check_port(0, block, {});
+    scoreboard.finish();
+    std::string what = "takeover window: trigger byte 11 at " + std::to_string(item.trigger_byte11) +
+                       (item.takeover_first ? ", takeover sent first" : ", trigger sent first");
+    if (item.passes) {
+      check.expect(local.failures.empty() && scoreboard.orders_compared == 2, what + " passes");
+      for (const std::string& text : local.failures) std::printf("  %s\n", text.c_str());
+    } else {
+      bool named = local.failures.size() == 1 &&
+                   local.failures[0].find("left ahead of") != std::string::npos;
+      check.expect(named, what + " fails once, as a reordering");
+    }
+  }
+}
+
 // Python's random.Random(seed).getrandbits(64): MT19937 seeded by init_by_array
 class PythonRandom {
  public:
@@ -688,6 +754,7 @@ int main() {
   check_peer_impairments(random);
   check_impaired_sender(random);
   check_scoreboard(random);
+  check_takeover_order(random);
   check_records();
   check_hashes();
   std::printf("harness self-check: %llu checks, %zu failed\n",

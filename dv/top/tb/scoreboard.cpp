@@ -35,6 +35,15 @@ std::string at_cycle(uint64_t cycle) {
   return " at cycle " + std::to_string(cycle);
 }
 
+std::string segment_name(const ExpectedSegment& segment) {
+  std::string name = segment.host_segment ? "host segment" : "order of trigger " + std::to_string(segment.id);
+  if (segment.queue.moved) {
+    return name + " (takeover joining in cycles " + std::to_string(segment.queue.earliest) + " to " +
+           std::to_string(segment.queue.latest) + ")";
+  }
+  return name + " (joined in cycle " + std::to_string(segment.queue.earliest) + ")";
+}
+
 }  // namespace
 
 SessionTrack& Scoreboard::track(int session) {
@@ -58,14 +67,16 @@ void Scoreboard::expect_commits(const std::vector<gsk::Commit>& commits) {
     ExpectedSegment segment;
     segment.id = commit.id;
     segment.payload = commit.payload;
+    segment.queue = commit.queue;
     track(commit.session).queue.push_back(segment);
   }
 }
 
-void Scoreboard::expect_host_segment(int session, const Bytes& payload) {
+void Scoreboard::expect_host_segment(int session, const Bytes& payload, uint64_t accept_cycle) {
   ExpectedSegment segment;
   segment.host_segment = true;
   segment.payload = payload;
+  segment.queue = {accept_cycle, accept_cycle};
   track(session).queue.push_back(segment);
 }
 
@@ -171,8 +182,29 @@ void Scoreboard::block_frame(int port, const ReceivedFrame& frame) {
       check_.fail(where + " carries data the model never committed");
       return;
     }
-    ExpectedSegment expected = state.queue.front();
-    state.queue.pop_front();
+    // the head, or a later segment whose takeover window lets it leave first
+    size_t pick = 0;
+    fields.payload = state.queue.front().payload;
+    if (gsk::build_order_frame(config_, fields) != frame.bytes) {
+      for (size_t i = 1; i < state.queue.size(); i++) {
+        fields.payload = state.queue[i].payload;
+        if (gsk::build_order_frame(config_, fields) == frame.bytes) {
+          pick = i;
+          break;
+        }
+      }
+    }
+    ExpectedSegment expected = state.queue[pick];
+    bool allowed = true;
+    for (size_t i = 0; i < pick; i++) {
+      const ExpectedSegment& ahead = state.queue[i];
+      bool may = gsk::may_overtake(expected.queue, ahead.queue);
+      allowed &= may;
+      check_.expect(may, where + " " + segment_name(expected) + " left ahead of " + segment_name(ahead) +
+                             ", which joined the queue before it");
+    }
+    overtakes += pick != 0 && allowed;
+    state.queue.erase(state.queue.begin() + static_cast<std::ptrdiff_t>(pick));
     fields.payload = expected.payload;
 
     // send window held by the model when the segment starts

@@ -17,6 +17,7 @@ struct ExpectedSegment {
   uint64_t id = 0;
   bool host_segment = false;
   gsk::Bytes payload;
+  gsk::QueueJoin queue;
 };
 
 // an acknowledgment the block owes the peer
@@ -82,7 +83,7 @@ class Scoreboard {
       : config_(config), check_(check) {}
 
   void expect_commits(const std::vector<gsk::Commit>& commits);
-  void expect_host_segment(int session, const gsk::Bytes& payload);
+  void expect_host_segment(int session, const gsk::Bytes& payload, uint64_t accept_cycle = 0);
   void expect_raw_frame(int port, const gsk::Bytes& frame) {
     raw_expected_[port].push_back(frame);
   }
@@ -113,6 +114,9 @@ class Scoreboard {
   std::map<int, uint64_t> removed_at;
 
   uint64_t orders_compared = 0;
+  // segments that left ahead of one that joined before them, inside a
+  // takeover's window
+  uint64_t overtakes = 0;
   uint64_t frames_compared = 0;
   uint64_t retransmits = 0;
   uint64_t pure_acks = 0;

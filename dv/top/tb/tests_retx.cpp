@@ -186,7 +186,7 @@ class Bench {
     std::vector<std::pair<uint64_t, const Bytes*>> joined;
     for (const gsk::Commit& commit : test.dedup->commits()) {
       if (commit.session == session && commit.outcome == gsk::Outcome::kSent) {
-        joined.push_back({commit.queue_cycle, &commit.payload});
+        joined.push_back({commit.queue.earliest, &commit.payload});
       }
     }
     for (const HostSegment& segment : test.host_segments) {

@@ -562,7 +562,9 @@ void TopTest::expect_session_queues() {
     const HostSegment* segment = nullptr;
   };
   std::vector<Arrival> arrivals;
-  for (const gsk::Commit& commit : dedup->commits()) arrivals.push_back({commit.queue_cycle, &commit, nullptr});
+  for (const gsk::Commit& commit : dedup->commits()) {
+    arrivals.push_back({commit.queue.earliest, &commit, nullptr});
+  }
   for (const HostSegment& segment : host_segments) {
     arrivals.push_back({segment.accept_cycle, nullptr, &segment});
   }
@@ -572,7 +574,8 @@ void TopTest::expect_session_queues() {
     if (arrival.commit) {
       scoreboard->expect_commits({*arrival.commit});
     } else {
-      scoreboard->expect_host_segment(arrival.segment->session, arrival.segment->payload);
+      scoreboard->expect_host_segment(arrival.segment->session, arrival.segment->payload,
+                                       arrival.segment->accept_cycle);
     }
   }
 }
