@@ -763,7 +763,10 @@ bool tc_spec_random(Env& env) {
     sent++;
     env.check.expect(orders.count(id) != 0, "trigger " + std::to_string(id) + " sent without a commit");
   }
-  std::printf("ids sent %zu\n", sent);
+  size_t moved = 0;
+  for (const gsk::Commit& commit : test.dedup->commits()) moved += commit.queue.moved;
+  std::printf("ids sent %zu, takeovers for another session %zu, overtakes in their windows %llu\n", sent,
+              moved, static_cast<unsigned long long>(test.scoreboard->overtakes));
   return ok && env.check.failures.empty();
 }
 
@@ -1414,6 +1417,192 @@ bool tc_exact_full(Env& env) {
   return ok && env.check.failures.empty();
 }
 
+namespace {
+
+uint64_t byte11_cycle(const ScheduledFrame& frame) {
+  return frame.byte_cycle(gsk::parse_frame(frame.bytes).l4_offset + 8 + 11);
+}
+
+enum class Joins { kBefore, kAfter };
+
+// one round of a takeover and a later trigger of the takeover's session, as
+// placed on the pins
+struct TakeoverRound {
+  uint64_t taken = 0;
+  uint64_t later = 0;
+  uint64_t busy = 0;
+  int session = 0;
+  uint64_t failed_end = 0;
+  uint64_t later_byte11 = 0;
+};
+
+// Trigger X fails its FCS on feed A in the longest frame a trigger may have,
+// and its short feed B copy takes over for session S, which the feed A copy
+// names as well or not. A later trigger Y of S follows on feed B, with its
+// byte 11 before or after the takeover point, on an idle port or while an
+// order of 256 bytes of another session holds S's port.
+bool takeover_order(Env& env, bool same_session, Joins joins, bool busy) {
+  TopTest test(env);
+  speculation_config(test, 6);
+  if (!test.bring_up()) return false;
+
+  SpecCheck wanted;
+  std::vector<uint64_t> ids;
+  std::vector<TakeoverRound> rounds;
+  const uint64_t after_offsets[] = {0, 1, 3, 7};
+  for (int round = 0; round < 4; round++) {
+    TakeoverRound placed;
+    placed.session = test.sessions[round % 4];
+    int port = env.config.sessions[placed.session].port;
+    int failed_session = same_session ? placed.session : test.sessions[round % 4 + 1 + (round / 2) % 2];
+    uint64_t base = test.feeds_free() + 600;
+
+    // a long order of another session on S's port, started ahead of X
+    if (busy) {
+      int other = -1;
+      for (int session : test.sessions) {
+        if (other < 0 && session != placed.session && session != failed_session &&
+            env.config.sessions[session].port == port) {
+          other = session;
+        }
+      }
+      gsk::Trigger holder = test.random_trigger(other, 3);
+      holder.patch_count = 0;
+      holder.trail.clear();
+      placed.busy = holder.id;
+      ids.push_back(holder.id);
+      test.send_one(0, test.trigger_frame(0, holder), base);
+      base = env.feeds[0]->next_free();
+    }
+
+    gsk::Trigger taken = test.random_trigger(placed.session, 2);
+    taken.patch_count = 0;
+    taken.trail.clear();
+    gsk::Trigger failed = taken;
+    failed.session_byte = static_cast<uint8_t>(failed_session);
+    failed.patch_count = gsk::kNumSlots;
+    failed.trail.assign(gsk::kMaxTrailBytes, 0);
+    for (uint8_t& byte : failed.trail) byte = static_cast<uint8_t>(env.random());
+    placed.taken = taken.id;
+    ids.push_back(taken.id);
+    LineFault line_a;
+    Bytes frame_a = apply_fault(test.trigger_frame(0, failed), Fault::kFcs, line_a);
+    int index_a = test.send_one(0, frame_a, base, line_a);
+    int index_b = test.send_one(1, test.trigger_frame(1, taken), base + round % 2);
+    wanted.note({index_a, index_b}, Fault::kFcs, Fault::kNone);
+
+    ScheduledFrame sent_a = env.sent_copies[index_a].frame;
+    ScheduledFrame sent_b = env.sent_copies[index_b].frame;
+    gsk::FeedCopy copy_a;
+    copy_a.frame = sent_a.bytes;
+    copy_a.start_cycle = sent_a.start_cycle;
+    copy_a.end_cycle = sent_a.end_cycle;
+    placed.failed_end = gsk::frame_end_cycle(copy_a);
+    env.check.expect(byte11_cycle(sent_b) > byte11_cycle(sent_a) &&
+                         byte11_cycle(sent_b) + 3 <= placed.failed_end,
+                     "stimulus: the feed B copy of round " + std::to_string(round) +
+                         " is not a standby behind the feed A copy");
+
+    // Y straight behind X's feed B copy, or after the takeover point
+    gsk::Trigger later = test.random_trigger(placed.session, 1);
+    later.patch_count = 0;
+    later.trail.clear();
+    placed.later = later.id;
+    ids.push_back(later.id);
+    Bytes frame_y = test.trigger_frame(1, later);
+    uint64_t start_y = sent_b.start_cycle + 1;
+    if (joins == Joins::kAfter) {
+      uint64_t lead = (kPreambleBytes + gsk::parse_frame(frame_y).l4_offset + 8 + 11) / 4;
+      start_y = placed.failed_end + gsk::kTakeoverBehind + after_offsets[round] - lead;
+    }
+    int index_y = test.send_one(1, frame_y, start_y);
+    placed.later_byte11 = byte11_cycle(env.sent_copies[index_y].frame);
+    bool ahead = placed.later_byte11 <= placed.failed_end + gsk::kTakeoverAhead;
+    bool behind = placed.later_byte11 >= placed.failed_end + gsk::kTakeoverBehind;
+    env.check.expect(joins == Joins::kAfter ? behind : ahead,
+                     "stimulus: byte 11 of Y in round " + std::to_string(round) + " at cycle " +
+                         std::to_string(placed.later_byte11) + ", the failed frame ends at " +
+                         std::to_string(placed.failed_end));
+    rounds.push_back(placed);
+  }
+
+  test.min_orders = ids.size();
+  bool ok = finish_speculation(test, wanted);
+  expect_one_order_each(test, ids);
+
+  Scoreboard& board = *test.scoreboard;
+  for (size_t round = 0; round < rounds.size(); round++) {
+    const TakeoverRound& placed = rounds[round];
+    std::string where = "round " + std::to_string(round) + ": ";
+    auto taken = board.sent_orders.find(placed.taken);
+    auto later = board.sent_orders.find(placed.later);
+    if (taken == board.sent_orders.end() || later == board.sent_orders.end()) {
+      env.check.fail(where + "the takeover or the later trigger has no order on the wire");
+      continue;
+    }
+
+    // the model puts the takeover where the pins say
+    for (const gsk::Commit& commit : test.dedup->commits()) {
+      if (commit.id != placed.taken) continue;
+      env.check.expect(commit.queue.moved == !same_session &&
+                           (same_session || commit.queue.anchor == placed.failed_end),
+                       where + "the model placed the takeover at cycle " +
+                           std::to_string(commit.queue.earliest));
+    }
+
+    // order on the wire, decided from the pins alone
+    bool taken_first = same_session || joins == Joins::kAfter;
+    env.check.expect(taken->second.session == placed.session && later->second.session == placed.session,
+                     where + "an order left on another session");
+    env.check.expect((taken->second.start_cycle < later->second.start_cycle) == taken_first,
+                     where + "the takeover's order started at cycle " +
+                         std::to_string(taken->second.start_cycle) + " and the later trigger's at " +
+                         std::to_string(later->second.start_cycle) + ", its byte 11 " +
+                         std::to_string(placed.later_byte11 - placed.failed_end) +
+                         " cycles after the failed frame ended, so the " +
+                         (taken_first ? "takeover" : "later trigger") + " must lead");
+
+    // the port held by the long order, or idle but for the failed frame
+    int port = env.config.sessions[placed.session].port;
+    uint64_t joined = std::max(placed.later_byte11, placed.failed_end + gsk::kTakeoverBehind);
+    if (busy) {
+      auto holder = board.sent_orders.find(placed.busy);
+      bool held = false;
+      if (holder != board.sent_orders.end()) {
+        for (const ReceivedFrame& frame : env.block_frames[port]) {
+          held |= frame.start_cycle == holder->second.start_cycle &&
+                  frame.start_cycle < placed.failed_end + gsk::kTakeoverAhead && frame.end_cycle > joined + 16;
+        }
+      }
+      env.check.expect(held, where + "stimulus: the long order does not hold the port from the failed "
+                                     "frame's end to the later trigger's arrival");
+    } else {
+      for (const ReceivedFrame& frame : env.block_frames[port]) {
+        bool own = frame.error_char || frame.start_cycle == taken->second.start_cycle ||
+                   frame.start_cycle == later->second.start_cycle;
+        bool inside = frame.end_cycle >= placed.failed_end && frame.start_cycle <= joined;
+        env.check.expect(!inside || own,
+                         where + "stimulus: port " + std::to_string(port) + " sends a frame at cycle " +
+                             std::to_string(frame.start_cycle) + " around the takeover");
+      }
+    }
+  }
+  std::printf("segments that overtook within a takeover window %llu\n",
+              static_cast<unsigned long long>(board.overtakes));
+  return ok && env.check.failures.empty();
+}
+
+}  // namespace
+
+bool tc_takeover_other_before_idle(Env& env) { return takeover_order(env, false, Joins::kBefore, false); }
+bool tc_takeover_other_before_busy(Env& env) { return takeover_order(env, false, Joins::kBefore, true); }
+bool tc_takeover_other_after_idle(Env& env) { return takeover_order(env, false, Joins::kAfter, false); }
+bool tc_takeover_other_after_busy(Env& env) { return takeover_order(env, false, Joins::kAfter, true); }
+bool tc_takeover_same_before_idle(Env& env) { return takeover_order(env, true, Joins::kBefore, false); }
+bool tc_takeover_same_before_busy(Env& env) { return takeover_order(env, true, Joins::kBefore, true); }
+bool tc_takeover_same_after_idle(Env& env) { return takeover_order(env, true, Joins::kAfter, false); }
+bool tc_takeover_same_after_busy(Env& env) { return takeover_order(env, true, Joins::kAfter, true); }
+
 const bool registered = [] {
   auto& tests = added_tests();
   tests["tc_spec_abort_fcs"] = tc_spec_abort_fcs;
@@ -1432,6 +1621,14 @@ const bool registered = [] {
   tests["tc_close_during_speculation"] = tc_close_during_speculation;
   tests["tc_remove_during_speculation"] = tc_remove_during_speculation;
   tests["tc_exact_full"] = tc_exact_full;
+  tests["tc_takeover_other_before_idle"] = tc_takeover_other_before_idle;
+  tests["tc_takeover_other_before_busy"] = tc_takeover_other_before_busy;
+  tests["tc_takeover_other_after_idle"] = tc_takeover_other_after_idle;
+  tests["tc_takeover_other_after_busy"] = tc_takeover_other_after_busy;
+  tests["tc_takeover_same_before_idle"] = tc_takeover_same_before_idle;
+  tests["tc_takeover_same_before_busy"] = tc_takeover_same_before_busy;
+  tests["tc_takeover_same_after_idle"] = tc_takeover_same_after_idle;
+  tests["tc_takeover_same_after_busy"] = tc_takeover_same_after_busy;
   return true;
 }();
 
