@@ -1423,8 +1423,6 @@ uint64_t byte11_cycle(const ScheduledFrame& frame) {
   return frame.byte_cycle(gsk::parse_frame(frame.bytes).l4_offset + 8 + 11);
 }
 
-enum class Joins { kBefore, kAfter };
-
 // one round of a takeover and a later trigger of the takeover's session, as
 // placed on the pins
 struct TakeoverRound {
@@ -1438,10 +1436,11 @@ struct TakeoverRound {
 
 // Trigger X fails its FCS on feed A in the longest frame a trigger may have,
 // and its short feed B copy takes over for session S, which the feed A copy
-// names as well or not. A later trigger Y of S follows on feed B, with its
-// byte 11 before or after the takeover point, on an idle port or while an
-// order of 256 bytes of another session holds S's port.
-bool takeover_order(Env& env, bool same_session, Joins joins, bool busy) {
+// names as well or not. In round r a later trigger Y of S follows on feed B
+// with its byte 11 offsets[r] cycles after the end of X's feed A frame, on
+// an idle port or while an order of 256 bytes of another session holds S's
+// port. Byte 11 of Y comes at the earliest 5 cycles after that end.
+bool takeover_order(Env& env, bool same_session, const std::vector<uint64_t>& offsets, bool busy) {
   TopTest test(env);
   speculation_config(test, 6);
   if (!test.bring_up()) return false;
@@ -1449,8 +1448,7 @@ bool takeover_order(Env& env, bool same_session, Joins joins, bool busy) {
   SpecCheck wanted;
   std::vector<uint64_t> ids;
   std::vector<TakeoverRound> rounds;
-  const uint64_t after_offsets[] = {0, 1, 3, 7};
-  for (int round = 0; round < 4; round++) {
+  for (size_t round = 0; round < offsets.size(); round++) {
     TakeoverRound placed;
     placed.session = test.sessions[round % 4];
     int port = env.config.sessions[placed.session].port;
@@ -1488,7 +1486,7 @@ bool takeover_order(Env& env, bool same_session, Joins joins, bool busy) {
     LineFault line_a;
     Bytes frame_a = apply_fault(test.trigger_frame(0, failed), Fault::kFcs, line_a);
     int index_a = test.send_one(0, frame_a, base, line_a);
-    int index_b = test.send_one(1, test.trigger_frame(1, taken), base + round % 2);
+    int index_b = test.send_one(1, test.trigger_frame(1, taken), base + (offsets[round] == 6));
     wanted.note({index_a, index_b}, Fault::kFcs, Fault::kNone);
 
     ScheduledFrame sent_a = env.sent_copies[index_a].frame;
@@ -1503,23 +1501,17 @@ bool takeover_order(Env& env, bool same_session, Joins joins, bool busy) {
                      "stimulus: the feed B copy of round " + std::to_string(round) +
                          " is not a standby behind the feed A copy");
 
-    // Y straight behind X's feed B copy, or after the takeover point
+    // Y behind X's feed B copy, at the offset from the failed frame's end
     gsk::Trigger later = test.random_trigger(placed.session, 1);
     later.patch_count = 0;
     later.trail.clear();
     placed.later = later.id;
     ids.push_back(later.id);
     Bytes frame_y = test.trigger_frame(1, later);
-    uint64_t start_y = sent_b.start_cycle + 1;
-    if (joins == Joins::kAfter) {
-      uint64_t lead = (kPreambleBytes + gsk::parse_frame(frame_y).l4_offset + 8 + 11) / 4;
-      start_y = placed.failed_end + gsk::kTakeoverBehind + after_offsets[round] - lead;
-    }
-    int index_y = test.send_one(1, frame_y, start_y);
+    uint64_t lead = (kPreambleBytes + gsk::parse_frame(frame_y).l4_offset + 8 + 11) / 4;
+    int index_y = test.send_one(1, frame_y, placed.failed_end + offsets[round] - lead);
     placed.later_byte11 = byte11_cycle(env.sent_copies[index_y].frame);
-    bool ahead = placed.later_byte11 <= placed.failed_end + gsk::kTakeoverAhead;
-    bool behind = placed.later_byte11 >= placed.failed_end + gsk::kTakeoverBehind;
-    env.check.expect(joins == Joins::kAfter ? behind : ahead,
+    env.check.expect(placed.later_byte11 == placed.failed_end + offsets[round],
                      "stimulus: byte 11 of Y in round " + std::to_string(round) + " at cycle " +
                          std::to_string(placed.later_byte11) + ", the failed frame ends at " +
                          std::to_string(placed.failed_end));
@@ -1551,16 +1543,24 @@ bool takeover_order(Env& env, bool same_session, Joins joins, bool busy) {
     }
 
     // order on the wire, decided from the pins alone
-    bool taken_first = same_session || joins == Joins::kAfter;
+    uint64_t offset = placed.later_byte11 - placed.failed_end;
+    bool taken_first = taken->second.start_cycle < later->second.start_cycle;
+    bool either = !same_session && offset > gsk::kTakeoverAhead && offset < gsk::kTakeoverBehind;
+    bool want_taken_first = same_session || offset >= gsk::kTakeoverBehind;
     env.check.expect(taken->second.session == placed.session && later->second.session == placed.session,
                      where + "an order left on another session");
-    env.check.expect((taken->second.start_cycle < later->second.start_cycle) == taken_first,
+    if (either) {
+      std::printf("%sbyte 11 of the later trigger %llu cycles after the failed frame ended, %s first\n",
+                  where.c_str(), static_cast<unsigned long long>(offset),
+                  taken_first ? "takeover" : "later trigger");
+      continue;
+    }
+    env.check.expect(taken_first == want_taken_first,
                      where + "the takeover's order started at cycle " +
                          std::to_string(taken->second.start_cycle) + " and the later trigger's at " +
                          std::to_string(later->second.start_cycle) + ", its byte 11 " +
-                         std::to_string(placed.later_byte11 - placed.failed_end) +
-                         " cycles after the failed frame ended, so the " +
-                         (taken_first ? "takeover" : "later trigger") + " must lead");
+                         std::to_string(offset) + " cycles after the failed frame ended, so the " +
+                         (want_taken_first ? "takeover" : "later trigger") + " must lead");
 
     // the port held by the long order, or idle but for the failed frame
     int port = env.config.sessions[placed.session].port;
@@ -1594,14 +1594,25 @@ bool takeover_order(Env& env, bool same_session, Joins joins, bool busy) {
 
 }  // namespace
 
-bool tc_takeover_other_before_idle(Env& env) { return takeover_order(env, false, Joins::kBefore, false); }
-bool tc_takeover_other_before_busy(Env& env) { return takeover_order(env, false, Joins::kBefore, true); }
-bool tc_takeover_other_after_idle(Env& env) { return takeover_order(env, false, Joins::kAfter, false); }
-bool tc_takeover_other_after_busy(Env& env) { return takeover_order(env, false, Joins::kAfter, true); }
-bool tc_takeover_same_before_idle(Env& env) { return takeover_order(env, true, Joins::kBefore, false); }
-bool tc_takeover_same_before_busy(Env& env) { return takeover_order(env, true, Joins::kBefore, true); }
-bool tc_takeover_same_after_idle(Env& env) { return takeover_order(env, true, Joins::kAfter, false); }
-bool tc_takeover_same_after_busy(Env& env) { return takeover_order(env, true, Joins::kAfter, true); }
+const std::vector<uint64_t> kBeforeOffsets = {5, 6, 5, 6};
+const std::vector<uint64_t> kAfterOffsets = {13, 14, 16, 20};
+
+bool tc_takeover_other_before_idle(Env& env) { return takeover_order(env, false, kBeforeOffsets, false); }
+bool tc_takeover_other_before_busy(Env& env) { return takeover_order(env, false, kBeforeOffsets, true); }
+bool tc_takeover_other_after_idle(Env& env) { return takeover_order(env, false, kAfterOffsets, false); }
+bool tc_takeover_other_after_busy(Env& env) { return takeover_order(env, false, kAfterOffsets, true); }
+bool tc_takeover_same_before_idle(Env& env) { return takeover_order(env, true, kBeforeOffsets, false); }
+bool tc_takeover_same_before_busy(Env& env) { return takeover_order(env, true, kBeforeOffsets, true); }
+bool tc_takeover_same_after_idle(Env& env) { return takeover_order(env, true, kAfterOffsets, false); }
+bool tc_takeover_same_after_busy(Env& env) { return takeover_order(env, true, kAfterOffsets, true); }
+
+// every offset from the earliest byte 11 through the window of either order
+// to past it, on an idle port
+bool tc_takeover_other_window(Env& env) {
+  std::vector<uint64_t> offsets;
+  for (uint64_t offset = 5; offset <= 20; offset++) offsets.push_back(offset);
+  return takeover_order(env, false, offsets, false);
+}
 
 const bool registered = [] {
   auto& tests = added_tests();
@@ -1629,6 +1640,7 @@ const bool registered = [] {
   tests["tc_takeover_same_before_busy"] = tc_takeover_same_before_busy;
   tests["tc_takeover_same_after_idle"] = tc_takeover_same_after_idle;
   tests["tc_takeover_same_after_busy"] = tc_takeover_same_after_busy;
+  tests["tc_takeover_other_window"] = tc_takeover_other_window;
   return true;
 }();
 
