@@ -452,8 +452,12 @@ being cancelled. The decision follows the end of the failed copy's frame on
 the feed pins. Let ``E`` be the cycle of the word that ends that frame, which
 is the word carrying its terminate character, or the word with the start
 character in lane 0 that cuts it short. For a frame that has not ended by
-then, ``E`` is the cycle of the word that would carry the terminate of a
-frame of ``H + max(L, 46) + 4`` bytes. A trigger of the new session whose
+its promised verdict cycle, ``E`` is the cycle of the word that would carry
+the terminate of a frame of ``H + max(L, 46) + 4`` bytes. A standby copy
+whose byte 11 is on the pins after ``E``, in cycle ``B``, takes over as soon
+as it attaches, and ``B`` then stands in for ``E`` in the rules below, except
+that a byte 11 in cycles ``B`` to ``B + 12`` can be handled either way. A
+trigger of the new session whose
 first copy has its byte 11 on the feed pins in cycle ``E + 13`` or later joins
 behind the takeover copy, and one whose byte 11 is in cycle ``E + 6`` or
 earlier joins ahead of it. A byte 11 in cycles ``E + 7`` to ``E + 12`` can be
