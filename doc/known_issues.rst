@@ -9,38 +9,7 @@ that starts to pass is reported as XPASS, and its line then leaves this list.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``xfail: tc_spec_random_seed51``
-     - Trigger 11221939492141142267 arrives on feed A with its session byte
-       corrupted to 1 and a bad FCS (frame end at cycle 20130), and the good
-       feed B copy for session 0 attaches as standby and takes over.
-       Trigger 17370850492569096444 for session 0 follows, its feed A frame
-       starting after that end. The specification (Deduplication, Sending)
-       has the takeover copy join the tail of session 0's queue, and the
-       reference model sends its order first. The block sends the later
-       trigger first (port 1, start character at cycle 20162, the 7-byte
-       payload of template 4 at the sequence number that the model gives
-       the earlier trigger), and the sequence checks that follow fail with
-       it. Both orders carry the payload length of their own template.
-       On the block's cycle counter the first copy is enqueued to session 1 at
-       20128, and its speculative order is picked on port 0 at 20132 and
-       granted at 20134. Its verdict turns bad at 20134, so the MAC cancels
-       the frame before the start character, and the takeover to session 0
-       lands at 20137. The cancelled frame ends only at 20151, once the MAC
-       has drained its streams, and its node goes back to the head of the
-       session 1 queue at 20152. The later trigger is enqueued into the empty
-       session 0 queue at 20150 and picked at 20154, and the move of the
-       takeover entry is carried out at 20156. The scheduler moves a node
-       only from the head of a queue, so a takeover for another session
-       joins its new queue after the order of its old copy has ended at the
-       port. The specification does not give the cycle at which such a copy
-       joins, and the reference model places it at the arrival of the first
-       copy.
+No test of ``dv/tests.list`` is known to fail.
 
 Coverage
 --------
@@ -57,9 +26,6 @@ Not built or not run
 
    * - Item
      - State
-   * - Ring proof depth
-     - ``retx_ring`` is bounded at 20 cycles. An unbounded run with abc pdr
-       was stopped undecided after 26 minutes at frame 16.
    * - Layout sizes
      - The dedup front, the trigger scheduler (340,732 cells at the
        product's sizes) and the retransmit manager are laid out only at the
@@ -145,49 +111,51 @@ Timing
        delineation valid bit, whose fan-out of 44 takes most of the budget
        (+308 ps in ``make synth-feed_rx``). The other header fields have
        +543 ps. A further register on the header event would add a cycle
-       to the latency of a trigger without a patch, whose path takes every
-       stage of the budget (architecture page), and ``tm_latency`` already
-       gives the target of 12 cycles as its worst case. It has not been
+       to the latency of a trigger without a patch, which ``tm_latency``
+       measures at 11 cycles against the target of 12. It has not been
        tried.
    * - Dedup front reports
-     - ``o_trig_rpt`` leaves through the unsent report queue's read mux
-       (+239 ps in ``make synth-dedup``), and ``o_action_done_ready`` is
-       decided from the entry status table (+288 ps). ``o_sent_rpt`` and
-       ``o_abort_rpt`` leave from registers. The scheduler's ``o_done`` also
-       passes the choice between its frame and action done FIFOs (+298 ps
-       in ``make synth-sched``).
+     - ``o_trig_rpt``, ``o_sent_rpt`` and ``o_abort_rpt`` leave from
+       registers, and ``o_action_done_ready`` is one AND gate behind
+       registers. The worst path of ``make synth-dedup`` (+200 ps, depth 23)
+       runs from ``i_done`` through the 64-entry ID read mux into the
+       report stage's ID register.
    * - Host interface read data
      - ``o_hseg_rd_data`` leaves through the bank mux behind the host
-       segment macros, and ``o_hseg`` through the staged queue's read mux.
-       They missed the unit budget by up to 161.5 ps in the layout of the
-       host interface, and are met by a split at 1,200 ps in
-       ``syn/gsk_toe.sdc`` instead of a register (synthesis page). Logic
-       added behind ``i_hseg`` in the scheduler or ``i_hseg_rd_data`` in the
-       order builder must fit in the 2,000 ps that the split leaves them.
+       segment macros and is met by the split at 1,200 ps in
+       ``syn/gsk_toe.sdc`` instead of a register (+601 ps in
+       ``make synth-host_if``). The read requests ``i_hseg_rd_valid``,
+       ``i_hseg_rd_slot`` and ``i_hseg_rd_addr`` drive the read pins of the
+       macros directly, and a layout run with less hold repair to spare left
+       them at -172.7 ps of hold. A register on either side would add a
+       cycle to the order builder's read. ``o_hseg`` now leaves from a
+       register, so its split is no longer needed, but the constraints keep
+       it. Logic added behind ``i_hseg_rd_data`` in the order builder must
+       fit in the 2,000 ps that the split leaves it.
    * - Dedup front layout
-     - At the product's sizes the dedup front (115,060 cells) stopped in
-       global routing on congestion (``make pnr-dedup PNR_REDUCED=``), and a
-       run on an earlier version of the RTL routed clean and failed setup at
-       the slow corner by -293.4 ps on ``o_trig_rpt``, from the read pointer
-       of the trigger report FIFO through its read mux. At the layout sizes
-       it passes.
-   * - Host interface layout
-     - The host interface fails layout (``make pnr-host_if``), the one unit
-       of ten that does, after two runs on the current RTL. The first met
-       hold and failed setup at the slow corner by -161.5 ps, the best
-       figure, on ``o_hseg_rd_data`` and ``o_hseg``, which are now split in
-       the constraints. The second failed setup by -35.8 ps on ``o_raw_pay``
-       through the read mux of the raw prefetch queue, and hold by
-       -219.1 ps (slow corner) and -147.3 ps (fast corner) from
-       ``i_port_raw`` and ``i_feed_raw`` into the write data of the raw store
-       macros, because hold repair stopped at its buffer limit with 13,951
-       endpoints to repair. Registering ``o_raw_pay`` and the raw store
-       write data would remove both, and has not been done.
-   * - Fast-corner timing of XOR cells
-     - In the layout runs the router's timer warns that it skips a timing
-       group of the A to Y arc of ``XOR2x1``, ``XOR2x2``, ``XNOR2x1`` and
-       ``XNOR2x2`` in the fast-corner library of the platform. Whether every
-       path through these cells is timed at ``BC`` has not been checked.
+     - At the product's sizes the dedup front passes
+       (``make pnr-dedup``) with setup +9.9 ps at the slow corner on
+       ``o_fld_rd_data``, from the copy select register
+       ``u_store.fld_copy_r``, and hold +20.7 ps at the fast corner. Its
+       clock tree reaches the registers 223 ps to 534 ps after the clock pin.
+       Hold repair after the clock tree stops at its buffer limit, and hold
+       is met only by the repair after global routing (10,186 more buffers).
+       The passing run was stopped once in global routing and resumed from
+       its saved clock tree result by the flow's own make, and its check was
+       then run by hand with ``pnr/check.py``. The unit's floorplan settings
+       have not been run at the layout sizes.
+   * - Host interface hold repair
+     - ``make pnr-host_if`` passes (+30.6 ps setup and +64.4 ps hold at the
+       slow corner, +391.2 ps and +9.1 ps at the fast corner), but the clock
+       tree reaches flip-flops up to 600 ps after the clock pin and the RAM
+       macros at about 220 ps, so a path from a unit input into a flip-flop
+       needs up to 500 ps of hold buffers. Hold repair stopped at its buffer
+       limit after clock tree synthesis (9,767 endpoints) and after global
+       routing (3,468 endpoints, -15.1 ps hold and -30.3 ps setup on
+       ``o_hoff_idle`` left), and both were met only after detailed routing
+       and extraction, so the pass depends on how the repairs fall in a run.
+       The unit input hold of ``syn/gsk_toe.sdc`` (50 ps from the ideal
+       clock) does not count the driving unit's own clock latency.
    * - Macro timing
      - The platform gives macro timing at the typical corner only, so macro
        paths in the slow-corner synthesis are timed typical.
@@ -271,7 +239,26 @@ Weaknesses
        (``formal/tcp_tx_state``) is bounded at 10 cycles from reset, which
        holds an install and one commit or a few ACK events per session. The
        solver time grows about threefold per cycle, and ``abc pdr`` did not
-       converge.
+       converge. An induction step fails on ``send_window_not_negative``
+       with the stored send state unconstrained, and invariants on the state
+       RAM and the pipeline's forwarding have not been written.
+   * - Walker end of list
+     - At the product's sizes the first block of a segment being freed can,
+       in principle, be taken again and committed for the same session
+       before the walk of that segment ends, and the walker's end-of-list
+       test would then take the new segment for the tail and drop the
+       session's list. This has not been shown by a trace. A walk of the
+       largest segment (24 blocks at an MSS of 1,460) frees a block a cycle,
+       while a new segment needs its grant, its frame and its commit, about
+       25 cycles from the free, so the margin is a few cycles. The ring
+       proof's assertion ``walker_consistent`` checks for it in every
+       ``retx_*`` test, and the proof at its small sizes cannot reach it.
+   * - Takeover beside a host segment
+     - The specification gives the place of a takeover copy among the
+       triggers of its new session, but not among host payload records of
+       that session that join near the takeover decision. The reference
+       model places such a record at its last accepted word, and no test
+       places one near a takeover.
    * - Backlog retirements under load
      - The reference model does not predict ``OUT_BACKLOG``. The loaded
        throughput tests take the block's backlog report as the outcome of a
@@ -320,15 +307,13 @@ Weaknesses
        character is on TXD, as the latency budget of the architecture page
        defines it. On the 32-bit interface the preamble and the start frame
        delimiter fill the first two words, so the first destination address
-       byte of the same orders is on TXD two cycles later, at 14 cycles.
-   * - Latency budget table
-     - The latency budget of the architecture page gives 11 cycles for a
-       trigger without a patch and 9 for one with patches, while
-       ``tm_latency`` measures 12 cycles as its worst case over triggers with
-       zero to four patches, counted from the cycle of the last field byte on
-       RXD to the cycle of the start character on TXD. The one-cycle
-       difference between the table and the measurement has not been traced
-       to a stage.
+       byte of the same orders is on TXD two cycles later, at 13 cycles.
+   * - Latency byte lanes
+     - Every field ahead of the last trigger field byte has a fixed length,
+       so that byte is always in lane 1 of its word, and ``tm_latency``
+       cannot place it in the other three lanes with a legal trigger. Its
+       20 cases are the patch counts 0 to 4 on feed A and feed B, each with
+       and without a VLAN tag.
    * - Random tests with a slow host
      - ``tc_spec_random`` and ``tc_retx_random`` expect a report for every
        sent order and an abort report for every aborted frame. The block
