@@ -169,7 +169,7 @@ deterministic: feed receive, the exact table and MAC transmit gave the same
 slack, cell count and DRC count in their runs on the current flow
 (``make pnr PNR_UNITS="feed_rx:gsk_feed_rx exact:gsk_exact_table
 mac_tx:gsk_mac_tx"``, 3 threads) as in their runs before it, and so did TCP
-transmit (2 threads). The run of TCP transmit was stopped in global routing
+transmit and the order builder (2 threads). The run of TCP transmit was stopped in global routing
 and resumed from its last finished step by the flow's own make, so its
 101 minutes include about 22 minutes in which it did not run.
 
@@ -180,9 +180,9 @@ feed receive (feed A)  whole    12,478   +433.2    +48.2    +608.0    +19.2    0
 dedup front            reduced  81,721   +60.8     +50.4    +399.2    +23.1    0    proved       pass    22
 exact table            whole    6,054    +99.2     +85.2    +394.9    +25.3    0    proved       pass    20
 trigger scheduler      reduced  70,764   +108.0    +54.3    +435.1    +26.9    0    proved       pass    23
-order builder          whole    37,033   +230.7    +68.5    +505.3    +10.8    0    proved       pass    19
+order builder          whole    37,033   +230.7    +68.5    +505.3    +10.8    0    proved       pass    7
 TCP transmit           whole    113,684  +140.5    +71.4    +432.7    +21.1    0    proved       pass    101
-retransmit manager     whole    128,333                                             not run      fail
+retransmit manager     whole    128,333  -240.0    +42.5    +232.2    +17.1    0    proved       fail    136
 TCP receive            whole    78,706   +119.4    +65.7    +441.5    +16.7    0    proved       pass    13
 MAC transmit (port 0)  whole    3,795    +578.1    +35.9    +689.3    +31.1    0    proved       pass    14
 host interface         whole    84,129   -35.8     -219.1   +351.6    -147.3   0    proved       fail    28
@@ -203,22 +203,21 @@ that size was stopped at the floorplan.
 
 The retransmit manager is laid out at the product's sizes (2,048 blocks per
 port and 64 sessions), 128,333 cells and 160 RAM macros on a die of 602 um
-square (``make pnr-retx``). Its run was stopped in detailed routing, so its
-row has no figures after extraction. The figures below are the flow's own
-timing at the slow corner before routing. The clock tree has a latency of
-494 to 529 ps, and hold repair placed 27,303 buffers after clock tree
-synthesis and 11,919 after global routing, and met hold. Setup failed: the
-worst slack was -369.0 ps at 112 endpoints after clock tree synthesis and
--360.4 ps at 126 endpoints after global routing, both times at a bit of
-``o_hoff``, while the worst path between registers had +321.8 ps. The worst path runs
-from ``hoff_hold_r`` through the select of the handoff stream between the
-two ports (``hoff_port`` in ``gsk_retx.sv``) to ``o_hoff``: 501 ps of clock
-latency, 86 ps from the clock to the register's output and 582 ps of select
-logic and buffers across the die, against the 800 ps in which a unit output
-must leave. Synthesis, with an ideal clock, gave the same output +372 ps.
-A denser floorplan would shorten the clock tree and the wires, but the
-clock latency alone takes 500 of the 800 ps, so the output needs a register
-after the select (see the known issues).
+square (``make pnr-retx``). It routes with no router violation and meets
+hold, and fails setup at the slow corner by -240.0 ps at 86 endpoints, on
+``o_hoff``. Paths between registers have +384.9 ps. The worst path runs from
+``hoff_hold_r`` through the select of the handoff stream between the two
+ports (``hoff_port`` in ``gsk_retx.sv``) to ``o_hoff``: 453 ps of clock
+latency, 86 ps from the clock to the register's output and 500 ps of
+select logic and wire across the die, against the 800 ps in which a unit
+output must leave. Synthesis, with an ideal clock, gave the same output
++372 ps. A denser floorplan would shorten the clock tree and the wires, but
+the clock latency alone takes more than half of the 800 ps, so the output
+needs a register after the select (see the known issues). Hold repair
+placed 27,303 buffers at 10,801 endpoints after clock tree synthesis and
+11,919 at 1,210 endpoints after global routing. The run was stopped in detailed routing and resumed from
+its last finished step by the flow's own make, so its 136 minutes include
+about 22 minutes in which it did not run.
 
 The host interface fails. Its first run on the current RTL, before the host
 segment ports were split (synthesis page), met hold and failed setup by
@@ -257,7 +256,10 @@ lists each shift and the margin left. The margin was 8 nm or more at every
 macro in the runs of the order builder and TCP receive, and in those of
 the exact table (14 macros), TCP transmit (5) and the retransmit manager at
 the product's sizes (160), where no macro was left without such a
-position.
+position. In the retransmit manager the router's count fell from 28,965
+after its first pass to 4,140 after its fifth, when 3,934 of them lay
+within 1 um of 42 of the 160 macros, most as M4 spacing to a fixed shape at
+the macro's edge, and to none after its eleventh.
 
 Each row below is one run, with the command that repeats it on the current
 ``pnr/config.mk`` (``POST_MACRO_PLACE_TCL=`` leaves out the shift). The
@@ -434,7 +436,9 @@ result: for each XOR2 and XNOR2 cell type in the unit, and for each of its
 inputs, it writes the worst setup and hold slack of the paths through that
 input at both corners. ``pnr/check.py`` fails the unit where such an input
 has no timed path, which would be the case if a library dropped a
-conditional group at one corner.
+conditional group at one corner. In every unit laid out on the current flow
+each input of each such cell type has a timed path at both corners, and the
+least hold slack through them at ``BC`` is +42.3 ps (feed receive).
 
 Failing paths
 -------------
