@@ -160,18 +160,18 @@ Results
 Every figure below comes from ``make pnr-UNIT`` and ``make equiv-UNIT``, or
 from ``make pnr`` with the unit in ``PNR_UNITS``, on the current RTL,
 constraints and layout flow, slack in ps after extraction, as
-``make pnr-table`` prints it. Feed receive and MAC transmit are laid out
-once each, as the instance of feed A (``FEED`` 0) and of port 0
-(``PORT`` 0). The time is the wall time of synthesis and layout on the
-shared 8-core machine with 2 or 3 threads, while other jobs ran on it, so
-it varies by a factor of two or more from run to run. The flow is
-deterministic: feed receive, the exact table and MAC transmit gave the same
-slack, cell count and DRC count in their runs on the current flow
-(``make pnr PNR_UNITS="feed_rx:gsk_feed_rx exact:gsk_exact_table
-mac_tx:gsk_mac_tx"``, 3 threads) as in their runs before it, and so did TCP
-transmit and the order builder (2 threads). The run of TCP transmit was stopped in global routing
-and resumed from its last finished step by the flow's own make, so its
-101 minutes include about 22 minutes in which it did not run.
+``make pnr-table`` prints it. Feed receive and MAC transmit are laid out once each,
+as the instance of feed A (``FEED`` 0) and of port 0 (``PORT`` 0). The time
+is the wall time of synthesis and layout on the shared 8-core machine with 2
+or 3 threads, while other jobs ran on it, so it varies by a factor of two or
+more from run to run. The flow is deterministic: feed receive, the exact
+table and MAC transmit gave the same slack, cell count and DRC count in
+their runs on the current flow (``make pnr PNR_UNITS="feed_rx:gsk_feed_rx
+exact:gsk_exact_table mac_tx:gsk_mac_tx"``, 3 threads) as in their runs
+before it, and so did TCP transmit, the order builder and TCP receive (2
+threads). The run of TCP transmit was stopped in global routing and resumed
+from its last finished step by the flow's own make, so its 101 minutes
+include about 22 minutes in which it did not run.
 
 =====================  =======  =======  ========  =======  ========  =======  ===  ===========  ======  =======
 Unit                   Size     Cells    Setup WC  Hold WC  Setup BC  Hold BC  DRC  Equivalence  Result  Minutes
@@ -183,7 +183,7 @@ trigger scheduler      reduced  70,764   +108.0    +54.3    +435.1    +26.9    0
 order builder          whole    37,033   +230.7    +68.5    +505.3    +10.8    0    proved       pass    7
 TCP transmit           whole    113,684  +140.5    +71.4    +432.7    +21.1    0    proved       pass    101
 retransmit manager     whole    128,333  -240.0    +42.5    +232.2    +17.1    0    proved       fail    136
-TCP receive            whole    78,706   +119.4    +65.7    +441.5    +16.7    0    proved       pass    13
+TCP receive            whole    78,706   +119.4    +65.7    +441.5    +16.7    0    proved       pass    10
 MAC transmit (port 0)  whole    3,795    +578.1    +35.9    +689.3    +31.1    0    proved       pass    14
 host interface         whole    84,129   -35.8     -219.1   +351.6    -147.3   0    proved       fail    28
 =====================  =======  =======  ========  =======  ========  =======  ===  ===========  ======  =======
@@ -208,16 +208,16 @@ hold, and fails setup at the slow corner by -240.0 ps at 86 endpoints, on
 ``o_hoff``. Paths between registers have +384.9 ps. The worst path runs from
 ``hoff_hold_r`` through the select of the handoff stream between the two
 ports (``hoff_port`` in ``gsk_retx.sv``) to ``o_hoff``: 453 ps of clock
-latency, 86 ps from the clock to the register's output and 500 ps of
-select logic and wire across the die, against the 800 ps in which a unit
-output must leave. Synthesis, with an ideal clock, gave the same output
-+372 ps. A denser floorplan would shorten the clock tree and the wires, but
-the clock latency alone takes more than half of the 800 ps, so the output
-needs a register after the select (see the known issues). Hold repair
-placed 27,303 buffers at 10,801 endpoints after clock tree synthesis and
-11,919 at 1,210 endpoints after global routing. The run was stopped in detailed routing and resumed from
-its last finished step by the flow's own make, so its 136 minutes include
-about 22 minutes in which it did not run.
+latency, 86 ps from the clock to the register's output and 500 ps of select
+logic and wire across the die, against the 800 ps in which a unit output
+must leave. Synthesis, with an ideal clock, gave the same output +372 ps. A
+denser floorplan would shorten the clock tree and the wires, but the clock
+latency alone takes more than half of the 800 ps, so the output needs a
+register after the select (see the known issues). Hold repair placed 27,303
+buffers at 10,801 endpoints after clock tree synthesis and 11,919 at 1,210
+endpoints after global routing. The run was stopped in detailed routing and
+resumed from its last finished step by the flow's own make, so its 136
+minutes include about 22 minutes in which it did not run.
 
 The host interface fails. Its first run on the current RTL, before the host
 segment ports were split (synthesis page), met hold and failed setup by
