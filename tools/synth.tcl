@@ -29,6 +29,11 @@ foreach define $::env(SYNTH_DEFINES) {
 }
 
 read_rtl -top $top {*}$defines {*}$sources
+# submodules kept for a cell count by module, logic still optimised over their borders
+set hierarchy [expr {[info exists ::env(SYNTH_HIERARCHY)] && $::env(SYNTH_HIERARCHY) ne ""}]
+if {$hierarchy} {
+  set_keep_hierarchy -all -across
+}
 set_reset_inputs $::env(SYNTH_RESET)
 set_design_rules -same_polarity
 link_design $top
@@ -57,6 +62,11 @@ report_design_area
 
 section cells
 report_cell_usage -flat
+
+if {$hierarchy} {
+  section hierarchy
+  report_cell_usage
+}
 
 section memories
 report_memories

@@ -28,6 +28,7 @@ tool-check:
 # synthesis
 
 SYNTH_RUN := tools/synth.sh
+SYNTH_CELLS_RUN := tools/synth_cells.sh
 
 # layout
 
