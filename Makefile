@@ -139,6 +139,20 @@ endef
 
 $(foreach unit,$(UNITS),$(eval $(call synth_rule,$(unit))))
 
+# cells by submodule, with the hierarchy kept, at the product's sizes or with
+# SYNTH_CELLS_DEFINES=GSK_LAYOUT_SIZES at the layout sizes
+SYNTH_CELLS_DEFINES ?=
+
+define synth_cells_rule
+.PHONY: synth-cells-$(call unit_name,$(1))
+synth-cells-$(call unit_name,$(1)):
+	@echo "cells by module of $(call unit_top,$(1))"
+	@$(SYNTH_ENV) SYNTH_DEFINES='$(SYNTH_DEFINES) $(SYNTH_CELLS_DEFINES)' $(SYNTH_CELLS_RUN) $(call unit_top,$(1)) \
+	  $(BUILD)/synth-cells/$(call unit_name,$(1)) $(SYNTH_BASE) rtl/$(call unit_name,$(1)).f
+endef
+
+$(foreach unit,$(UNITS),$(eval $(call synth_cells_rule,$(unit))))
+
 .PHONY: synth synth-units
 
 synth-units: $(foreach unit,$(SYNTH_UNITS),synth-$(call unit_name,$(unit)))
