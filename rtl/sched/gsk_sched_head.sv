@@ -33,52 +33,171 @@ module gsk_sched_head
     output logic       [NUM_SESSIONS-1:0] o_head_send,
     output head_info_t                    o_enq_info,
     output head_info_t [NUM_SESSIONS-1:0] o_head_info,
+    output pick_fact_t [ NUM_ENTRIES-1:0] o_pick_fact,
     output head_kind_e                    o_backlog_kind,
     output node_why_e  [ NUM_ENTRIES-1:0] o_why
 );
 
-  // template facts of each entry, one cycle behind the status
-  logic        [ NUM_ENTRIES-1:0]                  tpl_copy_r;
-  tpl_t        [ NUM_ENTRIES-1:0]                  tpl_r;
-  logic        [ NUM_ENTRIES-1:0]                  tpl_on_r;
-  seg_len_t    [ NUM_ENTRIES-1:0]                  tpl_len_r;
-  seg_blocks_t [ NUM_ENTRIES-1:0]                  tpl_blocks_r;
-  logic        [ NUM_ENTRIES-1:0][PATCH_CNT_W-1:0] tpl_slots_r;
-  fcs_cyc_t    [ NUM_ENTRIES-1:0]                  fcs_r;
-  cyc_t        [ NUM_ENTRIES-1:0]                  verdict_r;
-  cyc_t                                            cycle_ahead_r;
-  logic        [ NUM_ENTRIES-1:0]                  same_now;
-  logic        [ NUM_ENTRIES-1:0]                  same_r;
-  logic        [ NUM_ENTRIES-1:0]                  spec_ok_r;
+  // template facts of each entry, looked up when its template changes
+  logic       [ NUM_ENTRIES-1:0]                  tpl_copy_r;
+  logic       [ NUM_ENTRIES-1:0]                  facts_valid_r;
+  logic       [ NUM_ENTRIES-1:0]                  facts_on_r;
+  logic       [ NUM_ENTRIES-1:0]                  lookup_need;
+  logic       [LOOKUP_PORTS-1:0][NUM_ENTRIES-1:0] lookup_grant;
+  tpl_t       [LOOKUP_PORTS-1:0]                  lookup_tpl;
+  logic       [LOOKUP_PORTS-1:0][NUM_ENTRIES-1:0] lookup_grant_r;
+  tpl_t       [LOOKUP_PORTS-1:0]                  lookup_tpl_r;
+  tpl_info_t  [LOOKUP_PORTS-1:0]                  lookup_info;
+  seg_len_t   [ NUM_ENTRIES-1:0]                  len_now;
+  logic       [ NUM_ENTRIES-1:0][PATCH_CNT_W-1:0] slots_now;
+  logic       [ NUM_ENTRIES-1:0]                  facts_on_now;
+  tpl_t       [ NUM_ENTRIES-1:0]                  tpl_r;
+  logic       [ NUM_ENTRIES-1:0]                  tpl_on_r;
+  seg_len_t   [ NUM_ENTRIES-1:0]                  tpl_len_r;
+  logic       [ NUM_ENTRIES-1:0][PATCH_CNT_W-1:0] tpl_slots_r;
+  logic       [ NUM_ENTRIES-1:0][PATCH_CNT_W-1:0] patch_cnt_r;
+  cyc_t       [ NUM_ENTRIES-1:0]                  verdict_r;
+  cyc_t                                           cycle_ahead_r;
+  logic       [ NUM_ENTRIES-1:0]                  same_now;
+  logic       [ NUM_ENTRIES-1:0]                  same_r;
+  logic       [ NUM_ENTRIES-1:0]                  spec_ok_r;
 
-  node_sum_t   [   NUM_NODES-1:0]                  node_sum;
-  head_info_t  [NUM_SESSIONS-1:0]                  head_info_reg;
-  logic        [ NUM_ENTRIES-1:0]                  send_queued;
-  logic        [   NUM_NODES-1:0]                  node_send;
-  logic        [    NODE_PAD-1:0]                  node_send_pad;
-  sess_t       [ NUM_ENTRIES-1:0]                  enq_session;
-  logic        [NUM_SESSIONS-1:0]                  enq_empty;
-  logic        [ NUM_ENTRIES-1:0]                  retire_ok;
-  logic        [ NUM_ENTRIES-1:0]                  dead;
-  head_info_t  [NUM_SESSIONS-1:0]                  head_info_nxt;
-  node_sum_t   [    NODE_PAD-1:0]                  node_sum_pad;
-  head_kind_e                                      backlog_kind_nxt;
+  node_sum_t  [   NUM_NODES-1:0]                  node_sum;
+  head_info_t [NUM_SESSIONS-1:0]                  head_info_reg;
+  logic       [ NUM_ENTRIES-1:0]                  send_queued;
+  logic       [   NUM_NODES-1:0]                  node_send;
+  logic       [    NODE_PAD-1:0]                  node_send_pad;
+  sess_t      [ NUM_ENTRIES-1:0]                  enq_session;
+  logic       [NUM_SESSIONS-1:0]                  enq_empty;
+  logic       [ NUM_ENTRIES-1:0]                  retire_ok;
+  logic       [ NUM_ENTRIES-1:0]                  dead;
+  head_info_t [NUM_SESSIONS-1:0]                  head_info_nxt;
+  node_sum_t  [    NODE_PAD-1:0]                  node_sum_pad;
+  head_kind_e                                     backlog_kind_nxt;
 
-  // template lookup
-  always_ff @(posedge i_clk) begin
+  // Only the enable of each entry's template is read every cycle. The
+  // length and slot count of a busy entry are looked up on a few shared
+  // ports when its template changes, and again when it is enabled, because a
+  // template can be rewritten only while it is disabled.
+  always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      tpl_info_t tpl;
-      tpl = i_tpl_info[i_ent_status[e].tpl];
+      lookup_need[e] = i_ent_status[e].busy && (!facts_valid_r[e] || tpl_r[e] != i_ent_status[e].tpl
+          || (tpl_on_r[e] && !facts_on_now[e]));
+    end
+  end
+
+  // Needs in any entry below each entry, by a prefix tree.
+  function automatic logic [NUM_ENTRIES-1:0] any_below(input logic [NUM_ENTRIES-1:0] bits);
+    logic [NUM_ENTRIES-1:0] seen;
+    seen = bits << 1;
+    for (int span = 1; span < NUM_ENTRIES; span = span * 2) begin
+      seen = seen | (seen << span);
+    end
+    return seen;
+  endfunction
+
+  function automatic logic [NUM_ENTRIES-1:0] reverse(input logic [NUM_ENTRIES-1:0] bits);
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      reverse[e] = bits[NUM_ENTRIES-1-e];
+    end
+  endfunction
+
+  // The template of the first entry that needs a lookup is found by a
+  // balanced tree beside the grant, so the table read does not wait for the
+  // one-hot grant.
+  function automatic tpl_t first_tpl(input logic [NUM_ENTRIES-1:0] bits,
+                                     input tpl_t [NUM_ENTRIES-1:0] tpls);
+    logic [NUM_ENTRIES-1:0] any;
+    tpl_t [NUM_ENTRIES-1:0] value;
+    any   = bits;
+    value = tpls;
+    for (int level = 0; level < ENTRY_W; level++) begin
+      for (int n = 0; n < (NUM_ENTRIES >> (level + 1)); n++) begin
+        value[n] = any[2*n] ? value[2*n] : value[2*n+1];
+        any[n]   = any[2*n] || any[2*n+1];
+      end
+    end
+    return value[0];
+  endfunction
+
+  // lookup ports, the lowest and the highest entry that needs one
+  always_comb begin
+    tpl_t [NUM_ENTRIES-1:0] tpls;
+    tpl_t [NUM_ENTRIES-1:0] tpls_down;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      tpls[e] = i_ent_status[e].tpl;
+      tpls_down[e] = i_ent_status[NUM_ENTRIES-1-e].tpl;
+    end
+    lookup_grant[0] = lookup_need & ~any_below(lookup_need);
+    lookup_grant[1] = lookup_need & ~reverse(any_below(reverse(lookup_need)));
+    lookup_tpl[0]   = first_tpl(lookup_need, tpls);
+    lookup_tpl[1]   = first_tpl(reverse(lookup_need), tpls_down);
+  end
+
+  // The table is read in the cycle after the grant, from registered
+  // indices, because the template index arrives late in the entry status.
+  // The entry takes the facts straight from the read in that cycle, so they
+  // are still current one cycle after the change, and registers them.
+  always_comb begin
+    for (int l = 0; l < LOOKUP_PORTS; l++) begin
+      lookup_info[l] = i_tpl_info[lookup_tpl_r[l]];
+    end
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      len_now[e] = tpl_len_r[e];
+      slots_now[e] = tpl_slots_r[e];
+      facts_on_now[e] = facts_on_r[e];
+      for (int l = 0; l < LOOKUP_PORTS; l++) begin
+        if (lookup_grant_r[l][e]) begin
+          len_now[e] = seg_len_t'(lookup_info[l].len);
+          slots_now[e] = lookup_info[l].slots;
+          facts_on_now[e] = lookup_info[l].enabled;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_grant_r <= '0;
+      facts_valid_r <= '0;
+      facts_on_r <= '0;
+    end else begin
+      lookup_grant_r <= lookup_grant;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        facts_on_r[e] <= facts_on_now[e] && (tpl_on_r[e] || lookup_grant_r[0][e] || lookup_grant_r[1][e]);
+        if (lookup_grant[0][e] || lookup_grant[1][e]) begin
+          facts_valid_r[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lookup_tpl_r <= lookup_tpl;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      for (int l = 0; l < LOOKUP_PORTS; l++) begin
+        if (lookup_grant[l][e]) begin
+          tpl_r[e] <= lookup_tpl[l];
+        end
+      end
+      tpl_len_r[e] <= len_now[e];
+      tpl_slots_r[e] <= slots_now[e];
       tpl_copy_r[e] <= i_ent_status[e].active_copy;
-      tpl_r[e] <= i_ent_status[e].tpl;
-      tpl_on_r[e] <= tpl.enabled;
-      tpl_len_r[e] <= seg_len_t'(tpl.len);
-      tpl_blocks_r[e] <= seg_blocks(seg_len_t'(tpl.len));
-      tpl_slots_r[e] <= tpl.slots;
-      fcs_r[e] <= fcs_cycles(seg_len_t'(tpl.len));
+      tpl_on_r[e] <= i_tpl_info[i_ent_status[e].tpl].enabled;
+      patch_cnt_r[e] <= i_ent_status[e].patch_cnt;
       verdict_r[e] <= i_ent_status[e].verdict_cyc;
     end
     cycle_ahead_r <= i_cycle + cyc_t'(SPEC_LAG_CYCLES + SPEC_START_CYCLES);
+  end
+
+  // A pick in the next cycle takes the copy, template and patch count that
+  // its ready bit was computed from.
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      o_pick_fact[e].copy = tpl_copy_r[e];
+      o_pick_fact[e].tpl = tpl_r[e];
+      o_pick_fact[e].patch_cnt = patch_cnt_r[e];
+    end
   end
 
   // The registered facts hold only while the active copy, its template and
@@ -86,8 +205,8 @@ module gsk_sched_head
   // switched to its other copy waits until they catch up.
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      same_now[e] = tpl_copy_r[e] == i_ent_status[e].active_copy
-          && tpl_r[e] == i_ent_status[e].tpl && verdict_r[e] == i_ent_status[e].verdict_cyc;
+      same_now[e] = tpl_copy_r[e] == i_ent_status[e].active_copy && !lookup_need[e]
+          && verdict_r[e] == i_ent_status[e].verdict_cyc;
     end
   end
 
@@ -99,8 +218,8 @@ module gsk_sched_head
     end else begin
       same_r <= same_now;
       for (int e = 0; e < NUM_ENTRIES; e++) begin
-        spec_ok_r[e] <= i_spec_en &&
-            cyc_before(verdict_r[e] + cyc_t'(SPEC_ABORT_CYCLES), cycle_ahead_r + cyc_t'(fcs_r[e]));
+        spec_ok_r[e] <= i_spec_en && cyc_before(verdict_r[e] + cyc_t'(SPEC_ABORT_CYCLES),
+                                                cycle_ahead_r + cyc_t'(fcs_cycles(len_now[e])));
       end
     end
   end
@@ -128,7 +247,7 @@ module gsk_sched_head
       spec = !active.vrd_known && spec_ok_r[e] && same_r[e];
       send = active.fields_in && (good || spec);
 
-      if (status.malformed || status.patch_cnt > tpl_slots_r[e]) begin
+      if (status.malformed || status.patch_cnt > slots_now[e]) begin
         why = WHY_MALFORMED;
       end else if (!tpl_on_r[e]) begin
         why = WHY_TPL_OFF;
@@ -146,11 +265,7 @@ module gsk_sched_head
       node_send[e] = send_queued[e] && on_queue && !i_age_wait[e];
       enq_session[e] = status.session;
 
-      node_sum[e].copy = status.active_copy;
-      node_sum[e].len = tpl_len_r[e];
-      node_sum[e].blocks = tpl_blocks_r[e];
-      node_sum[e].tpl = tpl_r[e];
-      node_sum[e].patch_cnt = status.patch_cnt;
+      node_sum[e].len = len_now[e];
       if (status.dead) begin
         node_sum[e].code = NODE_UNLINK;
       end else if (!on_queue) begin
@@ -172,11 +287,7 @@ module gsk_sched_head
     end
     for (int h = 0; h < NUM_HSEG_NODES; h++) begin
       node_sum[NUM_ENTRIES+h].code = (h / HSEG_SLOTS) != 0 ? NODE_HSEG_1 : NODE_HSEG_0;
-      node_sum[NUM_ENTRIES+h].copy = 1'b0;
       node_sum[NUM_ENTRIES+h].len = i_hseg_len[h];
-      node_sum[NUM_ENTRIES+h].blocks = seg_blocks(i_hseg_len[h]);
-      node_sum[NUM_ENTRIES+h].tpl = '0;
-      node_sum[NUM_ENTRIES+h].patch_cnt = '0;
       node_send[NUM_ENTRIES+h] = 1'b1;
     end
   end
@@ -207,11 +318,8 @@ module gsk_sched_head
     o_enq_send = send_queued[i_enq_entry] && enq_session[i_enq_entry] == i_enq_session;
     o_enq_info = '0;
     o_enq_info.kind = HEAD_SEND;
-    o_enq_info.copy = node_sum[i_enq_entry].copy;
-    o_enq_info.len = node_sum[i_enq_entry].len;
-    o_enq_info.blocks = node_sum[i_enq_entry].blocks;
-    o_enq_info.tpl = node_sum[i_enq_entry].tpl;
-    o_enq_info.patch_cnt = node_sum[i_enq_entry].patch_cnt;
+    o_enq_info.len = len_now[i_enq_entry];
+    o_enq_info.blocks = seg_blocks(len_now[i_enq_entry]);
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       enq_empty[s] = i_enq_valid && i_enq_session == sess_t'(s) && i_len[s] == '0;
     end
@@ -243,11 +351,8 @@ module gsk_sched_head
 
       head_info_nxt[s].kind = kind;
       head_info_nxt[s].is_hseg = sum.code == NODE_HSEG_0 || sum.code == NODE_HSEG_1;
-      head_info_nxt[s].copy = sum.copy;
       head_info_nxt[s].len = sum.len;
-      head_info_nxt[s].blocks = sum.blocks;
-      head_info_nxt[s].tpl = sum.tpl;
-      head_info_nxt[s].patch_cnt = sum.patch_cnt;
+      head_info_nxt[s].blocks = seg_blocks(sum.len);
     end
   end
 
@@ -292,6 +397,17 @@ module gsk_sched_head
   end
 
 `ifndef SYNTHESIS
+  for (genvar l = 0; l < LOOKUP_PORTS; l++) begin : g_lookup_check
+    lookup_grant_one_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lookup_grant[l]));
+
+    lookup_grant_needed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (lookup_grant[l] & ~lookup_need) == '0);
+  end
+
+  lookup_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_need != '0 |-> lookup_grant[0] != '0);
+
   never_hseg_in_backlog :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_len[BACKLOG_QUEUE] != '0 |-> int'(i_head[BACKLOG_QUEUE]) < NUM_ENTRIES);

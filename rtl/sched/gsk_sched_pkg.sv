@@ -17,6 +17,10 @@ package gsk_sched_pkg;
   localparam int ENT_CNT_W = ENTRY_W + 1;
 
   localparam int SEG_BLOCKS_W = 5;
+
+  // Template lengths are looked up for two changed entries a cycle, one
+  // from each end of the entry table.
+  localparam int LOOKUP_PORTS = 2;
   localparam int BLOCK_SHIFT = $clog2(BLOCK_BYTES);
   localparam int ISSUE_SLOTS = 2;
   localparam int FLIGHT_W = 2;
@@ -108,25 +112,26 @@ package gsk_sched_pkg;
     WHY_STALE     = 2'd3
   } node_why_e;
 
+  // Only what the ready bits need is read through the session heads. The
+  // copy, template and patch count of the picked entry are read by its node.
   typedef struct packed {
-    node_code_e             code;
-    logic                   copy;
-    seg_len_t               len;
-    seg_blocks_t            blocks;
-    tpl_t                   tpl;
-    logic [PATCH_CNT_W-1:0] patch_cnt;
+    node_code_e code;
+    seg_len_t   len;
   } node_sum_t;
 
-  // the template and patch count ride along, so the pick reads no status
   typedef struct packed {
-    head_kind_e             kind;
-    logic                   is_hseg;
+    head_kind_e  kind;
+    logic        is_hseg;
+    seg_len_t    len;
+    seg_blocks_t blocks;
+  } head_info_t;
+
+  // facts of an entry for the pick, registered from its status
+  typedef struct packed {
     logic                   copy;
-    seg_len_t               len;
-    seg_blocks_t            blocks;
     tpl_t                   tpl;
     logic [PATCH_CNT_W-1:0] patch_cnt;
-  } head_info_t;
+  } pick_fact_t;
 
   // head chosen for an action
   typedef struct packed {

@@ -123,6 +123,7 @@ module gsk_trigger_sched
 
   // heads, windows and readiness
   head_info_t    [    NUM_SESSIONS-1:0]                   head_info;
+  pick_fact_t    [     NUM_ENTRIES-1:0]                   pick_fact;
   head_kind_e                                             backlog_kind;
   node_why_e     [     NUM_ENTRIES-1:0]                   node_why;
   seq_t          [    NUM_SESSIONS-1:0]                   issue_nxt;
@@ -428,6 +429,7 @@ module gsk_trigger_sched
       .o_head_send    (head_send),
       .o_enq_info     (enq_info),
       .o_head_info    (head_info),
+      .o_pick_fact    (pick_fact),
       .o_backlog_kind (backlog_kind),
       .o_why          (node_why)
   );
@@ -652,7 +654,9 @@ module gsk_trigger_sched
     );
 
     // The picked head is selected by the one-hot grant from registered
-    // per-session facts, so no index is decoded behind the arbiter.
+    // per-session facts. Only the copy, template and patch count of an
+    // order are read by its entry index, because they do not reach the
+    // ready bit.
     assign pick_session[p] = sess_t'(grant_idx);
     always_comb begin
       pick_node[p] = '0;
@@ -687,9 +691,9 @@ module gsk_trigger_sched
         pick_req[p].hsum  = hseg_psum_r[p*HSEG_SLOTS+int'(pick_node[p][HSEG_SLOT_W-1:0])];
       end else begin
         pick_req[p].entry = pick_node[p][ENTRY_W-1:0];
-        pick_req[p].copy = info.copy;
-        pick_req[p].tpl = info.tpl;
-        pick_req[p].patch_cnt = info.patch_cnt;
+        pick_req[p].copy = pick_fact[pick_node[p][ENTRY_W-1:0]].copy;
+        pick_req[p].tpl = pick_fact[pick_node[p][ENTRY_W-1:0]].tpl;
+        pick_req[p].patch_cnt = pick_fact[pick_node[p][ENTRY_W-1:0]].patch_cnt;
       end
     end
 

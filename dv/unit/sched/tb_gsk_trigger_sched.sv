@@ -721,6 +721,7 @@ module tb_gsk_trigger_sched;
   // dedup model: status, enqueue and done handling
   always @(posedge clk) begin
     if (!rst_n) begin
+      ent_status <= '0;
       enq_valid <= 1'b0;
       frame_done_ready <= 1'b0;
       action_done_ready <= 1'b0;
