@@ -39,41 +39,42 @@ module gsk_sched_head
 );
 
   // template facts of each entry, looked up when its template changes
-  logic       [ NUM_ENTRIES-1:0]                  tpl_copy_r;
-  logic       [ NUM_ENTRIES-1:0]                  facts_valid_r;
-  logic       [ NUM_ENTRIES-1:0]                  facts_on_r;
-  logic       [ NUM_ENTRIES-1:0]                  lookup_need;
-  logic       [LOOKUP_PORTS-1:0][NUM_ENTRIES-1:0] lookup_grant;
-  tpl_t       [LOOKUP_PORTS-1:0]                  lookup_tpl;
-  logic       [LOOKUP_PORTS-1:0][NUM_ENTRIES-1:0] lookup_grant_r;
-  tpl_t       [LOOKUP_PORTS-1:0]                  lookup_tpl_r;
-  tpl_info_t  [LOOKUP_PORTS-1:0]                  lookup_info;
-  seg_len_t   [ NUM_ENTRIES-1:0]                  len_now;
-  logic       [ NUM_ENTRIES-1:0][PATCH_CNT_W-1:0] slots_now;
-  logic       [ NUM_ENTRIES-1:0]                  facts_on_now;
-  tpl_t       [ NUM_ENTRIES-1:0]                  tpl_r;
-  logic       [ NUM_ENTRIES-1:0]                  tpl_on_r;
-  seg_len_t   [ NUM_ENTRIES-1:0]                  tpl_len_r;
-  logic       [ NUM_ENTRIES-1:0][PATCH_CNT_W-1:0] tpl_slots_r;
-  logic       [ NUM_ENTRIES-1:0][PATCH_CNT_W-1:0] patch_cnt_r;
-  cyc_t       [ NUM_ENTRIES-1:0]                  verdict_r;
-  cyc_t                                           cycle_ahead_r;
-  logic       [ NUM_ENTRIES-1:0]                  same_now;
-  logic       [ NUM_ENTRIES-1:0]                  same_r;
-  logic       [ NUM_ENTRIES-1:0]                  spec_ok_r;
+  logic       [  NUM_ENTRIES-1:0]                  tpl_copy_r;
+  logic       [  NUM_ENTRIES-1:0]                  facts_valid_r;
+  logic       [  NUM_ENTRIES-1:0]                  facts_on_r;
+  logic       [  NUM_ENTRIES-1:0]                  lookup_need;
+  logic       [ LOOKUP_PORTS-1:0][NUM_ENTRIES-1:0] lookup_grant;
+  tpl_t       [ LOOKUP_PORTS-1:0]                  lookup_tpl;
+  logic       [ LOOKUP_PORTS-1:0][NUM_ENTRIES-1:0] lookup_grant_r;
+  tpl_t       [ LOOKUP_PORTS-1:0]                  lookup_tpl_r;
+  tpl_info_t  [ LOOKUP_PORTS-1:0]                  lookup_info;
+  tpl_info_t  [NUM_TEMPLATES-1:0]                  tpl_info_r;
+  seg_len_t   [  NUM_ENTRIES-1:0]                  len_now;
+  logic       [  NUM_ENTRIES-1:0][PATCH_CNT_W-1:0] slots_now;
+  logic       [  NUM_ENTRIES-1:0]                  facts_on_now;
+  tpl_t       [  NUM_ENTRIES-1:0]                  tpl_r;
+  logic       [  NUM_ENTRIES-1:0]                  tpl_on_r;
+  seg_len_t   [  NUM_ENTRIES-1:0]                  tpl_len_r;
+  logic       [  NUM_ENTRIES-1:0][PATCH_CNT_W-1:0] tpl_slots_r;
+  logic       [  NUM_ENTRIES-1:0][PATCH_CNT_W-1:0] patch_cnt_r;
+  cyc_t       [  NUM_ENTRIES-1:0]                  verdict_r;
+  cyc_t                                            cycle_ahead_r;
+  logic       [  NUM_ENTRIES-1:0]                  same_now;
+  logic       [  NUM_ENTRIES-1:0]                  same_r;
+  logic       [  NUM_ENTRIES-1:0]                  spec_ok_r;
 
-  node_sum_t  [   NUM_NODES-1:0]                  node_sum;
-  head_info_t [NUM_SESSIONS-1:0]                  head_info_reg;
-  logic       [ NUM_ENTRIES-1:0]                  send_queued;
-  logic       [   NUM_NODES-1:0]                  node_send;
-  logic       [    NODE_PAD-1:0]                  node_send_pad;
-  sess_t      [ NUM_ENTRIES-1:0]                  enq_session;
-  logic       [NUM_SESSIONS-1:0]                  enq_empty;
-  logic       [ NUM_ENTRIES-1:0]                  retire_ok;
-  logic       [ NUM_ENTRIES-1:0]                  dead;
-  head_info_t [NUM_SESSIONS-1:0]                  head_info_nxt;
-  node_sum_t  [    NODE_PAD-1:0]                  node_sum_pad;
-  head_kind_e                                     backlog_kind_nxt;
+  node_sum_t  [    NUM_NODES-1:0]                  node_sum;
+  head_info_t [ NUM_SESSIONS-1:0]                  head_info_reg;
+  logic       [  NUM_ENTRIES-1:0]                  send_queued;
+  logic       [    NUM_NODES-1:0]                  node_send;
+  logic       [     NODE_PAD-1:0]                  node_send_pad;
+  sess_t      [  NUM_ENTRIES-1:0]                  enq_session;
+  logic       [ NUM_SESSIONS-1:0]                  enq_empty;
+  logic       [  NUM_ENTRIES-1:0]                  retire_ok;
+  logic       [  NUM_ENTRIES-1:0]                  dead;
+  head_info_t [ NUM_SESSIONS-1:0]                  head_info_nxt;
+  node_sum_t  [     NODE_PAD-1:0]                  node_sum_pad;
+  head_kind_e                                      backlog_kind_nxt;
 
   // Only the enable of each entry's template is read every cycle. The
   // length and slot count of a busy entry are looked up on a few shared
@@ -135,12 +136,18 @@ module gsk_sched_head
   end
 
   // The table is read in the cycle after the grant, from registered
-  // indices, because the template index arrives late in the entry status.
-  // The entry takes the facts straight from the read in that cycle, so they
-  // are still current one cycle after the change, and registers them.
+  // indices and a registered copy of the template facts, because both the
+  // template index and the facts arrive late. The entry takes the facts
+  // straight from the read in that cycle, so they are current one cycle
+  // after the change, and registers them. A copy one cycle old is safe
+  // because the enable is read live and an enable starts a new lookup.
+  always_ff @(posedge i_clk) begin
+    tpl_info_r <= i_tpl_info;
+  end
+
   always_comb begin
     for (int l = 0; l < LOOKUP_PORTS; l++) begin
-      lookup_info[l] = i_tpl_info[lookup_tpl_r[l]];
+      lookup_info[l] = tpl_info_r[lookup_tpl_r[l]];
     end
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       len_now[e] = tpl_len_r[e];
