@@ -24,8 +24,8 @@ Structure
      - head, second node, tail and length of 65 queues (64 sessions and
        the backlog), next pointers of 72 nodes
    * - ``gsk_sched_head``
-     - template facts and speculation test per entry, node summaries, head
-       kind per session
+     - template facts and speculation test per entry, two template lookup
+       ports, node summaries, head kind per session
    * - ``gsk_sched_window``
      - right edge, ``issue_nxt``, usable window and token credit per session
    * - ``gsk_sched_port``
@@ -71,10 +71,18 @@ pending write meanwhile.
 Head evaluation
 ---------------
 
-For every entry the template length, block count, slot count and enable are
-looked up from ``i_tpl_info`` and registered, together with the active copy,
-the template index and the verdict cycle they were taken for. While any of
-these three differs from the live status, the entry waits. Each node is then
+The enable of every entry's template is read from ``i_tpl_info`` and
+registered in every cycle. The template length and slot count are looked up
+on two shared lookup ports and kept with the template index they were taken
+for. A busy entry needs a lookup when it has none since reset, when its
+template differs from that index, or when its template has been enabled
+since the lookup, because a template can be rewritten only while it is
+disabled. In each cycle the ports serve the lowest and the highest entry
+that needs one. The active copy and the verdict cycle are registered in
+every cycle. While an entry needs a lookup, or its active copy or verdict
+cycle differs from the registered one, it waits. Up to two changed entries
+are served in the cycle of their change, and each further pair changed in
+the same cycle waits one cycle more. Each node is then
 reduced to a code that does not depend on its session, using the live entry
 status, and the head of every session is classified from its node code and
 the session state in the same cycle. An entry enqueued into an empty queue
@@ -171,10 +179,12 @@ segment. The right edge is set at install from
 are registered once before they reach the session.
 
 Ready bits are registered per port, and each port picks among them with a
-round-robin arbiter. The pick selects the head's node, sequence number,
-length, copy, template and patch count by its one-hot grant from registers
-written in the same cycle as the ready bit, so it needs neither an adder nor
-an index decode. Every change to a session (append, pop, pick, grant, frame
+round-robin arbiter. The pick selects the head's node, sequence number and
+length by its one-hot grant from registers written in the same cycle as the
+ready bit, so it needs no adder. The copy, template and patch count of an
+order are read by the picked node's entry index from registers that take
+them from the entry status in that same cycle, so the session heads carry
+only the kind, length and block count. Every change to a session (append, pop, pick, grant, frame
 end, window update, command, halt, release) holds its ready and action bits
 low for two cycles, because the usable window
 is one register stage behind ``issue_nxt``. An enqueue into an empty queue
@@ -346,7 +356,8 @@ Latencies
 
 A change of the active copy, template or verdict cycle of an entry adds one
 cycle to the first row, and so does an enqueue into a queue that is not
-empty or that changes in the same cycle.
+empty or that changes in the same cycle. A template change adds more when
+over two entries need a lookup in that cycle (head evaluation).
 
 Verification
 ------------
@@ -393,11 +404,11 @@ the same bound, and its figures are not given here.
      - Port 0
      - Port 1
    * - ``sched_unit`` (seed 1)
-     - 99.9 %
      - 100.0 %
+     - 99.9 %
    * - ``sched_unit_seed2`` (seed 2)
      - 99.9 %
-     - 99.9 %
+     - 100.0 %
 
 Formal proof
 ------------

@@ -108,6 +108,14 @@ The synthesis tool and its script are described in ``tools/README.rst``.
 A run writes into ``build/synth/UNIT`` (``build/synth/gsk_toe`` for the full
 design) and fails if synthesis fails or a report is missing.
 
+``make synth-cells-UNIT`` synthesizes one unit with every submodule kept, and
+writes the cells and area of each module, without those of its submodules,
+to ``build/synth-cells/UNIT/cells_by_module.txt``. Logic is still optimized
+across the module borders and then assigned to the modules, so the total is
+within a few tenths of a percent of ``make synth-UNIT``. The run fails when
+the module counts do not add up to the total. ``SYNTH_CELLS_DEFINES``
+adds defines (``GSK_LAYOUT_SIZES`` for the layout sizes).
+
 =====================  ==================================================
 File                   Contents
 =====================  ==================================================
@@ -184,8 +192,7 @@ Unit                     Make target                Cells     Worst slack   Wors
 feed receive             ``make synth-feed_rx``     12,478    +308          into ``o_hdr_valid``
 dedup front              ``make synth-dedup``       109,793   +239          into ``o_trig_rpt``
 exact table              ``make synth-exact``       6,054     +492          into ``o_init_done``
-trigger scheduler        ``make synth-sched``       340,924   +114          ``i_tx_done_valid`` to the
-                                                                            queue links
+trigger scheduler        ``make synth-sched``       244,866   +243          into ``o_arrival_entry``
 order builder            ``make synth-build``       36,973    +310          into ``o_fld_rd_valid``
 TCP transmit             ``make synth-tcp_tx``      113,684   +229          ACK-due pick to a port's
                                                                             void flag
@@ -198,11 +205,16 @@ host interface           ``make synth-host_if``     84,129    +335          into
 
 No unit has a negative slack. The exact table, the retransmit manager,
 TCP receive and MAC transmit reach the +320 ps target, and the other six do
-not. In the scheduler the worst path runs from a port's ``i_tx_done_valid``
-into the next-node links of the queues (depth 24), and 288 of the 396
-endpoints under +320 ps start at ``i_tx_done_valid``. The same path had
-+272 ps (depth 21) in a run on the same RTL without the split of the
-scheduler port pairs described above, which does not constrain it. In TCP
+not. In the scheduler the worst path runs from ``i_ent_status`` into the
+split output ``o_arrival_entry`` (depth 14). Of the 112 endpoints under
++320 ps, 107 are bits of ``o_done`` behind the frame done FIFO's read
+pointer (+284 ps). The worst path between registers runs from the
+registered template index of a lookup port through the session heads into
+the ready bits (+341 ps, depth 38), and the least slack from
+``i_tx_done_valid`` is +447 ps, into ``o_wire_vrd``. Before the session heads
+were narrowed, the worst path ran from ``i_tx_done_valid`` into the
+next-node links of the queues (+114 ps, depth 24), although that logic did
+not change. In TCP
 transmit the worst path runs from the registered due flags of the ACK unit
 through the round-robin pick at a grant into the void flag of the port's
 header pipeline (depth 54). The same path had +393 ps in a run in which only
@@ -210,10 +222,54 @@ the readback mask of the event pipeline differed, so its slack moves with
 area recovery elsewhere in the unit. The event pipeline's worst path, into
 the window announcement register, has +870 ps.
 
+Scheduler cells by module
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-cells-sched`` at the product's sizes gives the figures below.
+The first column is the RTL before the session heads were narrowed, the
+second the current RTL. ``make synth-sched`` gave 340,924 cells before the
+change and gives 244,866 now.
+
+===============================  ==========  ==========
+Module                           Before      Current
+===============================  ==========  ==========
+``gsk_sched_head``               106,562     20,998
+``gsk_trigger_sched`` (own)      95,366      84,217
+``gsk_sched_queues``             42,775      42,636
+``gsk_sched_entries``            36,651      35,991
+``gsk_sched_window``             34,556      34,781
+``gsk_sched_session``            10,571      10,670
+``gsk_sched_port`` (two)         8,518       9,098
+``gsk_sched_done_fifo`` (two)    3,777       3,696
+``gsk_sched_action``             1,481       1,388
+``gsk_sched_hseg``               639         638
+``gsk_rr_arb`` (three)           748         753
+total                            341,644     244,866
+===============================  ==========  ==========
+
+Two structures of the head module were replicated per entry or per session
+and made most of its cells. Each of the 64 entries looked up the length and
+slot count of its template from all 128 templates in every cycle, and each of
+the 64 session heads read a 31-bit summary of its head node through a
+72-way multiplexer. The template lookup now runs on two shared ports (the
+scheduler page, head evaluation), and each entry keeps only a live read of
+its template's enable. The session heads now carry only the node code and
+the length, because the block count follows from the length, and the copy,
+template and patch count of an order are read by the picked entry after the
+pick. The top module's own logic is smaller because its per-session head
+registers and the pick multiplexers are narrower as well.
+
+The other modules are unchanged. The largest of them hold the queues'
+next-node reads behind every queue's second node (65 reads of 72 links),
+the stale check of every entry (age, deadline and arrival per entry) and the
+template hold, and the window, ``issue_nxt``, usable window and token credit
+of every session, which the ready bits need in every cycle.
+
 Before the split of the two scheduler port pairs, ``make synth-sched`` gave
 -469.6 ps from ``i_ent_status`` to ``o_arrival_entry`` (depth 10) and
 -83.2 ps from ``i_enq_valid`` to ``o_hseg_ready``, against a required time
-of 800 ps. With the split these paths have +329 ps (depth 12) and +268 ps.
+of 800 ps. With the split these paths had +329 ps (depth 12) and +268 ps,
+and on the current RTL they have +243 ps (depth 14) and +340 ps.
 On the receiving side none of the 2,000 paths reported by
 ``make synth-dedup`` starts at ``i_arrival_entry``, and the least of them
 has +688 ps. None of those of ``make synth-host_if`` starts at
@@ -226,7 +282,7 @@ budget by +252 ps before placement, but the layout of the host interface
 missed it by up to 161.5 ps at the slow corner. These two port pairs are
 split at 1,200 ps. The scheduler and the order builder take them into
 registers after little logic: none of the 2,000 worst paths of
-``make synth-sched`` starts at ``i_hseg`` (the least has +807 ps) and none
+``make synth-sched`` starts at ``i_hseg`` (the last of them has +790 ps) and none
 of those of the synthesis in ``make pnr-build`` starts at ``i_hseg_rd_data`` (the least
 has +1,140 ps). With the split, ``make synth-host_if`` gives +620 ps into
 ``o_hseg`` and +551 ps into ``o_hseg_rd_data``.
@@ -249,9 +305,9 @@ exact table              none
 order builder            ``o_cfg_done``, ``o_fld_rd_copy`` (+359),
                          ``o_fld_rd_entry`` (+359), ``o_fld_rd_valid``
                          (+310), ``o_pay``
-trigger scheduler        ``o_done`` (+298), ``o_done_valid`` (+545),
-                         ``o_stat`` (+617), ``o_arrival_entry`` (+329),
-                         ``o_hseg_ready`` (+268) (the last two from inputs)
+trigger scheduler        ``o_done`` (+284), ``o_done_valid`` (+546),
+                         ``o_stat`` (+618), ``o_arrival_entry`` (+243),
+                         ``o_hseg_ready`` (+340) (the last two from inputs)
 host interface           ``o_abort_rpt_ready``, ``o_hoff_idle``,
                          ``o_hoff_ready``, ``o_hseg``, ``o_hseg_rd_data``,
                          ``o_pay_ready``, ``o_pay_space``, ``o_raw_pay``,
