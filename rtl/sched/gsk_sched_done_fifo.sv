@@ -14,13 +14,20 @@ module gsk_sched_done_fifo
     output logic                        o_valid,
     input  logic                        i_ready,
     output done_t                       o_data,
-    output logic  [$clog2(DEPTH+1)-1:0] o_count
+    output logic  [$clog2(DEPTH+1)-1:0] o_count,
+
+    // the head of the next cycle, for a registered output behind the fifo
+    output logic  o_valid_nxt,
+    output done_t o_data_nxt
 );
 
   localparam int PTR_W = $clog2(DEPTH);
   localparam int COUNT_W = $clog2(DEPTH + 1);
 
   done_t               mem        [DEPTH];
+  done_t               mem_nxt    [DEPTH];
+  logic  [  PTR_W-1:0] rd_ptr_nxt;
+  logic  [COUNT_W-1:0] count_nxt;
   logic  [  PTR_W-1:0] wr_ptr_r;
   logic  [  PTR_W-1:0] rd_ptr_r;
   logic  [COUNT_W-1:0] count_r;
@@ -52,6 +59,10 @@ module gsk_sched_done_fifo
   assign o_valid = count_r != '0;
   assign o_data = mem[rd_ptr_r];
   assign o_count = count_r + push_count;
+  assign rd_ptr_nxt = rd_ptr_r + PTR_W'(pop);
+  assign count_nxt = count_r + push_count - COUNT_W'(pop);
+  assign o_valid_nxt = count_nxt != '0;
+  assign o_data_nxt = mem_nxt[rd_ptr_nxt];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -60,20 +71,25 @@ module gsk_sched_done_fifo
       count_r  <= '0;
     end else begin
       wr_ptr_r <= wr_ptr_r + PTR_W'(push_count);
-      rd_ptr_r <= rd_ptr_r + PTR_W'(pop);
-      count_r  <= count_r + push_count - COUNT_W'(pop);
+      rd_ptr_r <= rd_ptr_nxt;
+      count_r  <= count_nxt;
+    end
+  end
+
+  always_comb begin
+    logic [PTR_W-1:0] place;
+    mem_nxt = mem;
+    place   = wr_ptr_r;
+    for (int i = 0; i < NUM_IN; i++) begin
+      if (valid_r[i]) begin
+        mem_nxt[place] = data_r[i];
+        place = place + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    logic [PTR_W-1:0] place;
-    place = wr_ptr_r;
-    for (int i = 0; i < NUM_IN; i++) begin
-      if (valid_r[i]) begin
-        mem[place] <= data_r[i];
-        place = place + 1'b1;
-      end
-    end
+    mem <= mem_nxt;
   end
 
 `ifndef SYNTHESIS
@@ -84,6 +100,12 @@ module gsk_sched_done_fifo
   no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(count_r) + int'(push_count) - int'(pop) <= DEPTH);
+
+  next_head_is_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid_nxt |=> o_valid && o_data == $past(
+      o_data_nxt
+  ));
 
   head_stable_while_stalled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -221,6 +221,10 @@ module gsk_trigger_sched
   logic          [  ACTION_COUNT_W-1:0]                   action_done_count;
   logic                                                   action_done_room;
   logic                                                   done_fire;
+  logic                                                   frame_done_valid_nxt;
+  done_t                                                  frame_done_nxt;
+  logic                                                   action_done_valid_nxt;
+  done_t                                                  action_done_nxt;
   logic          [     NUM_ENTRIES-1:0]                   commit_wait_r;
   logic          [     NUM_ENTRIES-1:0]                   commit_push;
   logic          [     NUM_ENTRIES-1:0]                   commit_pop;
@@ -821,7 +825,10 @@ module gsk_trigger_sched
       .o_valid(frame_done_valid),
       .i_ready(frame_done_pop),
       .o_data (frame_done),
-      .o_count(frame_done_count)
+      .o_count(frame_done_count),
+
+      .o_valid_nxt(frame_done_valid_nxt),
+      .o_data_nxt (frame_done_nxt)
   );
 
   gsk_sched_done_fifo #(
@@ -835,13 +842,25 @@ module gsk_trigger_sched
       .o_valid(action_done_valid),
       .i_ready(action_done_pop),
       .o_data (action_done),
-      .o_count(action_done_count)
+      .o_count(action_done_count),
+
+      .o_valid_nxt(action_done_valid_nxt),
+      .o_data_nxt (action_done_nxt)
   );
 
   // A frame done is offered ahead of a waiting action done and takes its
   // place, because the dedup front takes the two kinds on separate readies.
-  assign o_done_valid = frame_done_valid || action_done_valid;
-  assign o_done = frame_done_valid ? frame_done : action_done;
+  // The choice is made on the heads of the next cycle and registered, so
+  // o_done leaves straight from a register. Behind the clock tree of the
+  // whole unit the fifo read mux does not fit in the output budget.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_done_valid <= 1'b0;
+    end else begin
+      o_done_valid <= frame_done_valid_nxt || action_done_valid_nxt;
+    end
+    o_done <= frame_done_valid_nxt ? frame_done_nxt : action_done_nxt;
+  end
   assign frame_done_pop = frame_done_valid && i_frame_done_ready;
   assign action_done_pop = !frame_done_valid && action_done_valid && i_action_done_ready;
   assign done_fire = frame_done_pop || action_done_pop;
@@ -932,6 +951,11 @@ module gsk_trigger_sched
     frame_done_valid && !frame_done_pop |=> o_done_valid && $stable(
       o_done
   ));
+
+  done_is_fifo_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done_valid == (frame_done_valid || action_done_valid)
+      && (!o_done_valid || o_done == (frame_done_valid ? frame_done : action_done)));
 
   action_done_held_or_passed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
