@@ -174,10 +174,45 @@ out at the layout sizes. At the product's sizes the dedup front (115,060
 cells) stopped in global routing on congestion, and a run on an earlier
 version of the RTL routed clean and failed setup at the slow corner by
 -293.4 ps on ``o_trig_rpt``.
-The scheduler has 340,732 cells at the product's sizes, and its layout at
-that size was stopped at the floorplan. The retransmit manager at the
+The scheduler's row is from the RTL before its session heads were narrowed
+(synthesis page), and its layout at the product's sizes is described below.
+The retransmit manager at the
 product's sizes (128,627 cells) was stopped in detailed routing after
 65 minutes in a run without the macro shift.
+
+Scheduler at the product's sizes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before its session heads were narrowed, the scheduler had 340,732 cells at
+the product's sizes, and its layout at that size was stopped at the
+floorplan. With 244,866 cells it was laid out at that size with
+``make pnr-sched PNR_REDUCED=``, on the RTL before ``o_done`` was
+registered. The run had not ended when this page was written, so it has no
+result and no equivalence check. These figures are from the logs of its
+steps, at the slow corner.
+
+=============================  ==================================================
+Step                           State
+=============================  ==================================================
+Floorplan                      33,363 um2 of cells at 40 % utilization
+Placement                      36,456 um2 after resizing, 44 % utilization
+Clock tree                     insertion delay 371.7 to 379.3 ps, skew 7.6 ps
+Setup repair after the tree    worst -189.5 ps on ``o_done``, 114 endpoints
+                               failing, from -243.6 ps before the repair
+Hold repair after the tree     9,936 endpoints failing at the start, the worst
+                               -322.6 ps into the registered copy of
+                               ``i_tpl_info``, more than 12,500 buffers placed
+=============================  ==================================================
+
+The insertion delay of the clock tree delays every register output, while
+every unit output is timed against the unit budget from the ideal clock
+edge at the port. ``o_done`` left through the read mux of the done
+FIFOs and the choice between them, which had +284 ps before placement, and
+it failed by the insertion delay. It is now registered from the FIFO heads
+of the next cycle, with the same value in every cycle. The same delay
+makes every input that is registered with no logic before it fail hold
+against the minimum input delay of 50 ps, and the registers that take
+``i_ent_status`` and ``i_tpl_info`` are the largest group of these.
 
 The host interface fails. Its first run on the current RTL, before the host
 segment ports were split (synthesis page), met hold and failed setup by
