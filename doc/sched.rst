@@ -307,7 +307,9 @@ both ports. A retire or unlink is carried out only while no more than two
 action dones are queued, which leaves room for the one action on its way.
 
 ``o_done`` offers the head of the frame done FIFO whenever it holds one, and
-the head of the action done FIFO otherwise. The dedup front takes a frame
+the head of the action done FIFO otherwise. ``o_done`` and ``o_done_valid``
+leave from registers, which are loaded with the choice between the heads
+that the two FIFOs will have in the next cycle. The dedup front takes a frame
 done on ``i_frame_done_ready`` and an action done on ``i_action_done_ready``.
 A retire waits while the dedup front's unsent report queue is full, which
 the host stream alone empties. A frame done that arrives meanwhile takes its

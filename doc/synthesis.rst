@@ -192,7 +192,8 @@ Unit                     Make target                Cells     Worst slack   Wors
 feed receive             ``make synth-feed_rx``     12,478    +308          into ``o_hdr_valid``
 dedup front              ``make synth-dedup``       109,793   +239          into ``o_trig_rpt``
 exact table              ``make synth-exact``       6,054     +492          into ``o_init_done``
-trigger scheduler        ``make synth-sched``       244,866   +243          into ``o_arrival_entry``
+trigger scheduler        ``make synth-sched``       246,332   +205          template lookup to the
+                                                                            ready bits
 order builder            ``make synth-build``       36,973    +310          into ``o_fld_rd_valid``
 TCP transmit             ``make synth-tcp_tx``      113,684   +229          ACK-due pick to a port's
                                                                             void flag
@@ -205,16 +206,14 @@ host interface           ``make synth-host_if``     84,129    +335          into
 
 No unit has a negative slack. The exact table, the retransmit manager,
 TCP receive and MAC transmit reach the +320 ps target, and the other six do
-not. In the scheduler the worst path runs from ``i_ent_status`` into the
-split output ``o_arrival_entry`` (depth 14). Of the 112 endpoints under
-+320 ps, 107 are bits of ``o_done`` behind the frame done FIFO's read
-pointer (+284 ps). The worst path between registers runs from the
-registered template index of a lookup port through the session heads into
-the ready bits (+341 ps, depth 38), and the least slack from
-``i_tx_done_valid`` is +447 ps, into ``o_wire_vrd``. Before the session heads
-were narrowed, the worst path ran from ``i_tx_done_valid`` into the
-next-node links of the queues (+114 ps, depth 24), although that logic did
-not change. In TCP
+not. In the scheduler the worst path runs from the registered template
+index of a lookup port through the session heads into the ready bits
+(depth 40). Of the 8 endpoints under +320 ps, 5 are bits of the split
+output ``o_arrival_entry`` (+220 ps, depth 14), 2 are ready bits and one
+is ``o_hseg_ready`` (+269 ps). The least slack from ``i_tx_done_valid`` is
++699 ps, into the next-node links of the queues. Before the session heads
+were narrowed, the worst path ran from ``i_tx_done_valid`` into the same
+links (+114 ps, depth 24), although that logic did not change. In TCP
 transmit the worst path runs from the registered due flags of the ACK unit
 through the round-robin pick at a grant into the void flag of the port's
 header pipeline (depth 54). The same path had +393 ps in a run in which only
@@ -227,8 +226,9 @@ Scheduler cells by module
 
 ``make synth-cells-sched`` at the product's sizes gives the figures below.
 The first column is the RTL before the session heads were narrowed, the
-second the current RTL. ``make synth-sched`` gave 340,924 cells before the
-change and gives 244,866 now.
+second the RTL laid out at the product's sizes (layout page), before
+``o_done`` was registered. ``make synth-sched`` gave 340,924 cells before
+the change and gives 246,332 on the current RTL.
 
 ===============================  ==========  ==========
 Module                           Before      Current
@@ -269,7 +269,7 @@ Before the split of the two scheduler port pairs, ``make synth-sched`` gave
 -469.6 ps from ``i_ent_status`` to ``o_arrival_entry`` (depth 10) and
 -83.2 ps from ``i_enq_valid`` to ``o_hseg_ready``, against a required time
 of 800 ps. With the split these paths had +329 ps (depth 12) and +268 ps,
-and on the current RTL they have +243 ps (depth 14) and +340 ps.
+and on the current RTL they have +220 ps (depth 14) and +269 ps.
 On the receiving side none of the 2,000 paths reported by
 ``make synth-dedup`` starts at ``i_arrival_entry``, and the least of them
 has +688 ps. None of those of ``make synth-host_if`` starts at
@@ -282,7 +282,7 @@ budget by +252 ps before placement, but the layout of the host interface
 missed it by up to 161.5 ps at the slow corner. These two port pairs are
 split at 1,200 ps. The scheduler and the order builder take them into
 registers after little logic: none of the 2,000 worst paths of
-``make synth-sched`` starts at ``i_hseg`` (the last of them has +790 ps) and none
+``make synth-sched`` starts at ``i_hseg`` (the last of them has +829 ps) and none
 of those of the synthesis in ``make pnr-build`` starts at ``i_hseg_rd_data`` (the least
 has +1,140 ps). With the split, ``make synth-host_if`` gives +620 ps into
 ``o_hseg`` and +551 ps into ``o_hseg_rd_data``.
@@ -305,9 +305,8 @@ exact table              none
 order builder            ``o_cfg_done``, ``o_fld_rd_copy`` (+359),
                          ``o_fld_rd_entry`` (+359), ``o_fld_rd_valid``
                          (+310), ``o_pay``
-trigger scheduler        ``o_done`` (+284), ``o_done_valid`` (+546),
-                         ``o_stat`` (+618), ``o_arrival_entry`` (+243),
-                         ``o_hseg_ready`` (+340) (the last two from inputs)
+trigger scheduler        ``o_stat`` (+607), ``o_arrival_entry`` (+220),
+                         ``o_hseg_ready`` (+269) (the last two from inputs)
 host interface           ``o_abort_rpt_ready``, ``o_hoff_idle``,
                          ``o_hoff_ready``, ``o_hseg``, ``o_hseg_rd_data``,
                          ``o_pay_ready``, ``o_pay_space``, ``o_raw_pay``,
