@@ -197,11 +197,13 @@ Step                           State
 Floorplan                      33,363 um2 of cells at 40 % utilization
 Placement                      36,456 um2 after resizing, 44 % utilization
 Clock tree                     insertion delay 371.7 to 379.3 ps, skew 7.6 ps
-Setup repair after the tree    worst -189.5 ps on ``o_done``, 114 endpoints
-                               failing, from -243.6 ps before the repair
-Hold repair after the tree     9,936 endpoints failing at the start, the worst
+Repair after the tree          setup -243.6 ps on ``o_done`` before the repair;
+                               hold failing at 9,936 endpoints, the worst
                                -322.6 ps into the registered copy of
-                               ``i_tpl_info``, more than 12,500 buffers placed
+                               ``i_tpl_info``
+End of the clock tree step     setup -201.7 ps on ``o_done`` (117 endpoints,
+                               -16,864 ps in all), hold +19.9 ps after 54,885
+                               hold buffers, 42,197 um2 at 51 % utilization
 =============================  ==================================================
 
 The insertion delay of the clock tree delays every register output, while
