@@ -231,7 +231,7 @@ described in :doc:`models`).
      - The fields event is placed at most two cycles after the byte is at the
        pins in one description and in cycle 3 in the budget table.
      - documentation
-     - Cycle 3 everywhere, as the budget table gives.
+     - Cycle 2 everywhere, as feed receive raises it.
      - feed_rx (cycle checks of the events).
    * - LB-4
      - Without a formula, the promised verdict cycle reads as the cycle of the

@@ -10,7 +10,9 @@ the synthesis tool and their versions are given in ``tools/README.rst``.
 
 The settings are in ``pnr/config.mk``, which the flow reads as its design
 configuration, and the constraints are ``syn/gsk_toe.sdc``. Both are the same
-for every unit. The Makefile passes the unit's name, top module and netlist.
+for every unit, apart from the floorplan of the dedup front (see the dedup
+front at the product's sizes below). The Makefile passes the unit's name,
+top module and netlist.
 
 =========================  ==================================================
 Setting                    Value
@@ -23,7 +25,8 @@ Macros                     the fakeram and fakeregfile shapes that the
                            ``ADDITIONAL_LIBS``), placed by the flow's macro
                            placer with a 2 um halo, then moved onto the via
                            grid of their pins (``pnr/macro_pins.tcl``)
-Core utilization           40 %, placement density 0.60
+Core utilization           40 %, placement density 0.60 (0.50 for the dedup
+                           front)
 Pins                       every track of M4 and M6 (horizontal) and of M5
                            and M7 (vertical), because the units carry wide
                            buses between them
@@ -38,9 +41,11 @@ is typical at both corners. The macros have no layout in the platform's GDS
 Sizes
 -----
 
-A unit past 40,000 cells may be laid out at reduced sizes, from the same
-settings and constraints. With the define ``GSK_LAYOUT_SIZES``, ``gsk_pkg``
-gives these sizes, and every other size stays the product's:
+Every unit is laid out at the product's sizes, and only such a run gives
+the unit's results. With the define ``GSK_LAYOUT_SIZES``, ``gsk_pkg`` gives
+the smaller layout sizes below, and every other size stays the product's.
+A run at the layout sizes takes a fraction of the time and is kept as a
+quick check of the settings on the three largest units.
 
 ============================================  =======  ======
 Size                                          Product  Layout
@@ -50,17 +55,22 @@ In-flight entries (``NUM_ENTRIES``)           64       16
 Retransmit blocks per port (``NUM_BLOCKS``)   2,048    512
 ============================================  =======  ======
 
-The Makefile lists the units that are laid out at these sizes in
-``PNR_REDUCED``: the dedup front, the trigger scheduler and the retransmit
-manager. The results give such a run the size ``reduced``. A layout
-run synthesizes its unit into its own folder, with the define where the unit
-is listed, so ``make synth-UNIT`` keeps the product's sizes. The equivalence
-check reads the sources with the same define. ``make pnr-UNIT PNR_REDUCED=``
-lays out a listed unit whole.
+``make pnr-quick-UNIT`` lays out one unit at the layout sizes, and
+``make pnr-quick`` the units of ``PNR_QUICK_UNITS`` (the dedup front, the
+trigger scheduler and the retransmit manager). These runs work in
+``build/pnr-quick`` and ``build/equiv-quick``, so they never replace a run
+at the product's sizes. Each run records its size, ``whole`` or ``reduced``,
+and the results table shows it. ``make pnr-table`` fails every unit whose
+run is not ``whole``, and ``make pnr-quick-table`` every unit whose run is
+not ``reduced``. ``make pnr`` refuses a non-empty ``PNR_REDUCED``, the list
+of units that the quick targets lay out at the layout sizes.
 
-The tests, lint and formal proofs run at the product's sizes only. The
-layout sizes are checked by synthesis and by the equivalence of the routed
-netlist with the sources at the same sizes, not by simulation.
+A layout run synthesizes its unit into its own folder, with the define
+where the run is at the layout sizes, so ``make synth-UNIT`` keeps the
+product's sizes. The equivalence check reads the sources with the same
+define. The tests, lint and formal proofs run at the product's sizes only,
+so a quick run is checked by synthesis and by equivalence at its own sizes,
+not by simulation.
 
 Checks
 ------
@@ -72,14 +82,17 @@ A unit passes when all of these hold:
 - the router's DRC report lists no violation,
 - every port but the clock has a minimum and a maximum delay in the final
   SDC,
+- each input of every XOR and XNOR cell type in the unit has a timed setup
+  and hold path at ``WC`` and at ``BC`` (see the fast-corner arcs below),
 - no path has negative setup or hold slack at ``WC`` or at ``BC``, after
   extraction, with the clock at 312.5 MHz and the minimum and maximum port
   delays of the constraints,
 - the routed netlist is proved equal to the unit's sources.
 
 The flow's final step runs ``pnr/signoff.tcl``, which writes the worst setup
-and hold slack at each corner, every failing path and the count of nets
-without a wire to ``6_signoff.rpt``. ``pnr/check.py`` reads that report, the
+and hold slack at each corner, every failing path, the count of nets
+without a wire and the worst slack through each input of the XOR and XNOR
+cells to ``6_signoff.rpt``. ``pnr/check.py`` reads that report, the
 router's DRC report, the pins of the final DEF, the port delays of the final
 SDC and the cell count of synthesis, prints one ``PASS`` or ``FAIL`` line and
 writes ``result.json`` into the run's folder. A missing report, a line that
@@ -94,33 +107,39 @@ sources leave a value open (an x), the netlist may take any value there.
 Running
 -------
 
-=======================  =====================================================
-Target                   Action
-=======================  =====================================================
-``make pnr``             synthesis, layout and equivalence of every unit, then
-                         the results table
-``make pnr-UNIT``        synthesis and layout of one unit (``make pnr-dedup``)
-``make equiv-UNIT``      equivalence of one unit, after ``make pnr-UNIT``
-``make equiv``           equivalence of every unit laid out
-``make pnr-table``       the results table of the runs in ``build/pnr``
-``make gate-test``       one top-level test on the netlist of ``make synth``
-``make gate-xstart``     the netlist of ``make synth`` from unknown state
-``make gate``            both gate-level checks
-=======================  =====================================================
+========================  ======================================================
+Target                    Action
+========================  ======================================================
+``make pnr``              synthesis, layout and equivalence of every unit at the
+                          product's sizes, then the results table
+``make pnr-UNIT``         synthesis and layout of one unit (``make pnr-dedup``)
+``make equiv-UNIT``       equivalence of one unit, after ``make pnr-UNIT``
+``make equiv``            equivalence of every unit laid out
+``make pnr-table``        the results table of the runs in ``build/pnr``
+``make pnr-quick-UNIT``   layout and equivalence of one unit at the layout
+                          sizes, then its row of the quick table
+``make pnr-quick``        the same for the units of ``PNR_QUICK_UNITS``
+``make pnr-quick-table``  the results table of the runs in ``build/pnr-quick``
+``make gate-test``        one top-level test on the netlist of ``make synth``
+``make gate-xstart``      the netlist of ``make synth`` from unknown state
+``make gate``             both gate-level checks
+========================  ======================================================
 
 ``make pnr`` goes on past a failing unit. It ends with a table in the form of
 the results below and one ``PASS`` or ``FAIL`` line per unit, and exits
-nonzero when any unit fails its layout or its equivalence, or has no result.
+nonzero when any unit fails its layout or its equivalence, has no result
+or was not laid out whole.
 ``PNR_UNITS`` chooses the units, ``PNR_JOBS`` the number of units laid out
 at once (1 by default) and ``PNR_THREADS`` the threads of each run. An
 equivalence result older than the netlist it checked is shown as stale and
 fails.
 
-A layout run works in ``build/pnr/UNIT``, with its synthesis in ``synth``,
+A layout run works in ``build/pnr/UNIT`` (``build/pnr-quick/UNIT`` at the
+layout sizes), with its synthesis in ``synth``,
 the flow's own ``logs``, ``reports`` and ``results`` folders, ``flow.log``,
 ``result.json`` and the log and exit status of the equivalence check
 (``equiv.log``, ``equiv.status``). The equivalence check works in
-``build/equiv/UNIT``.
+``build/equiv/UNIT`` (``build/equiv-quick/UNIT``).
 
 Gate-level checks
 -----------------
@@ -141,47 +160,200 @@ AXI4-Lite ready and valid outputs, the host stream ``tvalid`` and
 Results
 -------
 
-Every figure below comes from ``make pnr-UNIT`` and ``make equiv-UNIT`` on
-the current RTL and constraints, slack in ps after extraction, as
+Every figure below comes from ``make pnr-UNIT`` and ``make equiv-UNIT``, or
+from ``make pnr`` with the unit in ``PNR_UNITS``, on the current RTL,
+constraints and layout flow, slack in ps after extraction, as
 ``make pnr-table`` prints it. Feed receive and MAC transmit are laid out
 once each, as the instance of feed A (``FEED`` 0) and of port 0
 (``PORT`` 0). The time is the wall time of synthesis and layout on the
-shared 8-core machine with 3 threads, while other jobs ran on it, so it
-varies by a factor of two or more from run to run.
+shared 8-core machine with 2 or 3 threads, while other jobs ran on it, so
+it varies by a factor of two or more from run to run. The flow is
+deterministic: feed receive, the exact table and MAC transmit gave the same
+slack, cell count and DRC count in their runs on the current flow
+(``make pnr PNR_UNITS="feed_rx:gsk_feed_rx exact:gsk_exact_table
+mac_tx:gsk_mac_tx"``, 3 threads) as in their runs before it, and so did TCP
+transmit (2 threads). The run of TCP transmit was stopped in global routing
+and resumed from its last finished step by the flow's own make, so its
+101 minutes include about 22 minutes in which it did not run.
 
 =====================  =======  =======  ========  =======  ========  =======  ===  ===========  ======  =======
 Unit                   Size     Cells    Setup WC  Hold WC  Setup BC  Hold BC  DRC  Equivalence  Result  Minutes
 =====================  =======  =======  ========  =======  ========  =======  ===  ===========  ======  =======
-feed receive (feed A)  whole    12,478   +433.2    +48.2    +608.0    +19.2    0    proved       pass    3
-dedup front            reduced  81,721   +60.8     +50.4    +399.2    +23.1    0    proved       pass    22
-exact table            whole    6,054    +99.2     +85.2    +394.9    +25.3    0    proved       pass    12
+feed receive (feed A)  whole    12,478   +433.2    +48.2    +608.0    +19.2    0    proved       pass    10
+dedup front            whole    110,330  +9.9      +46.0    +374.5    +20.7    0    proved       pass    71
+exact table            whole    6,054    +99.2     +85.2    +394.9    +25.3    0    proved       pass    20
 trigger scheduler      reduced  70,764   +108.0    +54.3    +435.1    +26.9    0    proved       pass    23
 order builder          whole    37,033   +230.7    +68.5    +505.3    +10.8    0    proved       pass    19
-TCP transmit           whole    113,684  +140.5    +71.4    +432.7    +21.1    0    proved       pass    8
-retransmit manager     reduced  54,897   +102.1    +65.0    +420.7    +19.1    0    proved       pass    10
+TCP transmit           whole    113,684  +140.5    +71.4    +432.7    +21.1    0    proved       pass    101
+retransmit manager     whole    128,333                                             not run      fail
 TCP receive            whole    78,706   +119.4    +65.7    +441.5    +16.7    0    proved       pass    13
-MAC transmit (port 0)  whole    3,795    +578.1    +35.9    +689.3    +31.1    0    proved       pass    2
-host interface         whole    84,129   -35.8     -219.1   +351.6    -147.3   0    proved       fail    28
+MAC transmit (port 0)  whole    3,795    +578.1    +35.9    +689.3    +31.1    0    proved       pass    14
+host interface         whole    85,116   +30.6     +64.4    +391.2    +9.1     0    proved       pass    71
 =====================  =======  =======  ========  =======  ========  =======  ===  ===========  ======  =======
 
-Nine of the ten units pass. Every unit routes with no router violation,
-now that each RAM macro is moved onto the via grid of its pins (see the
-macro pins below), and every routed netlist is proved equal to its
-sources.
+A run at the layout sizes fails the table, whatever its figures (see
+Sizes). Every unit that was routed has no router violation, now that each
+RAM macro is moved onto the via grid of its pins (see the macro pins
+below), and every routed netlist is proved equal to its sources.
 
-The dedup front, the trigger scheduler and the retransmit manager are laid
-out at the layout sizes. At the product's sizes the dedup front (115,060
-cells) stopped in global routing on congestion, and a run on an earlier
-version of the RTL routed clean and failed setup at the slow corner by
--293.4 ps on ``o_trig_rpt``.
+The trigger scheduler is laid out at the layout sizes. The dedup front is
+laid out at the product's sizes (``make pnr-dedup PNR_REDUCED=``), as
+described below. At the layout sizes it passed on the RTL before the report
+and ready registers of the dedup page and before its own floorplan settings
+(81,721 cells, setup +60.8 ps and hold +50.4 ps at the slow corner, setup
++399.2 ps and hold +23.1 ps at the fast corner).
 The scheduler's row is from the RTL before its session heads were narrowed
 (synthesis page), and its layout at the product's sizes is described below.
-The retransmit manager at the
-product's sizes (128,627 cells) was stopped in detailed routing after
-65 minutes in a run without the macro shift.
+
+The retransmit manager is laid out at the product's sizes (2,048 blocks per
+port and 64 sessions), 128,333 cells and 160 RAM macros on a die of 602 um
+square (``make pnr-retx``). Its run was stopped in detailed routing, so its
+row has no figures after extraction. The figures below are the flow's own
+timing at the slow corner before routing. The clock tree has a latency of
+494 to 529 ps, and hold repair placed 27,303 buffers after clock tree
+synthesis and 11,919 after global routing, and met hold. Setup failed: the
+worst slack was -369.0 ps at 112 endpoints after clock tree synthesis and
+-360.4 ps at 126 endpoints after global routing, both times at a bit of
+``o_hoff``, while the worst path between registers had +321.8 ps. The worst path runs
+from ``hoff_hold_r`` through the select of the handoff stream between the
+two ports (``hoff_port`` in ``gsk_retx.sv``) to ``o_hoff``: 501 ps of clock
+latency, 86 ps from the clock to the register's output and 582 ps of select
+logic and buffers across the die, against the 800 ps in which a unit output
+must leave. Synthesis, with an ideal clock, gave the same output +372 ps.
+A denser floorplan would shorten the clock tree and the wires, but the
+clock latency alone takes 500 of the 800 ps, so the output needs a register
+after the select (see the known issues).
+
+The clock tree of the host interface reaches its flip-flops up to 600 ps
+after the clock pin and its 70 RAM macros about 220 ps after it, so a path
+from an input of the unit into a flip-flop needs up to 500 ps of hold
+buffers. In the run above, hold repair after clock tree synthesis found
+9,767 endpoints and stopped at its buffer limit after 23,177 buffers, and
+the repair after global routing found 3,468 and stopped at its limit after
+27,804 buffers, with -15.1 ps of hold and -30.3 ps of setup left. After
+detailed routing and extraction both were met. The worst setup path runs
+from ``i_hseg_ready``, which arrives at 1,400 ps, into the FIFO behind the
+head of the staged segment queue, and the worst hold path at the fast corner
+from the unacked store's write pointer into the write address of its RAM.
+
+No earlier run of the host interface passed. Before the host segment ports
+were split (synthesis page), a run met hold and failed setup by -161.5 ps at
+the slow corner on ``o_hseg_rd_data`` and ``o_hseg``. With the split, a run failed
+setup by -35.8 ps on ``o_raw_pay``, which then left through the read mux of
+the raw prefetch queue, and hold by -219.1 ps at the slow corner and
+-147.3 ps at the fast corner from ``i_port_raw`` and ``i_feed_raw`` into the
+write data of the raw store macros. Hold repair had found 13,951 endpoints
+after clock tree synthesis and stopped at its buffer limit. The RAM write
+pins and the heads of the two queues were then registered, and in a run of
+that RTL the repair after global routing stopped at its limit with -172.7 ps
+of hold left, from ``i_hseg_rd_addr`` into the read address of the segment
+macros. That run was stopped in detailed routing. Registering every raw
+beat on input then took about 4,600 flip-flops of the raw stores'
+descriptor FIFOs off the unit's inputs, which gave the run above.
+
+Dedup front at the product's sizes
+----------------------------------
+
+At the product's sizes (``make pnr-dedup PNR_REDUCED=``) the dedup front has
+110,330 cells after synthesis, about 23,700 of them registers, and 24
+macros, the twelve Bloom arrays (``fakeram_256x128``, 16.7 um by 84 um) and
+twelve register files of the field and report stores. The die is 300 um
+square.
+
+With the common settings the macro placer set the Bloom arrays side by side
+across the middle of the die, from 95 um to 187 um in y. The cells crowded
+below them, next to the 3,234 pins of the bottom edge, the upper part of the
+die stayed empty and the clock pin fell on the left edge. The first pass of
+global routing was over capacity on 14,285 gcell edges by 29,173 tracks.
+After eight passes of rerouting, 39 edges were still one track over, the
+tightest place (107 % of what detailed routing can fill) just below the
+Bloom arrays at (123, 94) um, and the run went on to timing repair.
+
+The clock tree reached the registers through up to 12 levels, 303 ps to
+643 ps after the edge at the clock pin. The unit ports are timed from the
+ideal clock edge, so this latency is taken off the 800 ps in which an output
+must leave, and it is added to the hold time of every register that an input
+reaches through a few gates, against the 50 ps minimum input delay. After
+the clock tree, setup failed by up to 325 ps on ``o_trig_rpt`` and
+``o_action_done_ready``, which left through logic, and hold failed at 8,535
+endpoints by up to 572 ps. The hold repair of that step stopped at its limit
+of 27,472 buffers, a quarter of the cells.
+
+Three things were changed for the dedup front:
+
+- ``o_trig_rpt`` and ``o_action_done_ready`` leave from registers (dedup
+  page, reports and readies), with no change of any cycle at the pins.
+- ``pnr/config.mk`` fences the macros into a band along the top edge, from
+  170 um up (``RTLMP_FENCE_LX`` to ``RTLMP_FENCE_UY``), so that the cells
+  form one block below them, and lowers the placement density to 0.50 to
+  leave room for hold buffers next to the input pins.
+- ``pnr/dedup_pins.tcl`` (``IO_CONSTRAINTS``) places the clock pin at the
+  middle of the bottom edge, below the cells.
+
+To find what moves the latency, the clock tree of the first run was built
+again in the router alone, on the same placement. Sink clusters of up to 64
+registers within 100 um gave 277 ps to 657 ps, a slew aim of 80 ps gave
+312 ps to 652 ps with 10 levels, and the clock pin at the middle of the
+bottom edge gave 228 ps to 524 ps. Only the position of the clock pin
+helped.
+
+Each row below is one run of ``make pnr-dedup PNR_REDUCED=`` with
+``PNR_THREADS=3``. The overflow is that of the first pass of global routing
+and, after the slash, what was left after rerouting. Slack is in ps at the
+slow corner, taken at the step named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 12 16 16 18
+
+   * - Run
+     - Global route overflow (tracks)
+     - Clock latency (ps)
+     - Setup WC
+     - Hold WC
+     - End
+   * - common settings, RTL before the change
+     - 29,173 / 39
+     - 303 to 643
+     - -304.6 after global routing
+     - -614.2 at 1,702 endpoints after global routing, before its repair
+     - stopped during timing repair after global routing
+   * - fence, density 0.50, clock pin, pins kept off the top edge
+     - 42,838 / 216
+     - 222 to 519
+     - -109.3 after the clock tree
+     - -463.3 at 8,040 endpoints after the clock tree, before its repair
+     - stopped during timing repair after global routing
+   * - fence, density 0.50, clock pin
+     - 30,599 / 9
+     - 223 to 534
+     - +9.9 at sign-off
+     - +46.0 at sign-off
+     - passed, no router violation
+
+In the second run the pins were kept off the top edge, and the register
+files of the field store, which the fence had put in the band, were far from
+their pins. ``o_fld_rd_data`` missed setup by 109 ps and the overflow
+gathered on M6 around those macros (x from 90 um to 110 um, y from 250 um
+up). In the third run the pin placer put 810 of the pins on the top edge,
+beside those macros, and the tightest place of global routing was at
+(131, 259) um with 105 %.
+
+The third run passes every check of this page, with the figures of the
+results table, and ``make equiv-dedup PNR_REDUCED=`` proves the routed
+netlist equal to the sources. Its hold repair after the clock tree again stopped at the
+buffer limit (27,141 buffers, 7,814 endpoints failing before it), and the
+repair after global routing met hold with 10,186 more. The worst setup path
+at the slow corner runs from the field store's copy select register
+(``u_store.fld_copy_r``) through the read mux into ``o_fld_rd_data``
+(+9.9 ps), and the worst hold path at the fast corner into the write port
+of a Bloom array (+20.7 ps). Timing repair placed 48,835 buffers in all,
+and the cell area after routing is 40,729 um2 (46 % of the core). The run
+took 71 minutes, with global routing started twice, because the first try
+was stopped and the flow was taken up again from the clock tree.
 
 Scheduler at the product's sizes
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+--------------------------------
 
 Before its session heads were narrowed, the scheduler had 340,732 cells at
 the product's sizes, and its layout at that size was stopped at the
@@ -216,17 +388,6 @@ makes every input that is registered with no logic before it fail hold
 against the minimum input delay of 50 ps, and the registers that take
 ``i_ent_status`` and ``i_tpl_info`` are the largest group of these.
 
-The host interface fails. Its first run on the current RTL, before the host
-segment ports were split (synthesis page), met hold and failed setup by
--161.5 ps at the slow corner on ``o_hseg_rd_data`` and ``o_hseg``. In the
-run above, with the split, those ports pass, and setup fails by -35.8 ps on
-``o_raw_pay``, which leaves through the read mux of the raw prefetch queue.
-Hold fails by -219.1 ps at the slow corner and -147.3 ps at the fast corner
-from ``i_port_raw`` and ``i_feed_raw`` into the write data of the raw store
-macros, because hold repair after clock tree synthesis found 13,951
-endpoints with hold violations and stopped at its buffer limit (23,244
-buffers). The first run repaired hold on the same paths.
-
 Routing at the macro pins
 -------------------------
 
@@ -249,8 +410,11 @@ inner edge. The macro is moved to the position where an M3 and an M5 track
 give such a via on every pin column with the largest margin, and to the
 nearest one among equals. It is kept inside the core and off the other
 macros. The log of the macro placement step (``2_2_floorplan_macro.log``)
-lists each shift and the margin left, which was 8 nm or more in the runs
-of the order builder and TCP receive whose logs were read.
+lists each shift and the margin left. The margin was 8 nm or more at every
+macro in the runs of the order builder and TCP receive, and in those of
+the exact table (14 macros), TCP transmit (5) and the retransmit manager at
+the product's sizes (160), where no macro was left without such a
+position.
 
 Each row below is one run, with the command that repeats it on the current
 ``pnr/config.mk`` (``POST_MACRO_PLACE_TCL=`` leaves out the shift). The
@@ -386,19 +550,48 @@ Both units route clean with the shift, and ``pnr/config.mk`` keeps it. The
 run that keeps access vias inside M4 pins left 326 violations, as many as
 the run without it.
 
-Failing paths
--------------
+Fast-corner arcs of the XOR cells
+---------------------------------
 
-These paths fail after extraction in the last run of the host interface
-(``make pnr-host_if``). The slack is that of the worst endpoint of each
-group.
+In the platform's fast-corner library (``asap7sc7p5t_SIMPLE_RVT_FF``, whose
+library name ends in ``250407``), each input of the XOR2 and XNOR2 cells has
+three timing groups to ``Y``. Two of them carry a ``when`` condition on the
+other input: for input ``A`` of ``XOR2x1``, a positive-unate group under
+``!B`` and a negative-unate group under ``B``. The third is non-unate and has
+no condition. The slow-corner library has only the two conditional groups.
+The timer links every cell to its slow-corner library and takes from the
+fast-corner library only the groups that the linked cell also has, so the
+unconditional group is passed by at ``BC``, with a warning in every step
+(``tools/README.rst``). OpenSTA drops the same groups, for both inputs.
 
-=====  ======  =============================================  =====================================  ======  ======
-Check  Corner  Start                                          End                                    Slack   Other
-=====  ======  =============================================  =====================================  ======  ======
-setup  WC      ``u_tx.g_port[0].u_raw.u_prefetch.rd_ptr_r``   ``o_raw_pay``                          -35.8   met BC
-hold   WC      ``i_port_raw``, ``i_feed_raw``                 write data of the raw store macros     -219.1  -147.3 BC
-=====  ======  =============================================  =====================================  ======  ======
+The two conditions are complementary, so every transition at either input
+is still timed at ``BC``, by the conditional group that applies to it and
+with the fast-corner tables. The group passed by is a summary for tools
+that do not evaluate conditions. At every point of its delay tables its
+value lies between those of the two conditional groups for the same output
+edge, so it adds no delay that the conditional groups do not already cover.
+The same holds for the xp5 sizes, which synthesis does not use.
+
+In the MAC transmit layout (``make pnr-mac_tx``), ``report_checks
+-through`` the ``A`` pins of its 133 XOR2 and XNOR2 cells in OpenSTA, on the
+final netlist, SDC and SPEF with the libraries of each corner, gives these
+worst paths. Slack and cell delay are in ps.
+
+=====  ======  ========  ================  ==========
+Check  Corner  Slack     Cell on the path  Cell delay
+=====  ======  ========  ================  ==========
+setup  WC      +1,119.4  ``XNOR2x2``       72.0
+setup  BC      +1,789.0  ``XNOR2x2``       26.7
+hold   WC      +83.7     ``XOR2x2``        48.1
+hold   BC      +58.9     ``XOR2x2``        23.6
+=====  ======  ========  ================  ==========
+
+``pnr/signoff.tcl`` therefore keeps the timer as it is and checks the
+result: for each XOR2 and XNOR2 cell type in the unit, and for each of its
+inputs, it writes the worst setup and hold slack of the paths through that
+input at both corners. ``pnr/check.py`` fails the unit where such an input
+has no timed path, which would be the case if a library dropped a
+conditional group at one corner.
 
 Gate-level results
 ------------------

@@ -125,13 +125,13 @@ gsk::Trigger TopTest::random_trigger(int session, int tpl) {
 }
 
 Bytes TopTest::trigger_frame(int feed, const gsk::Trigger& trigger, int group,
-                             bool zero_udp_checksum) {
+                             bool zero_udp_checksum, int tagged) {
   if (group < 0) group = groups[trigger.id % groups.size()];
   const gsk::GroupConfig& config = env.config.groups[group];
   gsk::Packet packet;
   packet.eth.destination = gsk::multicast_mac(config.ip);
   packet.eth.source = gsk::mac_from_u64(0x0A0000F00000ull + feed);
-  packet.eth.vlan = env.config.feed_vlan[feed].tag_required;
+  packet.eth.vlan = tagged < 0 ? env.config.feed_vlan[feed].tag_required : tagged != 0;
   packet.eth.tci = static_cast<uint16_t>((5 << 13) | env.config.feed_vlan[feed].vlan_id);
   packet.ip.source = 0x0A090901u + feed;
   packet.ip.destination = config.ip;
@@ -562,7 +562,9 @@ void TopTest::expect_session_queues() {
     const HostSegment* segment = nullptr;
   };
   std::vector<Arrival> arrivals;
-  for (const gsk::Commit& commit : dedup->commits()) arrivals.push_back({commit.queue_cycle, &commit, nullptr});
+  for (const gsk::Commit& commit : dedup->commits()) {
+    arrivals.push_back({commit.queue.earliest, &commit, nullptr});
+  }
   for (const HostSegment& segment : host_segments) {
     arrivals.push_back({segment.accept_cycle, nullptr, &segment});
   }
@@ -572,7 +574,8 @@ void TopTest::expect_session_queues() {
     if (arrival.commit) {
       scoreboard->expect_commits({*arrival.commit});
     } else {
-      scoreboard->expect_host_segment(arrival.segment->session, arrival.segment->payload);
+      scoreboard->expect_host_segment(arrival.segment->session, arrival.segment->payload,
+                                       arrival.segment->accept_cycle);
     }
   }
 }
