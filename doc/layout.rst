@@ -376,6 +376,12 @@ Repair after the tree          setup -243.6 ps on ``o_done`` before the repair;
 End of the clock tree step     setup -201.7 ps on ``o_done`` (117 endpoints,
                                -16,864 ps in all), hold +19.9 ps after 54,885
                                hold buffers, 42,197 um2 at 51 % utilization
+Global routing                 357,383 nets, 992 tracks over on 968 gcell
+                               edges after nine passes (the tightest place
+                               115 % of what detailed routing can fill), setup
+                               -205.4 ps on ``o_done`` after repair
+                               (129 endpoints), hold failing at 6,971
+                               endpoints before its repair
 =============================  ==================================================
 
 The insertion delay of the clock tree delays every register output, while
