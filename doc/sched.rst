@@ -460,11 +460,11 @@ the same bound, and its figures are not given here.
      - Port 0
      - Port 1
    * - ``sched_unit`` (seed 1)
-     - 100.0 %
+     - 99.9 %
      - 99.9 %
    * - ``sched_unit_seed2`` (seed 2)
-     - 99.9 %
      - 100.0 %
+     - 99.9 %
 
 Formal proof
 ------------
