@@ -193,8 +193,8 @@ feed receive             ``make synth-feed_rx``     12,478    +308          into
 dedup front              ``make synth-dedup``       110,330   +200          ``i_done`` to the report
                                                                             stage's ID register
 exact table              ``make synth-exact``       6,054     +492          into ``o_init_done``
-trigger scheduler        ``make synth-sched``       246,332   +205          template lookup to the
-                                                                            ready bits
+trigger scheduler        ``make synth-sched``       259,288   -212          ``i_tx_done`` to the
+                                                                            queues' second nodes
 order builder            ``make synth-build``       36,973    +310          into ``o_fld_rd_valid``
 TCP transmit             ``make synth-tcp_tx``      113,684   +229          ACK-due pick to a port's
                                                                             void flag
@@ -207,14 +207,17 @@ host interface           ``make synth-host_if``     85,116    +395          into
 
 No unit has a negative slack. The exact table, the retransmit manager,
 TCP receive and MAC transmit reach the +320 ps target, and the other six do
-not. In the scheduler the worst path runs from the registered template
+not. The scheduler fails: 64 endpoints have negative slack, every one a
+second-node or length register of the queues reached from a port's
+``i_tx_done`` (-212 ps, depth 39), and 1,538 of the 2,000 reported
+endpoints are under +320 ps. Before the takeover copy was linked into its
+new queue at the takeover (scheduler page), the same RTL with its narrowed
+session heads gave 246,332 cells and +205 ps, from the registered template
 index of a lookup port through the session heads into the ready bits
-(depth 40). Of the 8 endpoints under +320 ps, 5 are bits of the split
-output ``o_arrival_entry`` (+220 ps, depth 14), 2 are ready bits and one
-is ``o_hseg_ready`` (+269 ps). The least slack from ``i_tx_done_valid`` is
-+699 ps, into the next-node links of the queues. Before the session heads
-were narrowed, the worst path ran from ``i_tx_done_valid`` into the same
-links (+114 ps, depth 24), although that logic did not change. In TCP
+(depth 40), with the least slack from ``i_tx_done_valid`` at +699 ps. Before
+the session heads were narrowed, the worst path ran from
+``i_tx_done_valid`` into the next-node links of the queues (+114 ps,
+depth 24). In TCP
 transmit the worst path runs from the registered due flags of the ACK unit
 through the round-robin pick at a grant into the void flag of the port's
 header pipeline (depth 54). The same path had +393 ps in a run in which only
@@ -233,7 +236,9 @@ Scheduler cells by module
 The first column is the RTL before the session heads were narrowed, the
 second the RTL laid out at the product's sizes (layout page), before
 ``o_done`` was registered. ``make synth-sched`` gave 340,924 cells before
-the change and gives 246,332 on the current RTL.
+the change and 246,332 with ``o_done`` registered, and it gives 259,288 on
+the current RTL, which also links a takeover copy into its new queue at the
+takeover.
 
 ===============================  ==========  ==========
 Module                           Before      Current
