@@ -279,7 +279,7 @@ Before the split of the two scheduler port pairs, ``make synth-sched`` gave
 -469.6 ps from ``i_ent_status`` to ``o_arrival_entry`` (depth 10) and
 -83.2 ps from ``i_enq_valid`` to ``o_hseg_ready``, against a required time
 of 800 ps. With the split these paths had +329 ps (depth 12) and +268 ps,
-and on the current RTL they have +220 ps (depth 14) and +269 ps.
+and on the current RTL they have +316 ps (depth 14) and +286 ps.
 On the receiving side the worst path of ``make synth-dedup`` from
 ``i_arrival_entry`` has +638 ps, into the read register of the
 arrival-cycle array. In ``make synth-host_if`` the worst path from
@@ -294,7 +294,7 @@ layout of the host interface missed it by up to 161.5 ps at the slow corner
 on both. These two port pairs are split at 1,200 ps. ``o_hseg`` now leaves
 from the head register of its queue. The scheduler and the order builder take them into
 registers after little logic: none of the 2,000 worst paths of
-``make synth-sched`` starts at ``i_hseg`` (the last of them has +829 ps) and none
+``make synth-sched`` starts at ``i_hseg`` (the last of them has +385 ps) and none
 of those of the synthesis in ``make pnr-build`` starts at ``i_hseg_rd_data`` (the least
 has +1,140 ps). With the split, ``make synth-host_if`` gives +601 ps into
 ``o_hseg_rd_data``.
@@ -317,8 +317,8 @@ exact table              none
 order builder            ``o_cfg_done``, ``o_fld_rd_copy`` (+359),
                          ``o_fld_rd_entry`` (+359), ``o_fld_rd_valid``
                          (+310), ``o_pay``
-trigger scheduler        ``o_stat`` (+607), ``o_arrival_entry`` (+220),
-                         ``o_hseg_ready`` (+269) (the last two from inputs)
+trigger scheduler        ``o_stat`` (+611), ``o_arrival_entry`` (+316),
+                         ``o_hseg_ready`` (+286) (the last two from inputs)
 host interface           ``o_hoff_idle``, ``o_hoff_ready``,
                          ``o_hseg_rd_data``, ``o_pay_ready``,
                          ``o_pay_space``, ``o_raw_pay_valid``,
