@@ -210,7 +210,9 @@ TCP receive and MAC transmit reach the +320 ps target, and the other six do
 not. The scheduler fails: 64 endpoints have negative slack, every one a
 second-node or length register of the queues reached from a port's
 ``i_tx_done`` (-212 ps, depth 39), and 1,538 of the 2,000 reported
-endpoints are under +320 ps. Before the takeover copy was linked into its
+endpoints are under +320 ps. The takeover join alone, on the RTL before the
+session heads were narrowed, gave 356,391 cells and -291.8 ps on the same
+path (depth 37). Before the takeover copy was linked into its
 new queue at the takeover (scheduler page), the same RTL with its narrowed
 session heads gave 246,332 cells and +205 ps, from the registered template
 index of a lookup port through the session heads into the ready bits
