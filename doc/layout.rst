@@ -378,10 +378,10 @@ End of the clock tree step     setup -201.7 ps on ``o_done`` (117 endpoints,
                                hold buffers, 42,197 um2 at 51 % utilization
 Global routing                 357,383 nets, 992 tracks over on 968 gcell
                                edges after nine passes (the tightest place
-                               115 % of what detailed routing can fill), setup
-                               -205.4 ps on ``o_done`` after repair
-                               (129 endpoints), hold failing at 6,971
-                               endpoints before its repair
+                               115 % of what detailed routing can fill); after
+                               its repairs setup -217.8 ps on ``o_done``
+                               (151 endpoints) and hold +19.9 ps, from 6,971
+                               hold endpoints failing before them
 =============================  ==================================================
 
 The insertion delay of the clock tree delays every register output, while
