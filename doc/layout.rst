@@ -202,8 +202,8 @@ described below. At the layout sizes it passed on the RTL before the report
 and ready registers of the dedup page and before its own floorplan settings
 (81,721 cells, setup +60.8 ps and hold +50.4 ps at the slow corner, setup
 +399.2 ps and hold +23.1 ps at the fast corner).
-The scheduler has 340,732 cells at the product's sizes, and its layout at
-that size was stopped at the floorplan.
+The scheduler's row is from the RTL before its session heads were narrowed
+(synthesis page), and its layout at the product's sizes is described below.
 
 The retransmit manager is laid out at the product's sizes (2,048 blocks per
 port and 64 sessions), 128,333 cells and 160 RAM macros on a die of 602 um
@@ -350,6 +350,48 @@ of a Bloom array (+20.7 ps). Timing repair placed 48,835 buffers in all,
 and the cell area after routing is 40,729 um2 (46 % of the core). The run
 took 71 minutes, with global routing started twice, because the first try
 was stopped and the flow was taken up again from the clock tree.
+
+Scheduler at the product's sizes
+--------------------------------
+
+Before its session heads were narrowed, the scheduler had 340,732 cells at
+the product's sizes, and its layout at that size was stopped at the
+floorplan. With 244,866 cells it was laid out at that size with
+``make pnr-sched PNR_REDUCED=``, on the RTL before ``o_done`` was
+registered. The run had not ended when this page was written, so it has no
+result and no equivalence check. These figures are from the logs of its
+steps, at the slow corner.
+
+=============================  ==================================================
+Step                           State
+=============================  ==================================================
+Floorplan                      33,363 um2 of cells at 40 % utilization
+Placement                      36,456 um2 after resizing, 44 % utilization
+Clock tree                     insertion delay 371.7 to 379.3 ps, skew 7.6 ps
+Repair after the tree          setup -243.6 ps on ``o_done`` before the repair;
+                               hold failing at 9,936 endpoints, the worst
+                               -322.6 ps into the registered copy of
+                               ``i_tpl_info``
+End of the clock tree step     setup -201.7 ps on ``o_done`` (117 endpoints,
+                               -16,864 ps in all), hold +19.9 ps after 54,885
+                               hold buffers, 42,197 um2 at 51 % utilization
+Global routing                 357,383 nets, 992 tracks over on 968 gcell
+                               edges after nine passes (the tightest place
+                               115 % of what detailed routing can fill); after
+                               its repairs setup -217.8 ps on ``o_done``
+                               (151 endpoints) and hold +19.9 ps, from 6,971
+                               hold endpoints failing before them
+=============================  ==================================================
+
+The insertion delay of the clock tree delays every register output, while
+every unit output is timed against the unit budget from the ideal clock
+edge at the port. ``o_done`` left through the read mux of the done
+FIFOs and the choice between them, which had +284 ps before placement, and
+it failed by the insertion delay. It is now registered from the FIFO heads
+of the next cycle, with the same value in every cycle. The same delay
+makes every input that is registered with no logic before it fail hold
+against the minimum input delay of 50 ps, and the registers that take
+``i_ent_status`` and ``i_tpl_info`` are the largest group of these.
 
 Routing at the macro pins
 -------------------------

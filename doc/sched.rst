@@ -25,8 +25,8 @@ Structure
        the backlog), next pointers and linked bits of 72 nodes, takes from
        any place
    * - ``gsk_sched_head``
-     - template facts and speculation test per entry, node summaries, head
-       kind per session
+     - template facts and speculation test per entry, two template lookup
+       ports, node summaries, head kind per session
    * - ``gsk_sched_window``
      - right edge, ``issue_nxt``, usable window and token credit per session
    * - ``gsk_sched_port``
@@ -107,10 +107,18 @@ a take from the head counts as a pop there.
 Head evaluation
 ---------------
 
-For every entry the template length, block count, slot count and enable are
-looked up from ``i_tpl_info`` and registered, together with the active copy,
-the template index and the verdict cycle they were taken for. While any of
-these three differs from the live status, the entry waits. Each node is then
+The enable of every entry's template is read from ``i_tpl_info`` and
+registered in every cycle. The template length and slot count are looked up
+on two shared lookup ports and kept with the template index they were taken
+for. A busy entry needs a lookup when it has none since reset, when its
+template differs from that index, or when its template has been enabled
+since the lookup, because a template can be rewritten only while it is
+disabled. In each cycle the ports serve the lowest and the highest entry
+that needs one. The active copy and the verdict cycle are registered in
+every cycle. While an entry needs a lookup, or its active copy or verdict
+cycle differs from the registered one, it waits. Up to two changed entries
+are served in the cycle of their change, and each further pair changed in
+the same cycle waits one cycle more. Each node is then
 reduced to a code that does not depend on its session, using the live entry
 status, and the head of every session is classified from its node code and
 the session state in the same cycle. An entry enqueued into an empty queue
@@ -212,10 +220,12 @@ segment. The right edge is set at install from
 are registered once before they reach the session.
 
 Ready bits are registered per port, and each port picks among them with a
-round-robin arbiter. The pick selects the head's node, sequence number,
-length, copy, template and patch count by its one-hot grant from registers
-written in the same cycle as the ready bit, so it needs neither an adder nor
-an index decode. Every change to a session (append, pop, pick, grant, frame
+round-robin arbiter. The pick selects the head's node, sequence number and
+length by its one-hot grant from registers written in the same cycle as the
+ready bit, so it needs no adder. The copy, template and patch count of an
+order are read by the picked node's entry index from registers that take
+them from the entry status in that same cycle, so the session heads carry
+only the kind, length and block count. Every change to a session (append, pop, pick, grant, frame
 end, window update, command, halt, release) holds its ready and action bits
 low for two cycles, because the usable window
 is one register stage behind ``issue_nxt``. An enqueue into an empty queue
@@ -339,7 +349,9 @@ both ports. A retire or unlink is carried out only while no more than two
 action dones are queued, which leaves room for the one action on its way.
 
 ``o_done`` offers the head of the frame done FIFO whenever it holds one, and
-the head of the action done FIFO otherwise. The dedup front takes a frame
+the head of the action done FIFO otherwise. ``o_done`` and ``o_done_valid``
+leave from registers, which are loaded with the choice between the heads
+that the two FIFOs will have in the next cycle. The dedup front takes a frame
 done on ``i_frame_done_ready`` and an action done on ``i_action_done_ready``.
 A retire waits while the dedup front's unsent report queue is full, which
 the host stream alone empties. A frame done that arrives meanwhile takes its
@@ -391,7 +403,8 @@ Latencies
 
 A change of the active copy, template or verdict cycle of an entry adds one
 cycle to the first row, and so does an enqueue into a queue that is not
-empty or that changes in the same cycle.
+empty or that changes in the same cycle. A template change adds more when
+over two entries need a lookup in that cycle (head evaluation).
 
 Verification
 ------------
@@ -447,11 +460,11 @@ the same bound, and its figures are not given here.
      - Port 0
      - Port 1
    * - ``sched_unit`` (seed 1)
-     - 100.0 %
+     - 99.9 %
      - 99.9 %
    * - ``sched_unit_seed2`` (seed 2)
-     - 99.9 %
      - 100.0 %
+     - 99.9 %
 
 Formal proof
 ------------

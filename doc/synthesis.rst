@@ -108,6 +108,14 @@ The synthesis tool and its script are described in ``tools/README.rst``.
 A run writes into ``build/synth/UNIT`` (``build/synth/gsk_toe`` for the full
 design) and fails if synthesis fails or a report is missing.
 
+``make synth-cells-UNIT`` synthesizes one unit with every submodule kept, and
+writes the cells and area of each module, without those of its submodules,
+to ``build/synth-cells/UNIT/cells_by_module.txt``. Logic is still optimized
+across the module borders and then assigned to the modules, so the total is
+within a few tenths of a percent of ``make synth-UNIT``. The run fails when
+the module counts do not add up to the total. ``SYNTH_CELLS_DEFINES``
+adds defines (``GSK_LAYOUT_SIZES`` for the layout sizes).
+
 =====================  ==================================================
 File                   Contents
 =====================  ==================================================
@@ -185,8 +193,8 @@ feed receive             ``make synth-feed_rx``     12,478    +308          into
 dedup front              ``make synth-dedup``       110,330   +200          ``i_done`` to the report
                                                                             stage's ID register
 exact table              ``make synth-exact``       6,054     +492          into ``o_init_done``
-trigger scheduler        ``make synth-sched``       340,924   +114          ``i_tx_done_valid`` to the
-                                                                            queue links
+trigger scheduler        ``make synth-sched``       259,288   -212          ``i_tx_done`` to the
+                                                                            queues' second nodes
 order builder            ``make synth-build``       36,973    +310          into ``o_fld_rd_valid``
 TCP transmit             ``make synth-tcp_tx``      113,684   +229          ACK-due pick to a port's
                                                                             void flag
@@ -199,11 +207,19 @@ host interface           ``make synth-host_if``     85,116    +395          into
 
 No unit has a negative slack. The exact table, the retransmit manager,
 TCP receive and MAC transmit reach the +320 ps target, and the other six do
-not. In the scheduler the worst path runs from a port's ``i_tx_done_valid``
-into the next-node links of the queues (depth 24), and 288 of the 396
-endpoints under +320 ps start at ``i_tx_done_valid``. The same path had
-+272 ps (depth 21) in a run on the same RTL without the split of the
-scheduler port pairs described above, which does not constrain it. In TCP
+not. The scheduler fails: 64 endpoints have negative slack, every one a
+second-node or length register of the queues reached from a port's
+``i_tx_done`` (-212 ps, depth 39), and 1,538 of the 2,000 reported
+endpoints are under +320 ps. The takeover join alone, on the RTL before the
+session heads were narrowed, gave 356,391 cells and -291.8 ps on the same
+path (depth 37). Before the takeover copy was linked into its
+new queue at the takeover (scheduler page), the same RTL with its narrowed
+session heads gave 246,332 cells and +205 ps, from the registered template
+index of a lookup port through the session heads into the ready bits
+(depth 40), with the least slack from ``i_tx_done_valid`` at +699 ps. Before
+the session heads were narrowed, the worst path ran from
+``i_tx_done_valid`` into the next-node links of the queues (+114 ps,
+depth 24). In TCP
 transmit the worst path runs from the registered due flags of the ACK unit
 through the round-robin pick at a grant into the void flag of the port's
 header pipeline (depth 54). The same path had +393 ps in a run in which only
@@ -215,10 +231,57 @@ report stage's ID register (depth 23), where the select of the mux drives
 over 100 gates at small sizes. The unsent report output ``o_trig_rpt``, the
 worst path of earlier runs, now leaves from a register.
 
+Scheduler cells by module
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-cells-sched`` at the product's sizes gives the figures below.
+The first column is the RTL before the session heads were narrowed, the
+second the RTL laid out at the product's sizes (layout page), before
+``o_done`` was registered. ``make synth-sched`` gave 340,924 cells before
+the change and 246,332 with ``o_done`` registered, and it gives 259,288 on
+the current RTL, which also links a takeover copy into its new queue at the
+takeover.
+
+===============================  ==========  ==========
+Module                           Before      Current
+===============================  ==========  ==========
+``gsk_sched_head``               106,562     20,998
+``gsk_trigger_sched`` (own)      95,366      84,217
+``gsk_sched_queues``             42,775      42,636
+``gsk_sched_entries``            36,651      35,991
+``gsk_sched_window``             34,556      34,781
+``gsk_sched_session``            10,571      10,670
+``gsk_sched_port`` (two)         8,518       9,098
+``gsk_sched_done_fifo`` (two)    3,777       3,696
+``gsk_sched_action``             1,481       1,388
+``gsk_sched_hseg``               639         638
+``gsk_rr_arb`` (three)           748         753
+total                            341,644     244,866
+===============================  ==========  ==========
+
+Two structures of the head module were replicated per entry or per session
+and made most of its cells. Each of the 64 entries looked up the length and
+slot count of its template from all 128 templates in every cycle, and each of
+the 64 session heads read a 31-bit summary of its head node through a
+72-way multiplexer. The template lookup now runs on two shared ports (the
+scheduler page, head evaluation), and each entry keeps only a live read of
+its template's enable. The session heads now carry only the node code and
+the length, because the block count follows from the length, and the copy,
+template and patch count of an order are read by the picked entry after the
+pick. The top module's own logic is smaller because its per-session head
+registers and the pick multiplexers are narrower as well.
+
+The other modules are unchanged. The largest of them hold the queues'
+next-node reads behind every queue's second node (65 reads of 72 links),
+the stale check of every entry (age, deadline and arrival per entry) and the
+template hold, and the window, ``issue_nxt``, usable window and token credit
+of every session, which the ready bits need in every cycle.
+
 Before the split of the two scheduler port pairs, ``make synth-sched`` gave
 -469.6 ps from ``i_ent_status`` to ``o_arrival_entry`` (depth 10) and
 -83.2 ps from ``i_enq_valid`` to ``o_hseg_ready``, against a required time
-of 800 ps. With the split these paths have +329 ps (depth 12) and +268 ps.
+of 800 ps. With the split these paths had +329 ps (depth 12) and +268 ps,
+and on the current RTL they have +316 ps (depth 14) and +286 ps.
 On the receiving side the worst path of ``make synth-dedup`` from
 ``i_arrival_entry`` has +638 ps, into the read register of the
 arrival-cycle array. In ``make synth-host_if`` the worst path from
@@ -233,7 +296,7 @@ layout of the host interface missed it by up to 161.5 ps at the slow corner
 on both. These two port pairs are split at 1,200 ps. ``o_hseg`` now leaves
 from the head register of its queue. The scheduler and the order builder take them into
 registers after little logic: none of the 2,000 worst paths of
-``make synth-sched`` starts at ``i_hseg`` (the least has +807 ps) and none
+``make synth-sched`` starts at ``i_hseg`` (the last of them has +385 ps) and none
 of those of the synthesis in ``make pnr-build`` starts at ``i_hseg_rd_data`` (the least
 has +1,140 ps). With the split, ``make synth-host_if`` gives +601 ps into
 ``o_hseg_rd_data``.
@@ -256,9 +319,8 @@ exact table              none
 order builder            ``o_cfg_done``, ``o_fld_rd_copy`` (+359),
                          ``o_fld_rd_entry`` (+359), ``o_fld_rd_valid``
                          (+310), ``o_pay``
-trigger scheduler        ``o_done`` (+298), ``o_done_valid`` (+545),
-                         ``o_stat`` (+617), ``o_arrival_entry`` (+329),
-                         ``o_hseg_ready`` (+268) (the last two from inputs)
+trigger scheduler        ``o_stat`` (+611), ``o_arrival_entry`` (+316),
+                         ``o_hseg_ready`` (+286) (the last two from inputs)
 host interface           ``o_hoff_idle``, ``o_hoff_ready``,
                          ``o_hseg_rd_data``, ``o_pay_ready``,
                          ``o_pay_space``, ``o_raw_pay_valid``,

@@ -145,6 +145,7 @@ module gsk_trigger_sched
 
   // heads, windows and readiness
   head_info_t    [    NUM_SESSIONS-1:0]                   head_info;
+  pick_fact_t    [     NUM_ENTRIES-1:0]                   pick_fact;
   head_kind_e                                             backlog_kind;
   node_why_e     [     NUM_ENTRIES-1:0]                   node_why;
   seq_t          [    NUM_SESSIONS-1:0]                   issue_nxt;
@@ -241,6 +242,10 @@ module gsk_trigger_sched
   logic          [  ACTION_COUNT_W-1:0]                   action_done_count;
   logic                                                   action_done_room;
   logic                                                   done_fire;
+  logic                                                   frame_done_valid_nxt;
+  done_t                                                  frame_done_nxt;
+  logic                                                   action_done_valid_nxt;
+  done_t                                                  action_done_nxt;
   logic          [     NUM_ENTRIES-1:0]                   commit_wait_r;
   logic          [     NUM_ENTRIES-1:0]                   commit_push;
   logic          [     NUM_ENTRIES-1:0]                   commit_pop;
@@ -534,6 +539,7 @@ module gsk_trigger_sched
       .o_head_send    (head_send),
       .o_enq_info     (enq_info),
       .o_head_info    (head_info),
+      .o_pick_fact    (pick_fact),
       .o_backlog_kind (backlog_kind),
       .o_why          (node_why)
   );
@@ -753,7 +759,9 @@ module gsk_trigger_sched
     );
 
     // The picked head is selected by the one-hot grant from registered
-    // per-session facts, so no index is decoded behind the arbiter.
+    // per-session facts. Only the copy, template and patch count of an
+    // order are read by its entry index, because they do not reach the
+    // ready bit.
     assign pick_session[p] = sess_t'(grant_idx);
     always_comb begin
       pick_node[p] = '0;
@@ -789,9 +797,9 @@ module gsk_trigger_sched
         pick_req[p].hsum  = hseg_psum_r[p*HSEG_SLOTS+int'(pick_node[p][HSEG_SLOT_W-1:0])];
       end else begin
         pick_req[p].entry = pick_node[p][ENTRY_W-1:0];
-        pick_req[p].copy = info.copy;
-        pick_req[p].tpl = info.tpl;
-        pick_req[p].patch_cnt = info.patch_cnt;
+        pick_req[p].copy = pick_fact[pick_node[p][ENTRY_W-1:0]].copy;
+        pick_req[p].tpl = pick_fact[pick_node[p][ENTRY_W-1:0]].tpl;
+        pick_req[p].patch_cnt = pick_fact[pick_node[p][ENTRY_W-1:0]].patch_cnt;
       end
     end
 
@@ -919,7 +927,10 @@ module gsk_trigger_sched
       .o_valid(frame_done_valid),
       .i_ready(frame_done_pop),
       .o_data (frame_done),
-      .o_count(frame_done_count)
+      .o_count(frame_done_count),
+
+      .o_valid_nxt(frame_done_valid_nxt),
+      .o_data_nxt (frame_done_nxt)
   );
 
   gsk_sched_done_fifo #(
@@ -933,13 +944,25 @@ module gsk_trigger_sched
       .o_valid(action_done_valid),
       .i_ready(action_done_pop),
       .o_data (action_done),
-      .o_count(action_done_count)
+      .o_count(action_done_count),
+
+      .o_valid_nxt(action_done_valid_nxt),
+      .o_data_nxt (action_done_nxt)
   );
 
   // A frame done is offered ahead of a waiting action done and takes its
   // place, because the dedup front takes the two kinds on separate readies.
-  assign o_done_valid = frame_done_valid || action_done_valid;
-  assign o_done = frame_done_valid ? frame_done : action_done;
+  // The choice is made on the heads of the next cycle and registered, so
+  // o_done leaves straight from a register. Behind the clock tree of the
+  // whole unit the fifo read mux does not fit in the output budget.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_done_valid <= 1'b0;
+    end else begin
+      o_done_valid <= frame_done_valid_nxt || action_done_valid_nxt;
+    end
+    o_done <= frame_done_valid_nxt ? frame_done_nxt : action_done_nxt;
+  end
   assign frame_done_pop = frame_done_valid && i_frame_done_ready;
   assign action_done_pop = !frame_done_valid && action_done_valid && i_action_done_ready;
   assign done_fire = frame_done_pop || action_done_pop;
@@ -1030,6 +1053,11 @@ module gsk_trigger_sched
     frame_done_valid && !frame_done_pop |=> o_done_valid && $stable(
       o_done
   ));
+
+  done_is_fifo_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done_valid == (frame_done_valid || action_done_valid)
+      && (!o_done_valid || o_done == (frame_done_valid ? frame_done : action_done)));
 
   action_done_held_or_passed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
