@@ -54,21 +54,21 @@ Timing
    * - Path
      - State
    * - Full-design hold before layout
-     - ``make synth-check`` gives a worst hold slack of +9.2 ps at the fast
+     - ``make synth-check`` gives a worst hold slack of +9.1 ps at the fast
        corner with hold into the write data pins of the RAM macros taken out
        by a false path in ``syn/hold.tcl``. Into those pins the worst hold
-       slack is -1.5 ps, from registers of the order builder and feed
-       receive with no gate between them and the descriptor and dedup
-       field-store macros. The macro hold time is a flat 50 ps of the typical
-       Liberty. Synthesis places no hold buffer, so these paths are left to
+       slack is -1.8 ps, from registers of the dedup front and feed receive
+       with no gate between them and the dedup field-store macros. The
+       macro hold time is a flat 50 ps of the typical Liberty. Synthesis places no hold buffer, so these paths are left to
        the layout flow, which repairs hold at the fast corner. The exception
        is not in ``syn/gsk_toe.sdc``.
    * - Full-design setup
-     - ``make synth`` on the full design gives a worst setup slack of
-       +302.4 ps at the slow corner, which meets the clock but misses the
-       design's own margin target of +320 ps. The worst path runs from the
-       scheduler's ready bits through the pick into port 0's offer register
-       (depth 36).
+     - ``make synth`` on the full design (840,444 cells) gives a worst setup
+       slack of +136.2 ps at the slow corner, which meets the clock but
+       misses the design's own margin target of +320 ps. The worst path
+       (depth 42) runs inside the scheduler from a port's issue slot through
+       the frame end and the takeover into the length registers of the
+       queues.
    * - Unit ports
      - Under the unit budgets (a unit output leaves within 800 ps of the
        clock edge and a unit input arrives at 800 ps), with the split port
@@ -290,18 +290,26 @@ Weaknesses
        ``syn/gsk_toe.sdc`` instead of a register. ``o_arrival_entry`` may
        leave at 1,800 ps and ``o_hseg_ready`` at 1,400 ps, and the dedup
        front's ``i_arrival_entry`` and the host interface's ``i_hseg_ready``
-       arrive at the same times. The scheduler then has +329 ps (depth 12)
-       and +268 ps on them. None of the 2,000 paths reported by
-       ``make synth-dedup`` (least +688 ps) or ``make synth-host_if`` (least
-       +666 ps) starts at the receiving input. The split takes the time from
+       arrive at the same times. The scheduler then has +316 ps (depth 14)
+       and +286 ps on them. The worst path of ``make synth-dedup`` from
+       ``i_arrival_entry`` has +638 ps, and that of ``make synth-host_if``
+       from ``i_hseg_ready`` +635 ps. The split takes the time from
        the receivers, so logic added behind these inputs must fit in 1,400 ps
        in the dedup front and 1,800 ps in the host interface.
    * - Macro pin alignment
      - ``pnr/macro_pins.tcl`` moves a macro only for signal pins on M4 at its
-       left or right edge, which is where every RAM macro of the platform has
-       them. Every unit has been laid out with it, but the margin that it
-       leaves has been read only in the logs of the order builder and TCP
-       receive.
+       left or right edge, where every RAM macro of the platform has them.
+       Its log gives a margin of 8 nm or more at every macro in the runs of
+       the order builder, TCP receive, the exact table, TCP transmit and the
+       retransmit manager (160 macros). In the retransmit manager the router
+       still had 3,934 of 4,140 violations within 1 um of 42 macros after its
+       fifth pass, and cleared them only after its eleventh.
+   * - Scheduler template lookups
+     - Two shared ports look up the template length and slot count of the
+       in-flight entries. When more than two busy entries change template in
+       one cycle, or a template used by many entries is enabled, each
+       further pair waits one cycle more before it can be offered. No test
+       measures this delay.
    * - Latency end point
      - ``tm_latency`` counts to the cycle in which the order's start
        character is on TXD, as the latency budget of the architecture page
