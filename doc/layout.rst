@@ -197,7 +197,7 @@ RAM macro is moved onto the via grid of its pins (see the macro pins
 below), and every routed netlist is proved equal to its sources.
 
 The trigger scheduler is laid out at the layout sizes. The dedup front is
-laid out at the product's sizes (``make pnr-dedup PNR_REDUCED=``), as
+laid out at the product's sizes (``make pnr-dedup``), as
 described below. At the layout sizes it passed on the RTL before the report
 and ready registers of the dedup page and before its own floorplan settings
 (81,721 cells, setup +60.8 ps and hold +50.4 ps at the slow corner, setup
@@ -253,7 +253,7 @@ descriptor FIFOs off the unit's inputs, which gave the run above.
 Dedup front at the product's sizes
 ----------------------------------
 
-At the product's sizes (``make pnr-dedup PNR_REDUCED=``) the dedup front has
+At the product's sizes (``make pnr-dedup``) the dedup front has
 110,330 cells after synthesis, about 23,700 of them registers, and 24
 macros, the twelve Bloom arrays (``fakeram_256x128``, 16.7 um by 84 um) and
 twelve register files of the field and report stores. The die is 300 um
@@ -296,7 +296,7 @@ registers within 100 um gave 277 ps to 657 ps, a slew aim of 80 ps gave
 bottom edge gave 228 ps to 524 ps. Only the position of the clock pin
 helped.
 
-Each row below is one run of ``make pnr-dedup PNR_REDUCED=`` with
+Each row below is one run of ``make pnr-dedup`` with
 ``PNR_THREADS=3``. The overflow is that of the first pass of global routing
 and, after the slash, what was left after rerouting. Slack is in ps at the
 slow corner, taken at the step named.
@@ -339,7 +339,7 @@ beside those macros, and the tightest place of global routing was at
 (131, 259) um with 105 %.
 
 The third run passes every check of this page, with the figures of the
-results table, and ``make equiv-dedup PNR_REDUCED=`` proves the routed
+results table, and ``make equiv-dedup`` proves the routed
 netlist equal to the sources. Its hold repair after the clock tree again stopped at the
 buffer limit (27,141 buffers, 7,814 endpoints failing before it), and the
 repair after global routing met hold with 10,186 more. The worst setup path
@@ -357,7 +357,7 @@ Scheduler at the product's sizes
 Before its session heads were narrowed, the scheduler had 340,732 cells at
 the product's sizes, and its layout at that size was stopped at the
 floorplan. With 244,866 cells it was laid out at that size with
-``make pnr-sched PNR_REDUCED=``, on the RTL before ``o_done`` was
+``make pnr-sched``, on the RTL before ``o_done`` was
 registered. The run had not ended when this page was written, so it has no
 result and no equivalence check. These figures are from the logs of its
 steps, at the slow corner.
