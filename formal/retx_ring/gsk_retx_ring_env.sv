@@ -36,6 +36,7 @@ module gsk_retx_ring_env
 
   // segments up to two blocks keep the ring busy within a short trace
   localparam int MAX_LEN = 2 * BLOCK_BYTES - SEG_DESC_BYTES;
+  localparam int MAX_BLOCKS = 2;
 
   logic job_take;
   sess_t job_session;
@@ -271,7 +272,7 @@ module gsk_retx_ring_env
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     if (i_rst_n) begin
       assert (!u_port.ring_push || u_port.ring_ready);
       assert (!ring_pop || !owned_r[ring_head]);
@@ -280,6 +281,147 @@ module gsk_retx_ring_env
       assert (!u_port.init_done_r || (BLOCK_CNT_W + 1)'(ring_count) + owned_count_r == NUM_BLOCKS);
       assert (owned_count_r == (BLOCK_CNT_W + 1)'($countones(owned_r)));
       assert (!port_quiet || owned_r == '0);
+    end
+  end
+
+  // state that makes the properties inductive
+  block_t      [NUM_BLOCKS-1:0] ring_mem;
+  block_t      [NUM_BLOCKS-1:0] link_mem;
+  seg_blocks_t [NUM_BLOCKS-1:0] seg_mem;
+  free_job_t   [           3:0] job_mem;
+
+  for (genvar b = 0; b < NUM_BLOCKS; b++) begin : g_mem
+    assign ring_mem[b] = u_port.u_ring.u_ram.g_flops.mem[b];
+    assign link_mem[b] = u_port.u_list.u_link_ram.g_flops.mem[b];
+    assign seg_mem[b]  = seg_blocks_t'(u_port.u_list.u_seg_ram.g_flops.mem[b]);
+  end
+
+  for (genvar j = 0; j < 4; j++) begin : g_job
+    assign job_mem[j] = u_port.u_list.u_jobs.mem[j];
+  end
+
+  gsk_retx_ring_inv #(
+      .SHADOW        (1'b0),
+      .SEG_BLOCKS_MAX(MAX_BLOCKS)
+  ) u_inv (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_owned            (owned_r),
+      .i_owner            (owner_r),
+      .i_record_session   (record_session_r),
+      .i_shadow_grant     (shadow_grant_r),
+      .i_shadow_pay       (shadow_pay_r),
+      .i_init_done        (u_port.init_done_r),
+      .i_init_done_d      (u_port.init_done_d_r),
+      .i_init_block       (u_port.init_block_r),
+      .i_ring_push_d      (u_port.ring_push_r),
+      .i_avail            (u_port.avail_r),
+      .i_unused_valid     (unused_valid),
+      .i_unused_blocks    (unused_blocks),
+      .i_ring_count       (u_port.u_ring.count_r),
+      .i_ring_full        (u_port.u_ring.full_r),
+      .i_ring_ram_count   (u_port.u_ring.ram_count_r),
+      .i_ring_wr_ptr      (u_port.u_ring.wr_ptr_r),
+      .i_ring_rd_ptr      (u_port.u_ring.rd_ptr_r),
+      .i_ring_read_pending(u_port.u_ring.read_pending_r),
+      .i_ring_slot_count  (u_port.u_ring.slot_count_r),
+      .i_ring_slots       (u_port.u_ring.slot_data_r),
+      .i_ring_rdata       (u_port.u_ring.ram_rdata),
+      .i_ring_ram_write   (u_port.u_ring.ram_write),
+      .i_ring_ram_data    (u_port.ring_push_block),
+      .i_ring_mem         (ring_mem),
+      .i_rec_count        (u_port.u_wr.rec_count_r),
+      .i_grant_ptr        (u_port.u_wr.grant_ptr_r),
+      .i_pay_ptr          (u_port.u_wr.pay_ptr_r),
+      .i_done_ptr         (u_port.u_wr.done_ptr_r),
+      .i_retire_ptr       (u_port.u_wr.retire_ptr_r),
+      .i_rec_session      (u_port.u_wr.rec_session_r),
+      .i_rec_blocks       (u_port.u_wr.rec_blocks_r),
+      .i_rec_first        (u_port.u_wr.rec_first_r),
+      .i_rec_last         (u_port.u_wr.rec_last_r),
+      .i_rec_taken        (u_port.u_wr.rec_taken_r),
+      .i_rec_pay_done     (u_port.u_wr.rec_pay_done_r),
+      .i_rec_done         (u_port.u_wr.rec_done_r),
+      .i_rec_aborted      (u_port.u_wr.rec_aborted_r),
+      .i_rec_desc_ready   (u_port.u_wr.rec_desc_ready_r),
+      .i_rec_desc_done    (u_port.u_wr.rec_desc_done_r),
+      .i_fresh            (u_port.u_wr.fresh_r),
+      .i_desc_row         (u_port.u_wr.desc_row_r),
+      .i_need_block       (u_port.u_wr.need_block_r),
+      .i_row              (u_port.u_wr.row_r),
+      .i_word             (u_port.u_wr.word_r),
+      .i_wr_block         (u_port.u_wr.block_r),
+      .i_live             (u_port.u_list.live_r),
+      .i_head             (u_port.u_list.head_r),
+      .i_tail_first       (u_port.u_list.tail_first_r),
+      .i_tail_last        (u_port.u_list.tail_last_r),
+      .i_walk_state       (u_port.u_list.state_r),
+      .i_abort_job        (u_port.u_list.abort_job_r),
+      .i_walk_session     (u_port.u_list.session_r),
+      .i_seg_first        (u_port.u_list.seg_first_r),
+      .i_walk_block       (u_port.u_list.block_r),
+      .i_block_from_ram   (u_port.u_list.block_from_ram_r),
+      .i_left             (u_port.u_list.left_r),
+      .i_alloc_pend       (u_port.u_list.alloc_pend_r),
+      .i_alloc_addr       (u_port.u_list.alloc_addr_r),
+      .i_alloc_data       (u_port.u_list.alloc_data_r),
+      .i_link_rd_data     (u_port.u_list.link_rd_data),
+      .i_seg_rd_blocks    (u_port.u_list.seg_rd_data.blocks),
+      .i_commit           (u_port.u_list.commit),
+      .i_list_kept        (u_port.u_list.list_kept),
+      .i_link_wr          (u_port.u_list.link_wr),
+      .i_link_wr_addr     (u_port.u_list.link_wr_addr),
+      .i_link_wr_data     (u_port.u_list.link_wr_data),
+      .i_link_mem         (link_mem),
+      .i_seg_wr           (u_port.u_list.seg_wr),
+      .i_seg_wr_addr      (u_port.u_list.i_retire.first_block),
+      .i_seg_wr_blocks    (u_port.u_list.seg_wr_data.blocks),
+      .i_seg_mem          (seg_mem),
+      .i_job_count        (u_port.u_list.u_jobs.count_r),
+      .i_job_full         (u_port.u_list.u_jobs.full_r),
+      .i_job_nonempty     (u_port.u_list.u_jobs.nonempty_r),
+      .i_job_wr_ptr       (u_port.u_list.u_jobs.wr_ptr_r),
+      .i_job_rd_ptr       (u_port.u_list.u_jobs.rd_ptr_r),
+      .i_job_push         (u_port.u_list.u_jobs.push),
+      .i_job_data         (u_port.u_list.u_jobs.i_data),
+      .i_job_mem          (job_mem)
+  );
+
+  // the environment's own counts follow the write side
+  always_comb begin
+    record_t rec;
+    if (i_rst_n) begin
+      assert (granted_r == u_port.u_wr.rec_count_r && grant_ptr_r == u_port.u_wr.grant_ptr_r
+              && pay_ptr_r == u_port.u_wr.pay_ptr_r && done_ptr_r == u_port.u_wr.done_ptr_r
+              && int'(paid_r) == u_inv.paid_count && int'(done_r) == u_inv.done_count);
+      for (int i = 0; i < NUM_RECORDS; i++) begin
+        rec = u_port.u_wr.retire_ptr_r + record_t'(i);
+        if (i < int'(granted_r)) begin
+          assert (len_r[rec] == u_port.u_wr.rec_len_r[rec] && len_r[rec] != '0
+                  && int'(len_r[rec]) <= MAX_LEN
+                  && u_port.u_wr.rec_blocks_r[rec] == blocks_for_len(
+              len_r[rec]
+          ));
+          assert (!u_port.u_wr.rec_pay_done_r[rec] || cut_r[rec]
+                  || u_port.u_wr.rec_taken_r[rec] == u_port.u_wr.rec_blocks_r[rec]);
+          assert (!u_port.u_wr.rec_done_r[rec]
+                  || sent_whole_r[rec] == !u_port.u_wr.rec_aborted_r[rec]);
+        end
+      end
+      // with segments of two blocks at most, the first block of a segment
+      // being freed is still in the ring when the walker frees the second
+      if (u_port.u_list.state_r == 2'd2) begin
+        assert (!u_port.u_list.block_from_ram_r || u_port.u_list.left_r == 6'd1);
+        if (!u_port.u_list.abort_job_r && u_port.u_list.block_from_ram_r) begin
+          assert (!u_inv.held[u_port.u_list.seg_first_r]);
+        end
+      end
+      if (u_inv.current) begin
+        assert (beat_r < beats);
+        assert (u_port.u_wr.fresh_r ? beat_r == '0 : int'(beat_r) == u_inv.position - DESC_WORDS);
+      end else begin
+        assert (beat_r == '0);
+      end
     end
   end
 
