@@ -26,7 +26,7 @@ every simulation.
 The script of every task stops when fewer assertions are left after
 elaboration than it names (``select -assert-min`` on the ``$check`` cells of
 flavor assert), so a property that the front end drops cannot pass
-unnoticed. The counts are 7 for ``retx_ring`` and ``tcp_tx_state``, 1 for
+unnoticed. The counts are 35 for ``retx_ring``, 7 for ``tcp_tx_state``, 1 for
 ``tcp_rx_table``, 185 for ``sched_queues``, and 14 at two entries and 21 at
 three for ``dedup_commit``. ``make formal`` fails a task whose script has no
 such count. ``retx_ring``, ``tcp_tx_state`` and ``dedup_commit`` have a cover
@@ -49,8 +49,8 @@ task, which checks that the states the properties speak about are reached.
        add up to the buffer. With no segment in flight, listed or being
        freed, no block is owned. See :doc:`retx`, section "Formal proof".
      - 4 blocks, 2 sessions, 4 records, segments of 1 to 112 bytes
-     - smtbmc (Bitwuzla)
-     - 20 cycles from reset, bounded
+     - smtbmc (Bitwuzla), k-induction, and smtbmc (Yices) for cover
+     - unbounded, induction depth 2
      - PASS, and every cover point reached by cycle 15
    * - ``tcp_tx_state``
      - The send state of TCP transmit's event pipeline keeps
@@ -87,8 +87,107 @@ task, which checks that the states the properties speak about are reached.
 The last ``make formal JOBS=3`` passed all five proofs in about 20 minutes of
 wall time on a machine shared with other jobs. Its longest tasks were the
 bounded check of ``tcp_tx_state`` (731 s) and the cover task of
-``retx_ring`` (651 s).
+``retx_ring`` (651 s), which then checked 20 cycles with Bitwuzla. The ring
+proof has been changed since, and its figures are given below.
 
-The ring proof has no unbounded task. A run with ``abc pdr`` on the same
-harness was stopped undecided after 26 minutes at frame 16, and a task that
-cannot end within the limit of ``make formal`` would fail it every time.
+Ring proof
+----------
+
+The properties of ``retx_ring`` are not inductive on their own, so the proof
+also asserts invariants that tie every block to exactly one place. They are
+computed in ``formal/retx_ring/gsk_retx_ring_inv.sv`` from the state of the
+port, and they are asserted in the same module in both forms. The proof
+reads them as immediate assertions, and the retransmit unit tests bind the
+module to both ports of ``gsk_retx`` and check them as concurrent
+assertions in every ``retx_*`` test. In simulation the module keeps its own
+copies of the four RAMs from their write ports, so the macro builds run it
+too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Assertion
+     - Invariant
+   * - ``block_in_one_place``
+     - After the fill, every block is either in the free ring exactly once or
+       held exactly once: by a write record, a session list, an aborted
+       segment waiting for the walker, or the segment the walker is freeing.
+       A held block is owned in the environment's record, with the session
+       that holds it. During the fill, the ring holds the blocks filled so
+       far and nothing is held.
+   * - ``ring_parts_add_up``, ``job_parts_add_up``
+     - The count of the free ring is its RAM entries, the read in flight and
+       the prefetch slots, with the pointers, the full flag and the slot
+       rules that go with it. The same holds for the fifo of aborted
+       segments.
+   * - ``records_in_order``
+     - The write records between the retire and grant pointers are paid and
+       ended in order, and the pay and end pointers follow from that. A paid
+       record holds 1 to its reserved blocks, all of them when it ended
+       unaborted. The record being written holds the blocks its payload
+       position implies, its last block is the writer's current block, and
+       its descriptor row is written only after its first payload row.
+   * - ``free_count_is_ring_less_reserved``
+     - The free count, plus a return not yet counted, plus the blocks
+       reserved and not yet taken, plus an unused reservation on its way
+       back, equals the ring count.
+   * - ``fill_before_use``
+     - Until the fill ends there is no record, list, job, walk or pending
+       link.
+   * - ``walker_consistent``
+     - A segment under check is the head of its live list and its block
+       count was read from the segment table. The walker frees 1 to the
+       segment's block count, starting at the segment's first block. The
+       first block of a segment it has begun to free does not return to the
+       same session's list before the walk ends.
+   * - ``lists_end_at_tail``
+     - Every live list, from its head or from the segment after the one
+       being freed, is a chain of segments whose block counts come from the
+       segment table and which ends at the tail's first and last block.
+   * - ``jobs_hold_blocks``
+     - Every aborted segment waiting for the walker holds 1 or more blocks.
+   * - ``held_link_written_first``
+     - A block link that waits behind commits is a link inside one segment
+       of a record or list, no further block is needed meanwhile, and the
+       walker never reads it before it is written.
+
+Links are followed through the link RAM, or through the waiting link where
+one waits. The environment also asserts that its own counts follow the write
+side: grants, payloads and frame ends per record, the record lengths and
+sessions, and the beat count of the record being written.
+
+The proof uses facts that hold only at its sizes. Segments have 2 blocks at
+most (``SEG_BLOCKS_MAX`` of the invariant module, 33 in simulation), so
+when the walker frees a segment's second block the first is still in the
+ring. At the product's sizes a long segment's first block can be taken
+again while the walker still frees the rest, and a commit of the same
+session in that time would make the walker take the new tail for the end
+of the list. ``walker_consistent`` checks for this in every test.
+
+The prove task replaces the reader's outputs into the list and the data RAM
+(pins, list queries and chain and row reads) and the walker's coverage
+decision by free values. The reader affects the ring only through its pins,
+which can only delay a free, and the coverage decision already depends on
+free inputs, so every behaviour of the port is included. The cover task runs
+the port as it is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Task of ``retx_ring``
+     - Result and time in ``make formal`` with 2 jobs
+   * - ``prove``
+     - PASS, induction succeeds at depth 2, 212 s
+   * - ``cover``
+     - PASS, every cover point reached by cycle 15 of 16, 213 s
+
+The two tasks ran side by side in 3 minutes 35 seconds of wall time, on a
+machine whose load average was above 30 at the time.
+
+A planted fault shows that the proof can fail. With the count of an aborted
+segment's free job taken from its reservation instead of its blocks taken
+(``gsk_retx_list``, ``job_in.count``), the prove task ends UNKNOWN and
+``make formal`` fails, and a bounded run of 12 cycles on the same copy finds
+a trace from reset in which ``block_in_one_place`` fails at cycle 10.

@@ -395,7 +395,8 @@ Verilator with seed 16. The testbench keeps its own copies of the data and
 link RAMs, written from the wrapper ports, so it reads the buffer the same way
 in both builds. The ring invariant (no block lost, none handed out twice) and
 the count invariant are concurrent assertions in the RTL and are checked in
-every test.
+every test, and so are the invariants of the ring proof, which the testbench
+binds to both ports.
 
 Formal proof
 ------------
@@ -436,11 +437,10 @@ the ring's pops and the walker's frees, and asserts the following.
 
 Each property is an immediate assertion in the environment and a concurrent
 assertion of the same name in the assertion section of ``gsk_retx_port``,
-where it runs in every unit and top-level test. The bounded task checks 20
-cycles from reset, which is long enough for the fill, grants, commits and
-aborts, frees on acknowledgment and flush, and blocks taken again after a
-free. The cover task shows that within the same depth a segment is freed, an
+where it runs in every unit and top-level test. The prove task shows them for
+every reachable state by k-induction, with the invariants listed in
+:doc:`formal`, section "Ring proof", which the unit tests also check on both
+ports. The cover task shows that within 16 cycles a segment is freed, an
 aborted segment is rolled back, a block is freed and another taken in one
 cycle, every block is in use, blocks are owned by both sessions at once, and
-the port is empty again after a free. The proof is bounded, and its result and
-the unbounded run that was tried are given in :doc:`formal`.
+the port is empty again after a free.
