@@ -532,9 +532,8 @@ module gsk_retx_ring_inv
     return r;
   endfunction
 
-  // The proof needs the state of the current cycle. Simulation evaluates
-  // the walk once a cycle, on the falling edge, because it is too slow to
-  // repeat on every input event at the product's sizes.
+  // The proof evaluates the state of the current cycle. Simulation does it
+  // once a cycle, on the falling edge, when every input has settled.
 `ifdef FORMAL
   always_comb result = evaluate();
 `else
