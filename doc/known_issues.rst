@@ -111,9 +111,9 @@ Timing
        delineation valid bit, whose fan-out of 44 takes most of the budget
        (+308 ps in ``make synth-feed_rx``). The other header fields have
        +543 ps. A further register on the header event would add a cycle
-       to the latency of a trigger without a patch, which ``tm_latency``
-       measures at 11 cycles against the target of 12. It has not been
-       tried.
+       to the latency of a trigger without a patch, whose path takes every
+       stage of the budget (architecture page), and ``tm_latency`` measures
+       the target of 12 cycles as its worst case. It has not been tried.
    * - Dedup front reports
      - ``o_trig_rpt``, ``o_sent_rpt`` and ``o_abort_rpt`` leave from
        registers, and ``o_action_done_ready`` is one AND gate behind
@@ -315,7 +315,18 @@ Weaknesses
        character is on TXD, as the latency budget of the architecture page
        defines it. On the 32-bit interface the preamble and the start frame
        delimiter fill the first two words, so the first destination address
-       byte of the same orders is on TXD two cycles later, at 13 cycles.
+       byte of the same orders is on TXD two cycles later, at 14 cycles.
+   * - Stale bit stage
+     - The scheduler holds the head of a new entry until its stale bit has
+       been formed from a registered age, in the fourth cycle after the
+       entry's first busy cycle, which is the stage that sets the latency of
+       a trigger without a patch to 12 cycles. Forming the bit in one stage
+       gives 11 cycles without a patch and 9 with one, and passes
+       ``tm_latency``, ``tc_stale`` and ``tc_deadline_start``, but made
+       ``tc_ack_after_abort`` fail: after the abort of a speculative order
+       with an acknowledgment due, the next frame of the session carried the
+       acknowledgment of the last whole frame. The cause has not been
+       traced, so the registered age stays.
    * - Latency byte lanes
      - Every field ahead of the last trigger field byte has a fixed length,
        so that byte is always in lane 1 of its word, and ``tm_latency``
