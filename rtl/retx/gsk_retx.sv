@@ -133,7 +133,10 @@ module gsk_retx
   logic                                             hoff_sel_valid;
   logic                                             hoff_sel_ready;
   hoff_beat_t                                       hoff_sel;
-  logic        [             1:0]                   hoff_out_count;
+  logic                                             hoff_out_valid_r;
+  hoff_beat_t                                       hoff_out_r;
+  logic                                             hoff_skid_valid_r;
+  hoff_beat_t                                       hoff_skid_r;
 
   logic                                             timer_init_done;
   logic                                             expire_valid;
@@ -532,22 +535,33 @@ module gsk_retx
     end
   end
 
-  // The handoff stream leaves from registers, because the select between
-  // the ports sits behind half a cycle of clock tree on a die of this size.
-  gsk_fifo #(
-      .WIDTH($bits(hoff_beat_t)),
-      .DEPTH(2)
-  ) u_hoff_out (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(hoff_sel_valid),
-      .o_ready(hoff_sel_ready),
-      .i_data (hoff_sel),
-      .o_valid(o_hoff_valid),
-      .i_ready(i_hoff_ready),
-      .o_data (o_hoff),
-      .o_count(hoff_out_count)
-  );
+  // The handoff stream leaves straight from a register, with a skid
+  // register behind it, because the select between the ports sits behind
+  // half a cycle of clock tree on a die of this size.
+  assign hoff_sel_ready = !hoff_skid_valid_r;
+  assign o_hoff_valid = hoff_out_valid_r;
+  assign o_hoff = hoff_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hoff_out_valid_r  <= 1'b0;
+      hoff_skid_valid_r <= 1'b0;
+    end else if (!hoff_out_valid_r || i_hoff_ready) begin
+      hoff_out_valid_r  <= hoff_skid_valid_r || hoff_sel_valid;
+      hoff_skid_valid_r <= 1'b0;
+    end else if (hoff_sel_valid && hoff_sel_ready) begin
+      hoff_skid_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!hoff_out_valid_r || i_hoff_ready) begin
+      hoff_out_r <= hoff_skid_valid_r ? hoff_skid_r : hoff_sel;
+    end
+    if (hoff_sel_valid && hoff_sel_ready) begin
+      hoff_skid_r <= hoff_sel;
+    end
+  end
 
   // A removal completes once every block of the session is back and no
   // resend of it is queued or on the wire. After a handoff it also waits
@@ -557,7 +571,7 @@ module gsk_retx
     if (!i_rst_n) begin
       hoff_idle_r <= 1'b0;
     end else begin
-      hoff_idle_r <= i_hoff_idle && !o_hoff_valid && !hoff_sel_valid;
+      hoff_idle_r <= i_hoff_idle && !o_hoff_valid && !hoff_skid_valid_r && !hoff_sel_valid;
     end
   end
 
@@ -749,8 +763,8 @@ module gsk_retx
       hoff_sel
   ));
 
-  hoff_out_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hoff_out_count <= 2'd2);
+  hoff_skid_behind_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hoff_skid_valid_r |-> hoff_out_valid_r);
 
   removed_only_when_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
