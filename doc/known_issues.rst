@@ -27,13 +27,20 @@ Not built or not run
    * - Item
      - State
    * - Layout sizes
-     - The dedup front, the trigger scheduler (340,732 cells at the
-       product's sizes) and the retransmit manager are laid out only at the
-       layout sizes of ``gsk_pkg`` (``GSK_LAYOUT_SIZES``: 16 sessions, 16
-       in-flight entries, 512 blocks per port), so their routing and timing
-       at the product's sizes are not known. No test or proof runs at the
-       layout sizes. Their routed netlists are proved equal to the sources at
-       the same sizes.
+     - ``make pnr`` lays out every unit at the product's sizes. The layout
+       sizes of ``gsk_pkg`` (``GSK_LAYOUT_SIZES``: 16 sessions, 16 in-flight
+       entries, 512 blocks per port) are used only by ``make pnr-quick`` and
+       ``make pnr-quick-UNIT``, whose runs stay in ``build/pnr-quick`` and
+       fail ``make pnr-table``. No test or proof runs at the layout sizes,
+       and the floorplan settings of the dedup front have not been run at
+       them.
+   * - Scheduler layout of the shipped RTL
+     - The scheduler passes layout at the product's sizes (``make
+       pnr-sched``, +16.6 ps setup at the slow corner, +26.3 ps hold at the
+       fast corner) on the RTL in which the stale bit is formed in one
+       stage. The RTL that ships takes the bit from a registered age (row
+       "Stale bit stage"), which differs in ``gsk_sched_entries.sv`` alone
+       and adds 64 registers of 24 bits. That RTL has not been laid out.
    * - Gate-level netlist
      - ``make gate-test`` and ``make gate-xstart`` run on the netlist of
        ``make synth`` (914,161 cells) before placement. No routed netlist runs
@@ -72,24 +79,25 @@ Timing
    * - Unit ports
      - Under the unit budgets (a unit output leaves within 800 ps of the
        clock edge and a unit input arrives at 800 ps), with the split port
-       pairs of the synthesis page, ``make synth-UNIT`` on the current RTL
-       gives these worst setup slacks at the slow corner: exact table +492,
-       MAC transmit +560, retransmit manager +372, host interface +335, TCP
-       receive +328, order builder +310, feed receive +308, dedup front
-       +239, TCP transmit +229 and trigger scheduler +114. No unit has a
-       negative slack. Five units reach the design's own margin target of
-       +320 ps and the other five do not. Layout results are on the layout
-       page.
+       pairs of the synthesis page, ``make synth-UNIT`` gives these worst
+       setup slacks at the slow corner: exact table +492, MAC transmit +560,
+       retransmit manager +372, host interface +395, TCP receive +328, order
+       builder +310, feed receive +308, dedup front +200, TCP transmit +229
+       and trigger scheduler -212 (row "Scheduler done input"). The figures
+       of the scheduler, the dedup front and the host interface are of their
+       current RTL, the others of the RTL before this round of changes,
+       which those units share. Layout results are on the layout page.
    * - Scheduler done input
-     - The worst path of ``make synth-sched`` runs from a port's
-       ``i_tx_done_valid`` into the next-node links of the queues (+114 ps,
-       depth 24). Of the 396
-       endpoints of the unit under +320 ps, 288 start at
-       ``i_tx_done_valid``. The input arrives at 800 ps under the unit
-       budget and is used in its own cycle. The same path had +272 ps
-       (depth 21) in a run on the same RTL without the split of the two
-       scheduler port pairs, which does not constrain it, so its slack moves
-       with the effort that synthesis spends elsewhere in the unit.
+     - ``make synth-sched`` misses the clock by -212.2 ps (depth 39) from
+       ``i_tx_done`` into the queues' second-node and length registers, 64
+       endpoints, because a frame end that returns a node to its queue now
+       meets the takeover's removal of a node from any place in the same
+       cycle, and the input arrives at 800 ps under the unit budget. Before
+       the takeover join the least slack from ``i_tx_done_valid`` was
+       +114 ps. The timing repair of the layout meets the path (+16.6 ps
+       after routing), and in ``make synth`` on the full design the same
+       logic from the port's issue slot has +136.2 ps, but the unit does
+       not meet its budget in synthesis.
    * - TCP transmit ACK-due pick
      - The worst path of ``make synth-tcp_tx`` runs from the registered due
        flags of the ACK unit through the round-robin pick at a grant into the

@@ -161,67 +161,50 @@ Results
 -------
 
 Every figure below comes from ``make pnr-UNIT`` and ``make equiv-UNIT``, or
-from ``make pnr`` with the unit in ``PNR_UNITS``, on the current RTL,
-constraints and layout flow, slack in ps after extraction, as
-``make pnr-table`` prints it. Feed receive and MAC transmit are laid out once each,
-as the instance of feed A (``FEED`` 0) and of port 0 (``PORT`` 0). The time
-is the wall time of synthesis and layout on the shared 8-core machine with 2
-or 3 threads, while other jobs ran on it, so it varies by a factor of two or
-more from run to run. The flow is deterministic: feed receive, the exact
-table and MAC transmit gave the same slack, cell count and DRC count in
-their runs on the current flow (``make pnr PNR_UNITS="feed_rx:gsk_feed_rx
-exact:gsk_exact_table mac_tx:gsk_mac_tx"``, 3 threads) as in their runs
-before it, and so did TCP transmit, the order builder and TCP receive (2
-threads). The run of TCP transmit was stopped in global routing and resumed
-from its last finished step by the flow's own make, so its 101 minutes
-include about 22 minutes in which it did not run.
+from ``make pnr`` with the unit in ``PNR_UNITS``, at the product's sizes,
+slack in ps after extraction, as ``make pnr-table`` prints it. Feed receive
+and MAC transmit are laid out once each, as the instance of feed A
+(``FEED`` 0) and of port 0 (``PORT`` 0). The time is the wall time of
+synthesis and layout on the shared 8-core machine with 2 to 4 threads,
+while other jobs ran on it, so it varies by a factor of two or more from run
+to run. The flow is deterministic: feed receive, the exact table, MAC
+transmit, TCP transmit, the order builder and TCP receive gave the same
+slack, cell count and DRC count on the current flow as in their runs before
+it. The runs of TCP transmit and of the dedup front were stopped once and
+resumed from their last finished step by the flow's own make, so their
+times include a gap in which they did not run.
 
-=====================  =======  =======  ========  =======  ========  =======  ===  ===========  ======  =======
-Unit                   Size     Cells    Setup WC  Hold WC  Setup BC  Hold BC  DRC  Equivalence  Result  Minutes
-=====================  =======  =======  ========  =======  ========  =======  ===  ===========  ======  =======
-feed receive (feed A)  whole    12,478   +433.2    +48.2    +608.0    +19.2    0    proved       pass    10
-dedup front            whole    110,330  +9.9      +46.0    +374.5    +20.7    0    proved       pass    71
-exact table            whole    6,054    +99.2     +85.2    +394.9    +25.3    0    proved       pass    20
-trigger scheduler      reduced  70,764   +108.0    +54.3    +435.1    +26.9    0    proved       pass    23
-order builder          whole    37,033   +230.7    +68.5    +505.3    +10.8    0    proved       pass    7
-TCP transmit           whole    113,684  +140.5    +71.4    +432.7    +21.1    0    proved       pass    101
-retransmit manager     whole    128,333  -240.0    +42.5    +232.2    +17.1    0    proved       fail    136
-TCP receive            whole    78,706   +119.4    +65.7    +441.5    +16.7    0    proved       pass    10
-MAC transmit (port 0)  whole    3,795    +578.1    +35.9    +689.3    +31.1    0    proved       pass    14
-host interface         whole    85,116   +30.6     +64.4    +391.2    +9.1     0    proved       pass    71
-=====================  =======  =======  ========  =======  ========  =======  ===  ===========  ======  =======
+=====================  =====  =======  ========  =======  ========  =======  ===  ===========  ======  =======
+Unit                   Size   Cells    Setup WC  Hold WC  Setup BC  Hold BC  DRC  Equivalence  Result  Minutes
+=====================  =====  =======  ========  =======  ========  =======  ===  ===========  ======  =======
+feed receive (feed A)  whole  12,478   +433.2    +48.2    +608.0    +19.2    0    proved       pass    10
+dedup front            whole  110,330  +9.9      +46.0    +374.5    +20.7    0    proved       pass    71
+exact table            whole  6,054    +99.2     +85.2    +394.9    +25.3    0    proved       pass    20
+trigger scheduler      whole  259,288  +16.6     +60.4    +317.1    +26.3    0    SCHED_EQ     pass    77
+order builder          whole  37,033   +230.7    +68.5    +505.3    +10.8    0    proved       pass    7
+TCP transmit           whole  113,684  +140.5    +71.4    +432.7    +21.1    0    proved       pass    101
+retransmit manager     whole  RETX_ROW
+TCP receive            whole  78,706   +119.4    +65.7    +441.5    +16.7    0    proved       pass    10
+MAC transmit (port 0)  whole  3,795    +578.1    +35.9    +689.3    +31.1    0    proved       pass    14
+host interface         whole  85,116   +30.6     +64.4    +391.2    +9.1     0    proved       pass    71
+=====================  =====  =======  ========  =======  ========  =======  ===  ===========  ======  =======
 
 A run at the layout sizes fails the table, whatever its figures (see
-Sizes). Every unit that was routed has no router violation, now that each
-RAM macro is moved onto the via grid of its pins (see the macro pins
-below), and every routed netlist is proved equal to its sources.
+Sizes). Every unit routes with no router violation, now that each RAM macro
+is moved onto the via grid of its pins (see the macro pins below), and every
+routed netlist that was checked is proved equal to its sources.
 
-The trigger scheduler is laid out at the layout sizes. The dedup front is
-laid out at the product's sizes (``make pnr-dedup``), as
-described below. At the layout sizes it passed on the RTL before the report
-and ready registers of the dedup page and before its own floorplan settings
-(81,721 cells, setup +60.8 ps and hold +50.4 ps at the slow corner, setup
-+399.2 ps and hold +23.1 ps at the fast corner).
-The scheduler's row is from the RTL before its session heads were narrowed
-(synthesis page), and its layout at the product's sizes is described below.
+The trigger scheduler's row is the run of its RTL in which the stale bit of
+an entry is formed from the arrival register and the deadline in one stage.
+The RTL that ships takes that bit from a registered age instead (the
+scheduler page and the known issues give the reason), which adds 64
+registers of 24 bits between the arrival registers and the stale compare and
+differs in ``gsk_sched_entries.sv`` alone. That RTL has not been laid out,
+and the equivalence check of the row compares the routed netlist with the
+sources of the run. The scheduler section below describes both runs at the
+product's sizes.
 
-The retransmit manager is laid out at the product's sizes (2,048 blocks per
-port and 64 sessions), 128,333 cells and 160 RAM macros on a die of 602 um
-square (``make pnr-retx``). It routes with no router violation and meets
-hold, and fails setup at the slow corner by -240.0 ps at 86 endpoints, on
-``o_hoff``. Paths between registers have +384.9 ps. The worst path runs from
-``hoff_hold_r`` through the select of the handoff stream between the two
-ports (``hoff_port`` in ``gsk_retx.sv``) to ``o_hoff``: 453 ps of clock
-latency, 86 ps from the clock to the register's output and 500 ps of select
-logic and wire across the die, against the 800 ps in which a unit output
-must leave. Synthesis, with an ideal clock, gave the same output +372 ps. A
-denser floorplan would shorten the clock tree and the wires, but the clock
-latency alone takes more than half of the 800 ps, so the output needs a
-register after the select (see the known issues). Hold repair placed 27,303
-buffers at 10,801 endpoints after clock tree synthesis and 11,919 at 1,210
-endpoints after global routing. The run was stopped in detailed routing and
-resumed from its last finished step by the flow's own make, so its 136
-minutes include about 22 minutes in which it did not run.
+RETX_TEXT
 
 The clock tree of the host interface reaches its flip-flops up to 600 ps
 after the clock pin and its 70 RAM macros about 220 ps after it, so a path
@@ -237,9 +220,9 @@ from the unacked store's write pointer into the write address of its RAM.
 
 No earlier run of the host interface passed. Before the host segment ports
 were split (synthesis page), a run met hold and failed setup by -161.5 ps at
-the slow corner on ``o_hseg_rd_data`` and ``o_hseg``. With the split, a run failed
-setup by -35.8 ps on ``o_raw_pay``, which then left through the read mux of
-the raw prefetch queue, and hold by -219.1 ps at the slow corner and
+the slow corner on ``o_hseg_rd_data`` and ``o_hseg``. With the split, a run
+failed setup by -35.8 ps on ``o_raw_pay``, which then left through the read
+mux of the raw prefetch queue, and hold by -219.1 ps at the slow corner and
 -147.3 ps at the fast corner from ``i_port_raw`` and ``i_feed_raw`` into the
 write data of the raw store macros. Hold repair had found 13,951 endpoints
 after clock tree synthesis and stopped at its buffer limit. The RAM write
@@ -354,13 +337,13 @@ was stopped and the flow was taken up again from the clock tree.
 Scheduler at the product's sizes
 --------------------------------
 
-Before its session heads were narrowed, the scheduler had 340,732 cells at
-the product's sizes, and its layout at that size was stopped at the
-floorplan. With 244,866 cells it was laid out at that size with
-``make pnr-sched``, on the RTL before ``o_done`` was
-registered. The run had not ended when this page was written, so it has no
-result and no equivalence check. These figures are from the logs of its
-steps, at the slow corner.
+Before its session heads were narrowed (scheduler page), the scheduler had
+340,732 cells at the product's sizes, and its layout at that size was
+stopped at the floorplan. Two runs of ``make pnr-sched`` followed.
+
+The first, of 244,866 cells on the RTL before ``o_done`` was registered and
+before the takeover join, was stopped in global routing. These figures are
+from the logs of its steps, at the slow corner.
 
 =============================  ==================================================
 Step                           State
@@ -392,6 +375,11 @@ of the next cycle, with the same value in every cycle. The same delay
 makes every input that is registered with no logic before it fail hold
 against the minimum input delay of 50 ps, and the registers that take
 ``i_ent_status`` and ``i_tpl_info`` are the largest group of these.
+
+The second run, with ``o_done`` registered and the takeover join, passes
+with the figures of the results table (259,288 cells, 77 minutes with 4
+threads). It is the run of the RTL with the stale bit formed in one stage,
+as the results say.
 
 Routing at the macro pins
 -------------------------

@@ -26,8 +26,11 @@ AXI4-Stream channels.
 The specification of everything seen at the ports and registers is
 `doc/interface.rst`, and `doc/index.rst` lists the other pages of the
 reference manual. What is missing, failing or weak is listed in one place,
-`doc/known_issues.rst`. Version 1.0 is not yet tagged, because the layout
-of the host interface still fails (see the layout results below).
+`doc/known_issues.rst`. Version 1.0 is not yet tagged, because two units
+do not yet have a passing layout of the RTL that ships: the retransmit
+manager misses setup on its handoff output, and the trigger scheduler was
+laid out, and passes, only on a version of its RTL that differs in one
+register stage (see the layout results below).
 
 ## Features
 
@@ -44,7 +47,8 @@ of the host interface still fails (see the layout results below).
   registered ready bits, usable windows, entry caps with backlog retirement,
   token buckets in sixty-fourths of a token, staleness, held templates, and
   speculative issue under the speculation enable, with abort on the wire and
-  takeover by the other feed's copy.
+  takeover by the other feed's copy, which joins the queue of its own session
+  at the takeover decision.
 - Order builder: 128 templates of 256 bytes, four patch slots, base and
   default-byte sums computed at enable, payload sum in a pipelined adder tree.
 - TCP transmit and receive per RFC 9293 and RFC 5681 without a congestion
