@@ -84,9 +84,10 @@ Timing
        retransmit manager +372, host interface +395, TCP receive +328, order
        builder +310, feed receive +308, dedup front +200, TCP transmit +229
        and trigger scheduler -212 (row "Scheduler done input"). The figures
-       of the scheduler, the dedup front and the host interface are of their
-       current RTL, the others of the RTL before this round of changes,
-       which those units share. Layout results are on the layout page.
+       of the scheduler, the dedup front and the host interface are of the
+       current RTL. The others were measured before the retransmit
+       manager's handoff output was registered, and their RTL is otherwise
+       the current one. Layout results are on the layout page.
    * - Scheduler done input
      - ``make synth-sched`` misses the clock by -212.2 ps (depth 39) from
        ``i_tx_done`` into the queues' second-node and length registers, 64
