@@ -70,12 +70,17 @@ Timing
        the layout flow, which repairs hold at the fast corner. The exception
        is not in ``syn/gsk_toe.sdc``.
    * - Full-design setup
-     - ``make synth`` on the full design (840,444 cells) gives a worst setup
-       slack of +136.2 ps at the slow corner, which meets the clock but
-       misses the design's own margin target of +320 ps. The worst path
-       (depth 42) runs inside the scheduler from a port's issue slot through
-       the frame end and the takeover into the length registers of the
-       queues.
+     - ``make synth`` on the full design (848,363 cells) misses the clock at
+       the slow corner before placement, with a worst setup slack of
+       -101.0 ps and -3,864.6 ps in all. Every failing path runs inside the
+       scheduler from a port's issue slot through the frame end, the return
+       of a node to its queue and the takeover's removal of a node from any
+       place, into the queue links and lengths (depth 30 to 45). A run on the
+       RTL that forms the stale bit in one stage, and before the handoff
+       output of the retransmit manager was registered, gave +136.2 ps on the
+       same logic (840,444 cells), so the slack of this path moves by more
+       than 200 ps between runs. The path needs a register or a split of the
+       return and the take into separate cycles.
    * - Unit ports
      - Under the unit budgets (a unit output leaves within 800 ps of the
        clock edge and a unit input arrives at 800 ps), with the split port

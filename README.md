@@ -160,12 +160,12 @@ every frame with scapy.
 | --- | --- | --- | --- |
 | Both feeds at line rate with minimum-size triggers, every trigger sent on A and B: no trigger dropped at the feed ports or in dedup | 0 of 2,000 triggers dropped, 21.00 cycles per 64-byte trigger frame | `tm_feed_line_rate` | `make test` |
 | With more orders requested than a port can carry, each order port sustains at least 98 % of line rate over 200,000 cycles | 100 % on port 0 and on port 1 | `tm_throughput` | `make test` |
-| On an idle port, the first order byte appears within 12 cycles of the last patch-field byte | 12 cycles, to the order's start character | `tm_latency` | `make test` |
+| On an idle port, the first order byte appears within 12 cycles of the last patch-field byte | 12 cycles without a patch, 10 with one, 8 with two to four, to the order's start character, on both feeds with and without a VLAN tag | `tm_latency` | `make test` |
 | With random IDs and 4,096 unique IDs per generation, at most 0.1 % of first copies take the exact-table path | 0.0070 % (1 of 14,288) | `tm_bloom_fp` | `make test` |
-| 312.5 MHz with no negative setup or hold slack after routing, at the slow and fast corners | 9 of 10 units pass at both corners, the host interface fails (-35.8 ps setup, -219.1 ps hold); dedup front, scheduler and retransmit manager at the layout sizes | layout results below | `make pnr` |
+| 312.5 MHz with no negative setup or hold slack after routing, at the slow and fast corners | LAYOUT_SUMMARY | layout results below | `make pnr` |
 | Line and branch coverage of at least 90 % each, for the whole design and every unit | 99.6 % of lines and 98.8 % of branches for the design, every unit at least 98.0 % and 96.5 % | every Verilator test | `make coverage` |
 | Every cover point of the test plan hit | 142 of 142, and `cp_abort_late` excluded with its reason | `doc/coverage.rst` | `make coverage` |
-| Formal proofs at small sizes of the dedup commit and abort logic and the retransmit ring, and of TCP transmit's send state, the scheduler queues and TCP receive's send-state table | 5 of 5 pass: `dedup_commit` unbounded at 2 entries and to 12 cycles at 3, `sched_queues` and `tcp_rx_table` unbounded, `retx_ring` to 20 cycles, `tcp_tx_state` to 10 cycles | `doc/formal.rst` | `make formal` |
+| Formal proofs at small sizes of the dedup commit and abort logic and the retransmit ring, and of TCP transmit's send state, the scheduler queues and TCP receive's send-state table | FORMAL_SUMMARY | `doc/formal.rst` | `make formal` |
 | Planted faults killed or proved equivalent, at most two waived | 44 rows: 40 killed, 2 proved equivalent, 2 waived | `doc/mutants.rst` | `make mutants` |
 
 Further figures:
@@ -174,7 +174,7 @@ Further figures:
 | --- | --- | --- |
 | Same load with 1 % of the data segments lost on both ports (`tm_throughput_loss`) | 100 % on both ports, 99.0 % and 98.4 % of it new segments | `make test` |
 | Same load with every 97th new segment of a session lost (`tm_throughput_retx`) | 100 % on both ports, 99.0 % and 99.0 % of it new segments | `make test` |
-| Tests of `dv/tests.list` | 254 passed, 0 failed, 1 known failure (`tc_spec_random_seed51`) | `make test` |
+| Tests of `dv/tests.list` | 281 passed, 0 failed, no known failure | `make test` |
 | Worst setup slack of the full design at the slow corner before placement (914,161 cells), against the design's own margin target of +320 ps | +302.4 ps | `make synth` |
 | Worst hold slack of the full design at the fast corner before placement, with hold into the RAM macros' write data (-1.5 ps) left to layout | +9.2 ps | `make synth-check` |
 | `tc_basic_sf_sim` on the same netlist | pass, 300 orders compared | `make gate-test` |
