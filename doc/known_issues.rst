@@ -42,10 +42,12 @@ Not built or not run
        "Stale bit stage"), which differs in ``gsk_sched_entries.sv`` alone
        and adds 64 registers of 24 bits. That RTL has not been laid out.
    * - Gate-level netlist
-     - ``make gate-test`` and ``make gate-xstart`` run on the netlist of
-       ``make synth`` (914,161 cells) before placement. No routed netlist runs
-       in the simulator, because the full design is laid out unit by unit
-       only.
+     - ``make gate-test`` and ``make gate-xstart`` passed on the netlist of
+       ``make synth`` (840,444 cells) of the RTL that forms the scheduler's
+       stale bit in one stage and before the retransmit manager's handoff
+       output was registered. They have not been run on the netlist of the
+       current RTL. No routed netlist runs in the simulator, because the
+       full design is laid out unit by unit only.
    * - Dedup unit testbench
      - The dedup front's unit testbench checks against a transaction-level
        model written in SystemVerilog inside the testbench, not against the
