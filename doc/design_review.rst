@@ -126,11 +126,12 @@ described in :doc:`models`).
      - timing miss
      - Registered usable window and speculation test per session head. The
        pick is an arbiter over registered ready bits.
-     - ``make synth`` at the slow corner before placement. The full design
-       has a worst slack of +302.4 ps, on the pick from the ready bits into
-       a port's offer register, short of the +320 ps margin target (see
-       :doc:`known_issues`, Timing). ``make pnr-sched`` meets the clock at
-       both corners at the layout sizes.
+     - ``make synth`` at the slow corner before placement. The pick from
+       the ready bits is no longer among the failing paths of the full
+       design, whose worst slack (-101.0 ps) lies in the frame end and
+       takeover path of the queues (see :doc:`known_issues`, Timing).
+       ``make pnr-sched`` meets the clock at both corners at the product's
+       sizes, on the RTL with a one-stage stale bit.
    * - DR-12
      - A retransmission is selected, an ACK frees its segment's blocks before
        the ring read, and a new speculative segment reuses them. The

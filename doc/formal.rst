@@ -84,11 +84,11 @@ task, which checks that the states the properties speak about are reached.
      - unbounded, induction depth 2
      - PASS
 
-The last ``make formal JOBS=3`` passed all five proofs in about 20 minutes of
-wall time on a machine shared with other jobs. Its longest tasks were the
-bounded check of ``tcp_tx_state`` (731 s) and the cover task of
-``retx_ring`` (651 s), which then checked 20 cycles with Bitwuzla. The ring
-proof has been changed since, and its figures are given below.
+The last ``make formal``, in a clean-clone run of ``.ci/run`` on 8 cores
+shared with layout runs, passed all five proofs. Its longest tasks were the
+bounded check of ``tcp_tx_state`` (530 s), the cover task of ``retx_ring``
+(136 s), the queue proof (131 s) and the induction of ``retx_ring``
+(116 s).
 
 Ring proof
 ----------

@@ -63,7 +63,7 @@ Timing
    * - Path
      - State
    * - Full-design hold before layout
-     - ``make synth-check`` gives a worst hold slack of +9.1 ps at the fast
+     - ``make synth-check`` gives a worst hold slack of +11.4 ps at the fast
        corner with hold into the write data pins of the RAM macros taken out
        by a false path in ``syn/hold.tcl``. Into those pins the worst hold
        slack is -1.8 ps, from registers of the dedup front and feed receive
@@ -160,6 +160,17 @@ Timing
        its saved clock tree result by the flow's own make, and its check was
        then run by hand with ``pnr/check.py``. The unit's floorplan settings
        have not been run at the layout sizes.
+   * - Retransmit manager layout
+     - At the product's sizes (``make pnr-retx``, 128,592 cells, 160 macros)
+       the retransmit manager routes with no violation and meets hold, and
+       fails setup at the slow corner by -237.1 ps, the best of two runs, on
+       ``o_hoff``, which then left a two-entry FIFO through its read mux
+       after about 450 ps of clock latency. The first run, with ``o_hoff``
+       straight from the port select, gave -240.0 ps. The RTL now drives
+       ``o_hoff`` from an output register with a skid register behind it,
+       and its layout run stopped in detailed routing when the disk of the
+       machine filled, so it has no result. The equivalence of these runs
+       was not checked.
    * - Host interface hold repair
      - ``make pnr-host_if`` passes (+30.6 ps setup and +64.4 ps hold at the
        slow corner, +391.2 ps and +9.1 ps at the fast corner), but the clock

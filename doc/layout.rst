@@ -180,10 +180,10 @@ Unit                   Size   Cells    Setup WC  Hold WC  Setup BC  Hold BC  DRC
 feed receive (feed A)  whole  12,478   +433.2    +48.2    +608.0    +19.2    0    proved       pass    10
 dedup front            whole  110,330  +9.9      +46.0    +374.5    +20.7    0    proved       pass    71
 exact table            whole  6,054    +99.2     +85.2    +394.9    +25.3    0    proved       pass    20
-trigger scheduler      whole  259,288  +16.6     +60.4    +317.1    +26.3    0    SCHED_EQ     pass    77
+trigger scheduler      whole  259,288  +16.6     +60.4    +317.1    +26.3    0    not decided  fail    77
 order builder          whole  37,033   +230.7    +68.5    +505.3    +10.8    0    proved       pass    7
 TCP transmit           whole  113,684  +140.5    +71.4    +432.7    +21.1    0    proved       pass    101
-retransmit manager     whole  RETX_ROW
+retransmit manager     whole  128,592  -237.1    +44.1    +221.8    +18.6    0    not run      fail    46
 TCP receive            whole  78,706   +119.4    +65.7    +441.5    +16.7    0    proved       pass    10
 MAC transmit (port 0)  whole  3,795    +578.1    +35.9    +689.3    +31.1    0    proved       pass    14
 host interface         whole  85,116   +30.6     +64.4    +391.2    +9.1     0    proved       pass    71
@@ -199,12 +199,25 @@ an entry is formed from the arrival register and the deadline in one stage.
 The RTL that ships takes that bit from a registered age instead (the
 scheduler page and the known issues give the reason), which adds 64
 registers of 24 bits between the arrival registers and the stale compare and
-differs in ``gsk_sched_entries.sv`` alone. That RTL has not been laid out,
-and the equivalence check of the row compares the routed netlist with the
-sources of the run. The scheduler section below describes both runs at the
+differs in ``gsk_sched_entries.sv`` alone. That RTL has not been laid out.
+The equivalence check of the run, against the sources of the run, was
+stopped before it decided, so the row fails the table. The scheduler section below describes both runs at the
 product's sizes.
 
-RETX_TEXT
+The retransmit manager was laid out three times at the product's sizes
+(2,048 blocks per port and 64 sessions, 160 RAM macros on a die of 602 um
+square). The first run, on the RTL whose handoff stream left through the
+select between the two ports (``hoff_port`` in ``gsk_retx.sv``), routed with
+no violation, met hold and failed setup at the slow corner by -240.0 ps at
+86 endpoints on ``o_hoff``: 453 ps of clock latency, 86 ps from the clock to
+the register's output and 500 ps of select logic and wire, against the
+800 ps in which a unit output must leave. The second run, with a two-entry
+FIFO after the select, gave the row above: setup -237.1 ps from the FIFO's
+read pointer through its read mux to ``o_hoff``, so a read mux after the
+clock tree still misses. The RTL now drives ``o_hoff`` straight from an
+output register with a skid register behind it. Its run reached detailed
+routing and stopped there when the disk of the machine filled, so it has no
+result.
 
 The clock tree of the host interface reaches its flip-flops up to 600 ps
 after the clock pin and its 70 RAM macros about 220 ps after it, so a path
@@ -594,7 +607,10 @@ least hold slack through them at ``BC`` is +42.3 ps (feed receive).
 Gate-level results
 ------------------
 
-``make gate-test`` passes on the netlist of ``make synth`` (914,161 cells).
+``make gate-test`` passes on the netlist of ``make synth`` (840,444 cells) of
+the RTL that forms the scheduler's stale bit in one stage and before the
+retransmit manager's handoff output was registered. Neither check has run on
+the netlist of the current RTL.
 ``tc_basic_sf_sim`` on the netlist compared 300 orders and 300 frames with
 the reference model in 24,624 cycles, and the frame checks and the
 independent rebuild of every frame found all of them clean.

@@ -170,19 +170,22 @@ Every figure below was taken before placement, slack in ps and area in um2.
 Each unit has a target of at least +320 ps alone, and the full design the
 same, a tenth of the period.
 
-``make synth`` on the full design gives 914,161 cells (354,586 um2) and a
-worst setup slack of +302.4 ps at the slow corner, short of the +320 ps
-target. The worst path runs from the scheduler's ready bits through the pick
-into port 0's offer register (depth 36). The next worst, TCP transmit's
-ACK-due pick into a port's void flag, has +413.1 ps. Slack of paths whose
-logic did not change has moved by up to about 200 ps between runs of
-successive versions of the design.
+``make synth`` on the full design gives 848,363 cells (345,057 um2) and
+misses the clock at the slow corner, with a worst setup slack of -101.0 ps
+and -3,864.6 ps in all. Every failing path runs inside the scheduler, from a
+port's issue slot through the frame end, the return of a node to its queue
+and the takeover's removal of a node from any place, into the queue links
+and lengths (depth 30 to 45). A run on the RTL that forms the scheduler's
+stale bit in one stage, and before the retransmit manager's handoff output
+was registered, gave 840,444 cells and +136.2 ps, worst on the same logic.
+Slack of paths whose logic did not change has moved by more than 200 ps
+between runs of successive versions of the design.
 
-``make synth-check`` on the same netlist gives a worst hold slack of +9.2 ps
-at the fast corner. Into the macro write data the worst hold slack is
--1.5 ps, from registers with no gate between them and the write data of the
-order builder's descriptor macros and of the dedup field-store macros. These
-paths are left to layout as described above.
+``make synth-check`` on the current netlist gives a worst hold slack of
++11.4 ps at the fast corner. Into the macro write data the worst hold slack
+is -1.8 ps, from registers of the dedup front and feed receive with no gate
+between them and the write data of the dedup field-store macros. These paths
+are left to layout as described above.
 
 The units synthesized alone with the unit budgets, all on the current RTL:
 

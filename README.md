@@ -127,27 +127,20 @@ which `.ci/run` installs.
 
 ### CI time
 
-`.ci/run` was run on a clean clone of this version, apart from this section,
-with an empty HOME and an empty compiler cache, on an 8-core machine. It
-passed in 26 minutes of wall time (1,560 s), with 254 tests passed and one
-known failure, coverage passed, 5 proofs and 44 planted-fault rows. An
-earlier run of the same design and tests, while layout runs shared the
-machine, took 1,708 s.
-
-| Part | Wall time on 8 cores |
-| --- | --- |
-| setup, with the tools already installed | 14 s |
-| `make lint` | under 1 min |
-| `make test`, 255 tests | 16.5 min |
-| `make elab` and `make coverage` | under 1 min |
-| `make formal`, 5 proofs | 6 min, most of it `tcp_tx_state`'s bounded check |
-| `make mutants`, 44 rows | 2 min |
-
-The CPU time of this run was not recorded, and a 2-core machine has not been
-measured. A clean-clone run of an earlier version with the same six checks
-and 242 tests used about 100 minutes of CPU, apart from a compile that its
-time limit stopped. On that basis a 2-core machine is estimated at 55 to
-70 minutes, inside CI's two-hour limit.
+The last complete check of this version is a clean-clone run of `.ci/run`
+with an empty HOME on 8 cores, while two layout runs and a full-design
+synthesis shared the machine. Lint, the 281 tests, elaboration, coverage and
+the five proofs passed in it in about 55 minutes of wall time. Its
+planted-fault step stopped when the disk of the machine filled, after 12
+rows killed and none surviving. A run one version earlier, on a tree without
+the ring proof's invariants, the scheduler's restored stale stage and the
+handoff output register, passed the planted-fault step (44 rows) and failed
+two tests that the restored stage fixes. The wall time of a run on an idle
+machine and the CPU time were not measured. The retransmit unit tests now
+check the ring proof's invariants, which adds about 10 minutes of CPU. From
+an earlier clean-clone run of about 100 minutes of CPU, a 2-core machine is
+estimated at 60 to 80 minutes, inside CI's two-hour limit; this has not been
+measured.
 
 ## Results
 
@@ -162,10 +155,10 @@ every frame with scapy.
 | With more orders requested than a port can carry, each order port sustains at least 98 % of line rate over 200,000 cycles | 100 % on port 0 and on port 1 | `tm_throughput` | `make test` |
 | On an idle port, the first order byte appears within 12 cycles of the last patch-field byte | 12 cycles without a patch, 10 with one, 8 with two to four, to the order's start character, on both feeds with and without a VLAN tag | `tm_latency` | `make test` |
 | With random IDs and 4,096 unique IDs per generation, at most 0.1 % of first copies take the exact-table path | 0.0070 % (1 of 14,288) | `tm_bloom_fp` | `make test` |
-| 312.5 MHz with no negative setup or hold slack after routing, at the slow and fast corners | LAYOUT_SUMMARY | layout results below | `make pnr` |
+| 312.5 MHz with no negative setup or hold slack after routing, at the slow and fast corners | 8 of 10 units pass at both corners at the product's sizes; the retransmit manager fails setup by -237.1 ps on its handoff output, and the scheduler passes (+16.6 ps) only on an RTL one register stage away from the shipped one | layout results below | `make pnr` |
 | Line and branch coverage of at least 90 % each, for the whole design and every unit | 99.6 % of lines and 98.8 % of branches for the design, every unit at least 98.0 % and 96.5 % | every Verilator test | `make coverage` |
 | Every cover point of the test plan hit | 142 of 142, and `cp_abort_late` excluded with its reason | `doc/coverage.rst` | `make coverage` |
-| Formal proofs at small sizes of the dedup commit and abort logic and the retransmit ring, and of TCP transmit's send state, the scheduler queues and TCP receive's send-state table | FORMAL_SUMMARY | `doc/formal.rst` | `make formal` |
+| Formal proofs at small sizes of the dedup commit and abort logic and the retransmit ring, and of TCP transmit's send state, the scheduler queues and TCP receive's send-state table | 5 of 5 pass: `retx_ring`, `sched_queues` and `tcp_rx_table` unbounded, `dedup_commit` unbounded at 2 entries and to 12 cycles at 3, `tcp_tx_state` to 10 cycles | `doc/formal.rst` | `make formal` |
 | Planted faults killed or proved equivalent, at most two waived | 44 rows: 40 killed, 2 proved equivalent, 2 waived | `doc/mutants.rst` | `make mutants` |
 
 Further figures:
@@ -175,9 +168,9 @@ Further figures:
 | Same load with 1 % of the data segments lost on both ports (`tm_throughput_loss`) | 100 % on both ports, 99.0 % and 98.4 % of it new segments | `make test` |
 | Same load with every 97th new segment of a session lost (`tm_throughput_retx`) | 100 % on both ports, 99.0 % and 99.0 % of it new segments | `make test` |
 | Tests of `dv/tests.list` | 281 passed, 0 failed, no known failure | `make test` |
-| Worst setup slack of the full design at the slow corner before placement (914,161 cells), against the design's own margin target of +320 ps | +302.4 ps | `make synth` |
-| Worst hold slack of the full design at the fast corner before placement, with hold into the RAM macros' write data (-1.5 ps) left to layout | +9.2 ps | `make synth-check` |
-| `tc_basic_sf_sim` on the same netlist | pass, 300 orders compared | `make gate-test` |
+| Worst setup slack of the full design at the slow corner before placement (848,363 cells) | -101.0 ps, in the scheduler's frame end and takeover path (`doc/known_issues.rst`) | `make synth` |
+| Worst hold slack of the full design at the fast corner before placement, with hold into the RAM macros' write data (-1.8 ps) left to layout | +11.4 ps | `make synth-check` |
+| `tc_basic_sf_sim` on the netlist of an earlier RTL (840,444 cells) | pass, 300 orders compared | `make gate-test` |
 | Control outputs known after reset, same netlist started from X | all known for 256 cycles | `make gate-xstart` |
 
 The idle-port latency is counted to the cycle in which the order's start
@@ -188,43 +181,44 @@ cycles later, behind the preamble (`doc/known_issues.rst`).
 
 Each unit is laid out alone from its own synthesis, with the constraints of
 the full design (`doc/layout.rst`), because the full design is too large for
-one layout run. The dedup front, the trigger scheduler and the retransmit
-manager are past 40,000 cells and are laid out at the layout sizes of
-`gsk_pkg` (16 sessions, 16 in-flight entries, 512 retransmit blocks per
-port). Every other unit is laid out whole. Slack is in ps after routing and
-extraction, at the slow corner (WC) and the fast corner (BC), against
-312.5 MHz. A unit passes with every net routed, no router DRC violation, no
-negative slack and its routed netlist proved equal to its sources. Layout
-comes from `make pnr-UNIT`, equivalence from `make equiv-UNIT`, and
-`make pnr` runs both for every unit.
+one layout run. Every unit is laid out at the product's sizes (64 sessions,
+64 in-flight entries, 2,048 retransmit blocks per port). Slack is in ps after
+routing and extraction, at the slow corner (WC) and the fast corner (BC),
+against 312.5 MHz. A unit passes with every net routed, no router DRC
+violation, no negative slack and its routed netlist proved equal to its
+sources. Layout comes from `make pnr-UNIT`, equivalence from
+`make equiv-UNIT`, and `make pnr` runs both for every unit.
 
-| Unit | Size | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| feed receive (feed A) | whole | 12,478 | +433.2 | +48.2 | +608.0 | +19.2 | 0 | proved | pass |
-| dedup front | layout sizes | 81,721 | +60.8 | +50.4 | +399.2 | +23.1 | 0 | proved | pass |
-| exact table | whole | 6,054 | +99.2 | +85.2 | +394.9 | +25.3 | 0 | proved | pass |
-| trigger scheduler | layout sizes | 70,764 | +108.0 | +54.3 | +435.1 | +26.9 | 0 | proved | pass |
-| order builder | whole | 37,033 | +230.7 | +68.5 | +505.3 | +10.8 | 0 | proved | pass |
-| TCP transmit | whole | 113,684 | +140.5 | +71.4 | +432.7 | +21.1 | 0 | proved | pass |
-| retransmit manager | layout sizes | 54,897 | +102.1 | +65.0 | +420.7 | +19.1 | 0 | proved | pass |
-| TCP receive | whole | 78,706 | +119.4 | +65.7 | +441.5 | +16.7 | 0 | proved | pass |
-| MAC transmit (port 0) | whole | 3,795 | +578.1 | +35.9 | +689.3 | +31.1 | 0 | proved | pass |
-| host interface | whole | 84,129 | -35.8 | -219.1 | +351.6 | -147.3 | 0 | proved | fail |
+| Unit | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| feed receive (feed A) | 12,478 | +433.2 | +48.2 | +608.0 | +19.2 | 0 | proved | pass |
+| dedup front | 110,330 | +9.9 | +46.0 | +374.5 | +20.7 | 0 | proved | pass |
+| exact table | 6,054 | +99.2 | +85.2 | +394.9 | +25.3 | 0 | proved | pass |
+| trigger scheduler, RTL with a one-stage stale bit | 259,288 | +16.6 | +60.4 | +317.1 | +26.3 | 0 | not decided | fail |
+| order builder | 37,033 | +230.7 | +68.5 | +505.3 | +10.8 | 0 | proved | pass |
+| TCP transmit | 113,684 | +140.5 | +71.4 | +432.7 | +21.1 | 0 | proved | pass |
+| retransmit manager | 128,592 | -237.1 | +44.1 | +221.8 | +18.6 | 0 | not run | fail |
+| TCP receive | 78,706 | +119.4 | +65.7 | +441.5 | +16.7 | 0 | proved | pass |
+| MAC transmit (port 0) | 3,795 | +578.1 | +35.9 | +689.3 | +31.1 | 0 | proved | pass |
+| host interface | 85,116 | +30.6 | +64.4 | +391.2 | +9.1 | 0 | proved | pass |
 
-The host interface fails after two runs on this RTL. The first met hold and
-missed setup by 161.5 ps on its host segment outputs, which the constraints
-now split. The second missed setup by 35.8 ps on `o_raw_pay` and hold on
-the raw store inputs, where hold repair stopped at its buffer limit. Both
-are listed in `doc/known_issues.rst`. The dedup front does not route at the
-product's sizes, and the scheduler and the retransmit manager have not been
-laid out at those sizes (`doc/layout.rst`).
+The scheduler row is of its RTL before the stale bit of an entry was taken
+from a registered age again, which is the only difference from the RTL that
+ships (`gsk_sched_entries.sv`). The shipped scheduler has not been laid out.
+Its equivalence check was stopped before it decided, so the row counts as a
+fail. The retransmit manager misses setup on `o_hoff`, which the run above
+took from a two-entry FIFO behind the select between the ports; the handoff
+stream now leaves straight from its output register, and a run of that RTL
+ended in detailed routing when the disk of the machine filled, with no
+result. Both are listed in `doc/known_issues.rst`.
 
 ## Runs not made
 
 - The full design is not laid out as one block, and no routed netlist is
-  simulated. The gate-level checks run on the netlist of `make synth`.
-- The dedup front, the scheduler and the retransmit manager are laid out
-  only at the layout sizes. No test or proof runs at those sizes.
+  simulated. The gate-level checks ran on the netlist of `make synth` of an
+  earlier RTL, not on that of the current one.
+- The shipped scheduler RTL has not been laid out (see above).
+- No test or proof runs at the reduced layout sizes of `make pnr-quick`.
 - `.ci/run` has not been timed on a 2-core machine.
 
 ## Tools
