@@ -130,12 +130,10 @@ which `.ci/run` installs.
 The last complete check of this version is a clean-clone run of `.ci/run`
 with an empty HOME on 8 cores, while two layout runs and a full-design
 synthesis shared the machine. Lint, the 281 tests, elaboration, coverage and
-the five proofs passed in it in about 55 minutes of wall time. Its
+the five proofs passed in it in about 30 minutes of wall time. Its
 planted-fault step stopped when the disk of the machine filled, after 12
-rows killed and none surviving. A run one version earlier, on a tree without
-the ring proof's invariants, the scheduler's restored stale stage and the
-handoff output register, passed the planted-fault step (44 rows) and failed
-two tests that the restored stage fixes. The wall time of a run on an idle
+rows killed and none surviving, and `make mutants` run alone afterwards on
+the same version passed all 44 rows in about 3 minutes. The wall time of a run on an idle
 machine and the CPU time were not measured. The retransmit unit tests now
 check the ring proof's invariants, which adds about 10 minutes of CPU. From
 an earlier clean-clone run of about 100 minutes of CPU, a 2-core machine is
