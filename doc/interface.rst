@@ -1240,12 +1240,6 @@ A session payload record (``REC_PAYLOAD``) carries one segment's in-order
 payload. Its body is the sequence number of the first byte, then the bytes.
 ``LENGTH`` is 4 plus the number of bytes.
 
-An unacknowledged data record (``REC_UNACKED``) carries one segment that a
-removed session had sent but the peer had not acknowledged when the session
-halted at its retry limit. The body is the sequence number of the segment's
-first byte, then the bytes, and ``LENGTH`` is 4 plus the number of bytes. The
-segments of a session come in sequence order.
-
 A full trigger report (``REC_TRIG_FULL``) reports every outcome other than
 ``OUT_SENT``, and ``OUT_SENT`` when ``CTRL.SENT_RPT_EN`` is set and
 ``CTRL.COMPACT_RPT`` is clear. ``LENGTH`` is 32.
