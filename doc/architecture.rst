@@ -744,8 +744,8 @@ Budgets
    * - Latency from the last trigger field byte to the order's start
        character
      - 12 cycles on an idle port
-     - 11 register stages for a trigger without a patch, 9 with patches
-       (see the latency budget above)
+     - 12 cycles for a trigger without a patch, 10 with one and 8 with two
+       to four (see the latency budget above)
    * - Scheduler pick
      - one pick a cycle at 312.5 MHz
      - registered ready bits and usable windows, arbiter only
