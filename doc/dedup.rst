@@ -190,9 +190,9 @@ every header is compared with all of them at once.
 Everything read one entry at a time is kept in ``gsk_ram_1r1w`` arrays, one
 per feed: the patch values, the header word read on takeover, the report
 word and the arrival cycle. The arrival cycle is read only when the
-scheduler appends an entry to a queue, at most once a cycle, so it left the
-status word and is read with one cycle of latency on ``i_arrival_entry`` and
-``o_arrival``. The copy is chosen by the active copy of the cycle in which
+scheduler appends an entry to a queue, at most once a cycle, so it is kept
+out of the status word and is read with one cycle of latency on
+``i_arrival_entry`` and ``o_arrival``. The copy is chosen by the active copy of the cycle in which
 the entry was named.
 
 The copy words (takeover header, report word, arrival cycle) are written one

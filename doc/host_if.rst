@@ -53,8 +53,8 @@ word a cycle after a stall.
 
 A raw store writes the record's word count into the frame's descriptor
 beside its byte count. The head descriptor is held in a register of its own
-ahead of a descriptor FIFO of 31 entries, so a store still holds 32 frames
-and the pop of its data FIFO starts from registers only.
+ahead of a descriptor FIFO of 31 entries, so a store holds 32 frames and
+the pop of its data FIFO starts from registers only.
 
 .. list-table::
    :header-rows: 1
