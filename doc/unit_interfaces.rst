@@ -353,10 +353,11 @@ map is given below.
 
 A write of template bytes or of a descriptor of an enabled or in-use template
 is refused with ``err``. An enable is refused with ``err`` when the template
-is already enabled, or when its slot layout is empty or out of range (offset
-plus width above the length, two enabled slots overlapping, or enabled slots
-that are not slots 0 to n - 1). The base sum and the default-byte sum of
-every slot are computed at enable.
+is already enabled or in use, when its length is 0 or above 256, or when its
+slot layout is out of range (an enabled slot with a width of 0 or above 8,
+offset plus width above the length, two enabled slots overlapping, or enabled
+slots that are not slots 0 to n - 1). The base sum and the default-byte sum
+of every slot are computed at enable.
 
 Statistics are pulse vectors, one bit per counter, indexed by the enums in
 the package. The host interface owns the counters.
