@@ -52,6 +52,11 @@ Arrival entry          1,400 ps maximum output delay on the scheduler's
 Host segment ready     1,800 ps maximum output delay on the scheduler's
                        ``o_hseg_ready``, 1,400 ps maximum input delay on
                        the host interface's ``i_hseg_ready``
+Host segment data      2,000 ps maximum output delay on the host
+                       interface's ``o_hseg`` and ``o_hseg_rd_data``,
+                       1,200 ps maximum input delay on the scheduler's
+                       ``i_hseg`` and the order builder's
+                       ``i_hseg_rd_data``
 Input drive            ``BUFx2_ASAP7_75t_R``
 Output load            2 fF
 =====================  ==================================================
@@ -98,8 +103,7 @@ or other exception.
 Running
 -------
 
-``make synth`` synthesizes the full design from ``rtl/gsk_toe.f``. Until that
-file list exists, it synthesizes every unit whose ``rtl/UNIT.f`` exists.
+``make synth`` synthesizes the full design from ``rtl/gsk_toe.f``.
 ``make synth-UNIT`` synthesizes one unit of the Makefile's ``UNITS`` list
 (``make synth-dedup``, for example). ``SYNTH_THREADS`` sets the thread count
 (3) and ``SYNTH_PATHS`` the number of endpoints in the timing report (2,000).
@@ -178,16 +182,19 @@ and the takeover's removal of a node from any place, into the queue links
 and lengths (depth 30 to 45). A run on the RTL that forms the scheduler's
 stale bit in one stage, and before the retransmit manager's handoff output
 was registered, gave 840,444 cells and +136.2 ps, worst on the same logic.
-Slack of paths whose logic did not change has moved by more than 200 ps
-between runs of successive versions of the design.
+The slack of a path can move by more than 200 ps between two runs that
+differ only in logic elsewhere in the design.
 
-``make synth-check`` on the current netlist gives a worst hold slack of
-+11.4 ps at the fast corner. Into the macro write data the worst hold slack
-is -1.8 ps, from registers of the dedup front and feed receive with no gate
-between them and the write data of the dedup field-store macros. These paths
-are left to layout as described above.
+``make synth-check`` on the netlist of ``make synth`` gives a worst hold
+slack of +11.4 ps at the fast corner. Into the macro write data the worst
+hold slack is -1.8 ps, from registers of the dedup front and feed receive
+with no gate between them and the write data of the dedup field-store
+macros. These paths are left to layout as described above.
 
-The units synthesized alone with the unit budgets, all on the current RTL:
+The units synthesized alone with the unit budgets give the figures below.
+The retransmit manager's figures, in this table and in the table of outputs
+further down, are of its RTL before the handoff output ``o_hoff`` was
+registered.
 
 =======================  =========================  ========  ============  ==========================
 Unit                     Make target                Cells     Worst slack   Worst path
@@ -208,9 +215,10 @@ MAC transmit             ``make synth-mac_tx``      3,795     +560          ``i_
 host interface           ``make synth-host_if``     85,116    +395          into ``o_hoff_idle``
 =======================  =========================  ========  ============  ==========================
 
-No unit has a negative slack. The exact table, the retransmit manager,
-TCP receive and MAC transmit reach the +320 ps target, and the other six do
-not. The scheduler fails: 64 endpoints have negative slack, every one a
+The exact table, the retransmit manager, TCP receive, MAC transmit and the
+host interface reach the +320 ps target. Feed receive, the dedup front, the
+order builder and TCP transmit meet the clock short of the target, and the
+scheduler fails: 64 endpoints have negative slack, every one a
 second-node or length register of the queues reached from a port's
 ``i_tx_done`` (-212 ps, depth 39), and 1,538 of the 2,000 reported
 endpoints are under +320 ps. The takeover join alone, on the RTL before the
@@ -231,22 +239,23 @@ area recovery elsewhere in the unit. The event pipeline's worst path, into
 the window announcement register, has +870 ps. In the dedup front the worst
 path runs from ``i_done`` through the read mux of the 64 entry IDs into the
 report stage's ID register (depth 23), where the select of the mux drives
-over 100 gates at small sizes. The unsent report output ``o_trig_rpt``, the
-worst path of earlier runs, now leaves from a register.
+over 100 gates at small sizes. The unsent report output ``o_trig_rpt``
+leaves from a register.
 
 Scheduler cells by module
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth-cells-sched`` at the product's sizes gives the figures below.
-The first column is the RTL before the session heads were narrowed, the
-second the RTL laid out at the product's sizes (layout page), before
-``o_done`` was registered. ``make synth-sched`` gave 340,924 cells before
-the change and 246,332 with ``o_done`` registered, and it gives 259,288 on
-the current RTL, which also links a takeover copy into its new queue at the
-takeover.
+``make synth-cells-sched`` at the product's sizes gives the figures below
+for two older versions of the RTL. The first column is the RTL before the
+session heads were narrowed, the second the RTL laid out at the product's
+sizes (layout page), before ``o_done`` was registered. ``make synth-sched``
+gave 340,924 cells on the RTL of the first column and 246,332 on that of the
+second with ``o_done`` registered. On the RTL of the unit table above, which
+also links a takeover copy into its new queue at the takeover, it gives
+259,288.
 
 ===============================  ==========  ==========
-Module                           Before      Current
+Module                           Wide heads  Narrow
 ===============================  ==========  ==========
 ``gsk_sched_head``               106,562     20,998
 ``gsk_trigger_sched`` (own)      95,366      84,217
@@ -262,29 +271,30 @@ Module                           Before      Current
 total                            341,644     244,866
 ===============================  ==========  ==========
 
-Two structures of the head module were replicated per entry or per session
-and made most of its cells. Each of the 64 entries looked up the length and
-slot count of its template from all 128 templates in every cycle, and each of
-the 64 session heads read a 31-bit summary of its head node through a
-72-way multiplexer. The template lookup now runs on two shared ports (the
-scheduler page, head evaluation), and each entry keeps only a live read of
-its template's enable. The session heads now carry only the node code and
-the length, because the block count follows from the length, and the copy,
-template and patch count of an order are read by the picked entry after the
-pick. The top module's own logic is smaller because its per-session head
-registers and the pick multiplexers are narrower as well.
+The head module looks up template lengths and slot counts on two shared
+ports (scheduler page, head evaluation), and each entry keeps only a live
+read of its template's enable. The session heads carry only the node code
+and the length, because the block count follows from the length, and the
+copy, template and patch count of an order are read by the picked entry
+after the pick. In the first column each of the 64 entries looked up the
+length and slot count of its template from all 128 templates in every
+cycle, and each of the 64 session heads read a 31-bit summary of its head
+node through a 72-way multiplexer, which made most of the head module's
+cells. The top module's own logic is smaller in the second column because
+its per-session head registers and the pick multiplexers are narrower.
 
-The other modules are unchanged. The largest of them hold the queues'
-next-node reads behind every queue's second node (65 reads of 72 links),
-the stale check of every entry (age, deadline and arrival per entry) and the
-template hold, and the window, ``issue_nxt``, usable window and token credit
-of every session, which the ready bits need in every cycle.
+The other modules differ little between the two columns. The largest of
+them hold the queues' next-node reads behind every queue's second node
+(65 reads of 72 links), the stale check of every entry (age, deadline and
+arrival per entry) and the template hold, and the window, ``issue_nxt``,
+usable window and token credit of every session, which the ready bits need
+in every cycle.
 
-Before the split of the two scheduler port pairs, ``make synth-sched`` gave
--469.6 ps from ``i_ent_status`` to ``o_arrival_entry`` (depth 10) and
--83.2 ps from ``i_enq_valid`` to ``o_hseg_ready``, against a required time
-of 800 ps. With the split these paths had +329 ps (depth 12) and +268 ps,
-and on the current RTL they have +316 ps (depth 14) and +286 ps.
+With the split of the two scheduler port pairs, ``make synth-sched`` gives
++316 ps (depth 14) from ``i_ent_status`` to ``o_arrival_entry`` and +286 ps
+from ``i_enq_valid`` to ``o_hseg_ready``. On an older RTL these paths had
+-469.6 ps (depth 10) and -83.2 ps under the unit budget, against a required
+time of 800 ps, and +329 ps (depth 12) and +268 ps with the split.
 On the receiving side the worst path of ``make synth-dedup`` from
 ``i_arrival_entry`` has +638 ps, into the read register of the
 arrival-cycle array. In ``make synth-host_if`` the worst path from
@@ -292,12 +302,12 @@ arrival-cycle array. In ``make synth-host_if`` the worst path from
 register of the staged segment queue.
 
 The host interface's segment read data (``o_hseg_rd_data``) leaves through
-the bank mux behind the segment macros. It met the budget by +252 ps before
-placement in an earlier run, together with the staged host segment
-(``o_hseg``), which then left through the read mux of its queue, but the
-layout of the host interface missed it by up to 161.5 ps at the slow corner
-on both. These two port pairs are split at 1,200 ps. ``o_hseg`` now leaves
-from the head register of its queue. The scheduler and the order builder take them into
+the bank mux behind the segment macros, and the staged host segment
+(``o_hseg``) from the head register of its queue. These two port pairs are
+split at 1,200 ps. On an older RTL, in which ``o_hseg`` left through the
+read mux of its queue, both met the unit budget by +252 ps before placement,
+but the layout of the host interface missed them by up to 161.5 ps at the
+slow corner. The scheduler and the order builder take them into
 registers after little logic: none of the 2,000 worst paths of
 ``make synth-sched`` starts at ``i_hseg`` (the last of them has +385 ps) and none
 of those of the synthesis in ``make pnr-build`` starts at ``i_hseg_rd_data`` (the least
