@@ -144,13 +144,13 @@ that the README reports.
      - 2,299 of 2,327
      - 98.8
 
-All 12 units and the whole design meet the target. Every cover point of
-the plan was hit, apart from ``cp_abort_late``, which is excluded above.
+All 12 units and the whole design meet the target. Every cover point was
+hit, apart from ``cp_abort_late``, which is excluded above.
 
 Cover points
 ------------
 
-The test plan's cover points are concurrent ``cover property`` statements.
+The cover points are concurrent ``cover property`` statements.
 Those of the top level sit in ``dv/coverage/gsk_toe_cover.sv``, a module
 bound into ``gsk_toe`` in the coverage builds of the top-level tests, which
 reads the ports and, by hierarchical reference, a few signals inside the

@@ -84,8 +84,8 @@ task, which checks that the states the properties speak about are reached.
      - unbounded, induction depth 2
      - PASS
 
-The last ``make formal``, in a clean-clone run of ``.ci/run`` on 8 cores
-shared with layout runs, passed all five proofs. Its longest tasks were the
+In a clean-clone run of ``.ci/run`` on 8 cores shared with layout runs,
+``make formal`` passed all five proofs. Its longest tasks were the
 bounded check of ``tcp_tx_state`` (530 s), the cover task of ``retx_ring``
 (136 s), the queue proof (131 s) and the induction of ``retx_ring``
 (116 s).

@@ -147,7 +147,7 @@ The pairs left over start from the same power-up value, reset is held in
 the first cycle, and every such pair is asserted equal besides the outputs,
 except the free registers that ``proofs.tsv`` lets differ. The proof is a k-induction
 in SymbiYosys (``mode prove``), and its script checks the number of assertions
-with ``select -assert-count``. The table below gives the figures of the last
+with ``select -assert-count``. The table below gives the figures of
 ``make mutants``.
 
 .. list-table::
@@ -213,7 +213,7 @@ The table holds 44 rows, 22 of each class, from four draws:
        ``rtl/tcp_tx``
 
 M04, M14, M21, M22, M24 and M36 are not in the table, because their lines
-are gone from the RTL. The draws of seeds 3 and 4 were made on scratch
+are not in the RTL. The draws of seeds 3 and 4 were made on scratch
 copies with these commands::
 
    mutate.py --root build/draw3 draw --count 10 --seed 3 \
