@@ -100,8 +100,8 @@ described in :doc:`models`).
        returned in any order, with a per-session block cap.
      - tx_session (block ownership). retx_withheld (one session never
        acknowledged while the others keep sending) and tc_withheld_ack at
-       the top level. The ring formal proof ``retx_ring``, bounded at 20
-       cycles (``make formal``).
+       the top level. The ring formal proof ``retx_ring``, unbounded by
+       k-induction (``make formal``).
    * - DR-9
      - A verdict cycle computed from the unpadded length is early for a
        padded minimum trigger, and unlimited trailing bytes push the verdict
@@ -127,7 +127,7 @@ described in :doc:`models`).
      - Registered usable window and speculation test per session head. The
        pick is an arbiter over registered ready bits.
      - ``make synth`` at the slow corner before placement. The pick from
-       the ready bits is no longer among the failing paths of the full
+       the ready bits is not among the failing paths of the full
        design, whose worst slack (-101.0 ps) lies in the frame end and
        takeover path of the queues (see :doc:`known_issues`, Timing).
        ``make pnr-sched`` meets the clock at both corners at the product's
@@ -229,8 +229,9 @@ described in :doc:`models`).
        tagged.
      - build_unit, tc_basic_sf (every order compared byte by byte).
    * - LB-3
-     - The fields event is placed at most two cycles after the byte is at the
-       pins in one description and in cycle 3 in the budget table.
+     - A budget that places the fields event in cycle 3 after the last
+       patch byte, while feed receive raises it two cycles after the byte
+       is at the pins, counts a cycle that the path does not have.
      - documentation
      - Cycle 2 everywhere, as feed receive raises it.
      - feed_rx (cycle checks of the events).
@@ -252,8 +253,9 @@ described in :doc:`models`).
        ``tm_latency`` keeps the port idle in that sense.
      - tm_latency.
    * - LB-6
-     - A takeover copy of another session is placed at the tail of that
-       session's queue in one description and at the head in another.
+     - A specification and a scheduler that place a takeover copy of
+       another session differently, one at the head of that session's queue
+       and the other at the tail, disagree on the order of its segments.
      - documentation
      - The copy joins the tail of its own session's queue when it takes
        over, in the specification and in the scheduler.
