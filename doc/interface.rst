@@ -1069,7 +1069,10 @@ index receives. A good frame whose destination MAC is neither ``LOCAL_MAC``
 nor broadcast, or whose tagging does not match the port's VLAN setting, is
 not for the block: it is dropped and counted (``RST_NOT_OURS``). Any other
 good frame that goes to no session is forwarded raw to the host. A bad frame,
-or one whose IPv4 or TCP checksum is wrong, is dropped and counted.
+or one whose IPv4 or TCP checksum is wrong, is dropped and counted. On an
+order port a frame longer than 1,522 bytes (a tagged frame of a 1,500-byte
+IPv4 packet) is also bad, because the receive buffer keeps room for one frame
+of that length only.
 
 Each order port keeps its frames in a receive buffer of 1,024 words of 4
 bytes, from their start until their session decision has been made and their
