@@ -728,6 +728,11 @@ int find_session(const BlockConfig& config, int port, const Packet& packet) {
   return -1;
 }
 
+bool order_frame_good(bool fcs_ok, size_t frame_bytes, const LineFlags& line) {
+  return fcs_ok && !line.error_char && !line.truncated && !line.never_ends && !line.bad_preamble &&
+         frame_bytes >= kMinFrameBytes && frame_bytes <= kOrderMaxFrameBytes;
+}
+
 size_t raw_store_kept(const std::vector<size_t>& lengths) {
   size_t words = 0;
   size_t kept = 0;
@@ -748,6 +753,21 @@ size_t rx_buffer_taken(const std::vector<size_t>& frame_lengths, size_t held_wor
     taken++;
   }
   return taken;
+}
+
+std::vector<bool> rx_buffer_admits(const std::vector<size_t>& frame_lengths,
+                                   const std::vector<bool>& good, size_t held_words) {
+  std::vector<bool> admitted;
+  size_t words = held_words;
+  size_t taken = 0;
+  for (size_t i = 0; i < frame_lengths.size(); i++) {
+    bool admit = taken < kRxWaitFrames && words <= kRxAdmitWords;
+    admitted.push_back(admit);
+    if (!admit || !good[i]) continue;
+    words += (frame_lengths[i] + 3) / 4;
+    taken++;
+  }
+  return admitted;
 }
 
 }  // namespace gsk

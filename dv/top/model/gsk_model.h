@@ -351,6 +351,13 @@ class SessionModel {
 
 int find_session(const BlockConfig& config, int port, const Packet& packet);
 
+// longest frame with its FCS that an order port receives as good
+constexpr size_t kOrderMaxFrameBytes = 1522;
+
+// whether an order port receives a frame as good, from its FCS check, its
+// length with the FCS and what the line did to it
+bool order_frame_good(bool fcs_ok, size_t frame_bytes, const LineFlags& line);
+
 // host receive stores and the receive buffer of an order port
 constexpr int kEventsAheadOfPriority = 2;
 constexpr size_t kRawStoreFrames = 32;
@@ -366,6 +373,11 @@ size_t raw_store_kept(const std::vector<size_t>& lengths);
 // session decisions are held, with held_words already in the buffer; every
 // frame that is not taken counts in RST_BUF_FULL
 size_t rx_buffer_taken(const std::vector<size_t>& frame_lengths, size_t held_words);
+
+// the same for frames that may be bad, one flag a frame for whether the buffer
+// takes it at its start; a bad frame gives its words back at its end
+std::vector<bool> rx_buffer_admits(const std::vector<size_t>& frame_lengths,
+                                   const std::vector<bool>& good, size_t held_words);
 
 // H3 hashes of the trigger ID, one row per hash bit
 constexpr int kBloomHashes = 4;

@@ -589,6 +589,25 @@ void test_stores() {
   EXPECT(rx_buffer_taken({1522, 64}, 261) == 2);
   EXPECT(rx_buffer_taken({1522, 64}, 262) == 1);
   EXPECT(rx_buffer_taken({64}, 643) == 0);
+
+  // a bad frame taken at exactly the limit leaves room for the longest good one
+  std::vector<bool> admits = rx_buffer_admits({2000, 1522, 64}, {false, true, true}, 642);
+  EXPECT(admits == std::vector<bool>({true, true, false}));
+  admits = rx_buffer_admits({64}, {true}, 643);
+  EXPECT(admits == std::vector<bool>({false}));
+}
+
+// longest good frame on an order port
+void test_order_length() {
+  EXPECT(order_frame_good(true, 1522, {}));
+  EXPECT(!order_frame_good(true, 1523, {}));
+  EXPECT(!order_frame_good(true, 2000, {}));
+  EXPECT(order_frame_good(true, 64, {}));
+  EXPECT(!order_frame_good(true, 63, {}));
+  EXPECT(!order_frame_good(false, 100, {}));
+  LineFlags line;
+  line.never_ends = true;
+  EXPECT(!order_frame_good(true, 100, line));
 }
 
 }  // namespace
@@ -609,6 +628,7 @@ int main(int argc, char** argv) {
   test_order_frame(pcap);
   test_session();
   test_stores();
+  test_order_length();
   pcap.close();
   std::printf("model self-check: %d checks, %d failed\n", checks, failures);
   std::printf("%s\n", failures == 0 && checks > 0 ? "PASS" : "FAIL");

@@ -71,8 +71,8 @@ gsk::Packet ExchangePeer::packet_for(int session) const {
   return packet;
 }
 
-void ExchangePeer::send_frame(const Bytes& frame, uint64_t earliest) {
-  line_.enqueue(frame, std::max(earliest, cycle_ + 1));
+uint64_t ExchangePeer::send_frame(const Bytes& frame, uint64_t earliest) {
+  return line_.enqueue(frame, std::max(earliest, cycle_ + 1)).start_cycle;
 }
 
 void ExchangePeer::send_segment(int session, const gsk::TcpFields& tcp,

@@ -118,7 +118,8 @@ class ExchangePeer {
   void send_data(int session, const gsk::Bytes& data);
   void send_segment(int session, const gsk::TcpFields& tcp,
                     const gsk::Bytes& payload, uint64_t earliest = 0);
-  void send_frame(const gsk::Bytes& frame, uint64_t earliest = 0);
+  // returns the frame's start cycle on the line
+  uint64_t send_frame(const gsk::Bytes& frame, uint64_t earliest = 0);
   void send_ack(int session);
   void set_window(int session, uint16_t window_raw);
 

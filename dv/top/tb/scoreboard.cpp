@@ -346,11 +346,22 @@ void Scoreboard::abort_frame(int port, const ReceivedFrame& frame) {
 }
 
 void Scoreboard::peer_frame(int port, const ScheduledFrame& frame) {
+  PortRxCounts& counts = rx_counts[port];
+  counts.frames++;
+  if (refused_starts[port].count(frame.start_cycle)) {
+    counts.buffer_full++;
+    return;
+  }
   gsk::ParsedFrame parsed = gsk::parse_frame(frame.bytes);
-  bool good = parsed.fcs_ok && frame.fault.error_char_at < 0 &&
-              frame.fault.truncate_to < 0 && !frame.fault.bad_preamble &&
-              frame.fault.never_ends_bytes == 0 && frame.bytes.size() >= gsk::kMinFrameBytes;
-  if (!good) return;
+  gsk::LineFlags line;
+  line.error_char = frame.fault.error_char_at >= 0;
+  line.truncated = frame.fault.truncate_to >= 0;
+  line.never_ends = frame.fault.never_ends_bytes > 0;
+  line.bad_preamble = frame.fault.bad_preamble;
+  if (!gsk::order_frame_good(parsed.fcs_ok, frame.bytes.size(), line)) {
+    counts.bad++;
+    return;
+  }
 
   // checksum failures of IPv4 or TCP are dropped, anything else good but
   // not for a session goes raw to the host
@@ -384,6 +395,7 @@ void Scoreboard::peer_frame(int port, const ScheduledFrame& frame) {
   if (removed != removed_at.end() && frame.start_cycle > removed->second) session = -1;
   if (session < 0) {
     raw_to_host[port].push_back(frame.bytes);
+    (parsed.is_tcp ? counts.unknown : counts.not_tcp)++;
     return;
   }
   SessionTrack& state = track(session);
@@ -400,6 +412,9 @@ void Scoreboard::peer_frame(int port, const ScheduledFrame& frame) {
     state.edge_back_cycle = frame.end_cycle;
   }
   out_of_order += action.out_of_order;
+  counts.out_of_order += action.out_of_order;
+  counts.in_order += action.accepted;
+  counts.fins += action.event == gsk::SessionEvent::kFin;
   trimmed += action.trimmed;
   ack_ahead += action.ack_ahead;
   if (action.event != gsk::SessionEvent::kNone) {

@@ -4,6 +4,7 @@
 #include <deque>
 #include <functional>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -77,6 +78,19 @@ struct SessionTrack {
   uint64_t halt_cycle = 0;
 };
 
+// receive outcomes of the peer's frames on one order port, as the model
+// counts them
+struct PortRxCounts {
+  uint64_t frames = 0;
+  uint64_t bad = 0;
+  uint64_t unknown = 0;
+  uint64_t not_tcp = 0;
+  uint64_t in_order = 0;
+  uint64_t out_of_order = 0;
+  uint64_t fins = 0;
+  uint64_t buffer_full = 0;
+};
+
 class Scoreboard {
  public:
   Scoreboard(const gsk::BlockConfig& config, Checker& check)
@@ -112,6 +126,9 @@ class Scoreboard {
   std::map<uint64_t, std::vector<SentOrder>> orders_by_id;
   // frames of a removed session after this cycle go to no session
   std::map<int, uint64_t> removed_at;
+  // start cycles of peer frames that the receive buffer refuses
+  std::set<uint64_t> refused_starts[gsk::kNumPorts];
+  PortRxCounts rx_counts[gsk::kNumPorts];
 
   uint64_t orders_compared = 0;
   // segments that left ahead of one that joined before them, inside a

@@ -3,6 +3,7 @@
 #include <cstdint>
 #include <map>
 #include <memory>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -92,6 +93,8 @@ class TopTest {
   std::vector<gsk::HostRecord> unacked_records;
   std::map<int, uint64_t> removed_at;
   std::map<int, gsk::Removal> removals;
+  // peer frames the receive buffer refuses, by port and start cycle
+  std::set<uint64_t> refused_starts[gsk::kNumPorts];
 
  private:
   void expect_session_queues();
