@@ -55,11 +55,14 @@ takeover.
 A queue holds the nodes that have not been issued. A pick pops the head, and
 the node then lives in the port's offer register and issue slots until its
 frame ends. A frame that is aborted or cancelled puts its node back at the
-front of its queue, together with the frame of the same session issued
-behind it, if there is one. The returned node is evaluated again at the head,
-which covers the switch of the active copy within its session and a dead
-entry. Pops come from the two picks and one head action, always on different
-queues.
+front of its queue, together with the frame of the same session issued behind
+it, if there is one. The nodes are put back one cycle after the frame end,
+from registers, so the frame end does not reach the queue update or the take.
+That cycle counts as a change of the session, and the frames stay counted in
+flight until then, so a removal in between finds them. The returned node is
+evaluated again at the head, which covers the switch of the active copy within
+its session and a dead entry. Pops come from the two picks and one head
+action, always on different queues.
 
 Every queue also holds the node behind its head in a register, which is
 updated on each append, pop and return. A pop loads that register into the
@@ -77,14 +80,15 @@ Takeovers
 An entry whose active copy names another session than the queue it was
 appended to is a takeover for that session, when the entry is linked in a
 session queue or has a frame at a port. Backlog entries stay on the backlog.
-In the cycle in which the status shows the new copy, the lowest such entry
-is registered, and in the next cycle it is appended to the tail of its new
+In the cycle in which the status shows the new copy, the lowest such entry is
+registered, and in the next cycle it is appended to the tail of its new
 session's queue, or to the backlog when the new session is over a cap. The
-take waits while ``i_enq_valid`` is high and while a frame of the old
-session returns to its queue, and a head action that meets a ready take is
-dropped. The take is carried out within five cycles of the status change,
-which gives the window of the interface specification, and the assertion
-``takeover_joins_soon`` checks that bound.
+take waits while ``i_enq_valid`` is high and while returned nodes are put back
+on the old queue, and a head action that meets a ready take is dropped. The
+take compares registers only, so a take can be carried out in the cycle in
+which a frame of its old session ends. The take is carried out within five
+cycles of the status change, which gives the window of the interface
+specification, and the assertion ``takeover_joins_soon`` checks that bound.
 
 A linked entry leaves its old queue in the same cycle from wherever it is.
 From the head the take acts as a pop. Behind the head, the node ahead of it
@@ -95,14 +99,17 @@ node was one of them. No pick pops the old queue while a take for it is
 registered, so the old queue takes no other change in that cycle.
 
 An entry with a frame at a port is taken as well, while the frame is still
-offered, granted or on the wire. ``on_port_r`` marks every entry from its
-pick to the end of its frame, and a node so marked waits at any head, so the
-new session issues nothing behind it until the old frame has ended. When
-that frame fails, its session's ``issue_nxt`` rolls back as usual, but only
-nodes whose recorded queue is still that session go back to its front, so
-the taken node stays where it is. The take counts as an entry leaving the
-old session for the entry caps and for the drain of a removed session, and
-a take from the head counts as a pop there.
+offered, granted or on the wire. ``on_port_r`` marks every entry from its pick
+to the end of its frame, and a node so marked waits at any head, so the new
+session issues nothing behind it until the old frame has ended. When that
+frame fails, its session's ``issue_nxt`` rolls back as usual, but only nodes
+whose recorded queue is still that session go back to its front, so the taken
+node stays where it is. The recorded queue is read in the cycle in which the
+nodes are put back, because a take in the cycle of the frame end can move the
+very node that returns. An entry between its frame end and the requeue still
+counts as a takeover candidate. The take counts as an entry leaving the old
+session for the entry caps and for the drain of a removed session, and a take
+from the head counts as a pop there.
 
 Head evaluation
 ---------------
@@ -433,16 +440,26 @@ session ahead of a later trigger there, before the old head is granted.
 Both parts check the order of issue by sequence number.
 
 Three directed cases reach queue states that random traffic does not. In
-``remove_release`` triggers join the queue of a session under removal, one
-of them with its verdict after the release, and one reaches the head only
-after the release. In ``return_append`` an order fails while the next order
-of its session is offered or granted, and a trigger of the same session is
-enqueued in the cycle of the return. In ``pending_link`` a closing session
-holds two entries, and a third is enqueued at each of twelve offsets from
-their verdict, so that a head action pops the queue in the cycle after the
-append and the new second node is read from the pending link. The last two
+``remove_release`` triggers join the queue of a session under removal, one of
+them with its verdict after the release, and one reaches the head only after
+the release. In ``return_append`` an order fails while the next order of its
+session is offered or granted, and a trigger of the same session is enqueued
+in the cycle in which the pair is put back. In ``pending_link`` a closing
+session holds two entries, and a third is enqueued at each of twelve offsets
+from their verdict, so that a head action pops the queue in the cycle after
+the append and the new second node is read from the pending link. The last two
 count the cycles in which the case occurs and fail when it never does. A
 single case runs with ``+test=NAME``.
+
+In ``take_at_end`` (test ``sched_take_at_end``) a speculative order waits
+on port 0 behind a long frame of its session, and its standby copy takes
+over for a session on port 1, so the failed order is cancelled once the wire
+is free. Over 96 rounds the bad verdict is moved by the distance between the
+take and the end of the failed frame in the round before, and enqueues of
+another session hold the take back by the last cycle or two, so that some
+takes are carried out in the cycle in which their own frame ends. Every
+round must finish with the takeover copy sent on port 1, and the case fails
+when no take meets the end of its own frame.
 
 The throughput test runs one session alone on each port with more orders
 than the port can carry. The MAC model starts a frame as soon as the

@@ -25,6 +25,8 @@ module gsk_sched_session
     input logic    [   NUM_PORTS-1:0] i_commit,
     input sess_t   [   NUM_PORTS-1:0] i_commit_session,
     input qlen_t   [NUM_SESSIONS-1:0] i_queue_len,
+    // queues that take returned nodes this cycle, not yet in the length
+    input logic    [NUM_SESSIONS-1:0] i_requeue,
     input flight_t [NUM_SESSIONS-1:0] i_flight,
 
     output logic       [NUM_SESSIONS-1:0] o_installed,
@@ -102,7 +104,7 @@ module gsk_sched_session
         // A head reached while the removal is in progress keeps that outcome
         // after the release. One reached later finds the session uninstalled.
         head_removed_r[s] <= (removing_r[s] && !(i_release_valid && i_release == sess_t'(s)))
-            || ((removing_r[s] || head_removed_r[s]) && i_queue_len[s] != '0
+            || ((removing_r[s] || head_removed_r[s]) && (i_queue_len[s] != '0 || i_requeue[s])
                 && !(i_action_pop && i_action_queue == queue_t'(s))
                 && !(i_take_valid && i_take_head && i_take_session == sess_t'(s)));
 

@@ -116,12 +116,17 @@ module gsk_trigger_sched
   logic          [      NUM_QUEUES-1:0]                   append_hit;
   logic          [       NUM_PORTS-1:0]                   return_valid;
   queue_t        [       NUM_PORTS-1:0]                   return_queue;
-  node_t         [       NUM_PORTS-1:0]                   return_first;
-  node_t         [       NUM_PORTS-1:0]                   return_second;
   node_t         [      NUM_QUEUES-1:0]                   head;
   qlen_t         [      NUM_QUEUES-1:0]                   queue_len;
   queue_t        [       NUM_NODES-1:0]                   node_queue;
   logic          [       NUM_NODES-1:0]                   linked;
+  logic          [       NUM_PORTS-1:0]                   return_valid_r;
+  sess_t         [       NUM_PORTS-1:0]                   return_session_r;
+  node_t         [       NUM_PORTS-1:0]                   return_first_r;
+  node_t         [       NUM_PORTS-1:0]                   return_second_r;
+  logic          [       NUM_PORTS-1:0]                   return_pair_r;
+  logic          [     NUM_ENTRIES-1:0]                   returning;
+  logic          [    NUM_SESSIONS-1:0]                   requeue_hit;
   logic          [       NUM_PORTS-1:0]                   requeue_valid;
   node_t         [       NUM_PORTS-1:0]                   requeue_first;
   logic          [       NUM_PORTS-1:0]                   requeue_pair;
@@ -275,6 +280,7 @@ module gsk_trigger_sched
       .i_commit          (end_commit),
       .i_commit_session  (end_session),
       .i_queue_len       (queue_len[NUM_SESSIONS-1:0]),
+      .i_requeue         (requeue_hit),
       .i_flight          (flight_r),
       .o_installed       (installed_r),
       .o_closing         (closing_r),
@@ -397,19 +403,19 @@ module gsk_trigger_sched
       pop_select[p] = {1'b0, pick_grant[p] & ~pick_block[p]};
       pop_node[p] = pick_node[p];
       return_valid[p] = end_rollback[p] && !end_slot[p].poison;
-      return_queue[p] = queue_t'(end_session[p]);
-      return_first[p] = end_node[p];
-      return_second[p] = end_second[p].is_hseg ? hseg_node(1'(p), end_second[p].hslot) :
-          node_t'(end_second[p].entry);
+      return_queue[p] = queue_t'(return_session_r[p]);
     end
-    // a node that a takeover moved to another queue stays there
+
+    // A node that a takeover moved to another queue stays there. The check
+    // is made in the cycle of the requeue, because a take in the cycle of
+    // the frame end can move the very node that returns.
     for (int p = 0; p < NUM_PORTS; p++) begin
       logic keep_first;
       logic keep_second;
-      keep_first = node_queue_pad[return_first[p]] == return_queue[p];
-      keep_second = end_pair[p] && node_queue_pad[return_second[p]] == return_queue[p];
-      requeue_valid[p] = return_valid[p] && (keep_first || keep_second);
-      requeue_first[p] = keep_first ? return_first[p] : return_second[p];
+      keep_first = node_queue_pad[return_first_r[p]] == return_queue[p];
+      keep_second = return_pair_r[p] && node_queue_pad[return_second_r[p]] == return_queue[p];
+      requeue_valid[p] = return_valid_r[p] && (keep_first || keep_second);
+      requeue_first[p] = keep_first ? return_first_r[p] : return_second_r[p];
       requeue_pair[p] = keep_first && keep_second;
     end
     pop_valid[POP_ACTION] = action_fire;
@@ -419,6 +425,40 @@ module gsk_trigger_sched
   end
 
   assign node_queue_pad = (NODE_PAD * QUEUE_W)'(node_queue);
+
+  // Aborted frames go back to their queue one cycle after the frame end, so
+  // the end does not reach the take or the queue update.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      return_valid_r <= '0;
+    end else begin
+      return_valid_r <= return_valid;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      return_session_r[p] <= end_session[p];
+      return_first_r[p] <= end_node[p];
+      return_second_r[p] <= end_second[p].is_hseg ? hseg_node(
+          1'(p), end_second[p].hslot
+      ) : node_t'(end_second[p].entry);
+      return_pair_r[p] <= end_pair[p];
+    end
+  end
+
+  // entries on their way back to a queue
+  always_comb begin
+    returning = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (return_valid_r[p] && int'(return_first_r[p]) < NUM_ENTRIES) begin
+        returning[return_first_r[p][ENTRY_W-1:0]] = 1'b1;
+      end
+    end
+    requeue_hit = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (requeue_valid[p]) begin
+        requeue_hit[return_session_r[p]] = 1'b1;
+      end
+    end
+  end
 
   gsk_sched_queues u_queues (
       .i_clk           (i_clk),
@@ -435,7 +475,7 @@ module gsk_trigger_sched
       .i_return_queue  (return_queue),
       .i_return_first  (requeue_first),
       .i_return_pair   (requeue_pair),
-      .i_return_second (return_second),
+      .i_return_second (return_second_r),
       .i_take_valid    (take_go && take_linked),
       .i_take_node     (node_t'(take_entry_r)),
       .i_take_queue    (take_from_r),
@@ -452,7 +492,8 @@ module gsk_trigger_sched
   always_comb begin
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       take_want[e] = i_ent_status[e].busy && !i_ent_status[e].dead
-          && (linked[e] || on_port_r[e]) && node_queue[e] != queue_t'(BACKLOG_QUEUE)
+          && (linked[e] || on_port_r[e] || returning[e])
+          && node_queue[e] != queue_t'(BACKLOG_QUEUE)
           && node_queue[e] != queue_t'(i_ent_status[e].session);
     end
     take_next = take_want;
@@ -480,13 +521,13 @@ module gsk_trigger_sched
     end
   end
 
-  // A take waits for an enqueue and for a frame returning to its old queue,
-  // and a head action that meets it is dropped.
+  // A take waits for an enqueue and for a requeue to its old queue, and a
+  // head action that meets it is dropped.
   always_comb begin
     take_returning = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       take_returning = take_returning
-          || (return_valid[p] && queue_t'(end_session[p]) == take_from_r);
+          || (return_valid_r[p] && queue_t'(return_session_r[p]) == take_from_r);
     end
     take_ready = take_valid_r && take_want[take_entry_r] && !take_returning;
     take_go = take_ready && !i_enq_valid;
@@ -603,8 +644,10 @@ module gsk_trigger_sched
           if (end_commit[p] && end_session[p] == sess_t'(s)) begin
             count = count - 1'b1;
           end
-          if (return_valid[p] && end_session[p] == sess_t'(s)) begin
-            count = count - 1'b1 - flight_t'(end_pair[p]);
+          // A returned frame counts until its requeue, so a removal in
+          // between finds its entry either in flight or on the queue.
+          if (return_valid_r[p] && return_session_r[p] == sess_t'(s)) begin
+            count = count - 1'b1 - flight_t'(return_pair_r[p]);
           end
         end
         flight_r[s] <= count;
@@ -628,7 +671,8 @@ module gsk_trigger_sched
       for (int p = 0; p < NUM_PORTS; p++) begin
         disturb[s] = disturb[s] || (pick_try[p] && pick_grant[p][s])
             || (issue_valid[p] && issue_session[p] == sess_t'(s))
-            || (end_valid[p] && end_session[p] == sess_t'(s));
+            || (end_valid[p] && end_session[p] == sess_t'(s))
+            || (return_valid_r[p] && return_session_r[p] == sess_t'(s));
       end
       event_other[s] = disturb[s] || (upd_valid && upd_session == sess_t'(s))
           || (action_take && action_grant[s]) || (action_r.valid && action_r.queue_id == queue_t'(s))
@@ -1126,6 +1170,18 @@ module gsk_trigger_sched
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       return_valid[p] |-> issue_nxt[end_session[p]] == end_seq[p] + seq_t'(end_slot[p].req.len)
         + (end_second_issued[p] ? seq_t'(end_second[p].len) : '0));
+
+    // no take, head action or pick meets a requeue on its queue
+    requeue_alone_on_queue :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      return_valid_r[p] |-> !(take_go && take_linked && take_from_r == return_queue[p])
+        && !(action_fire && action_r.queue_id == return_queue[p]));
+
+    for (genvar k = 0; k < NUM_PORTS; k++) begin : g_requeue_pick
+      requeue_not_picked :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        return_valid_r[p] |-> !(pick_try[k] && pick_grant[k][return_session_r[p]]));
+    end
 
     issued_frame_is_certain_behind :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

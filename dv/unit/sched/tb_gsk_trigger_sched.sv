@@ -223,6 +223,7 @@ module tb_gsk_trigger_sched;
   int max_new_outstanding[NUM_PORTS];
   int grant_log[$];
   bit doom_next_grant[NUM_SESSIONS];
+  int fail_end[NUM_SESSIONS];
   bit offer_seen[NUM_PORTS];
   int pipelined[NUM_PORTS];
   bit tight_wire;
@@ -234,6 +235,10 @@ module tb_gsk_trigger_sched;
   // queue cases that only some timings reach
   int return_append_hits;
   int link_pop_hits;
+  int take_at_end_hits;
+  int take_cycle[NUM_ENTRIES];
+  int end_cycle[NUM_ENTRIES];
+  bit end_cancel[NUM_ENTRIES];
 
   initial begin
     clk = 1'b0;
@@ -462,16 +467,21 @@ module tb_gsk_trigger_sched;
     end
   endfunction
 
-  // An entry marked to meet an abort is enqueued in the cycle in which a
-  // failing frame of its session ends, which is the cycle of its return.
+  // An entry marked to meet an abort is enqueued in the cycle after a
+  // failing frame of its session ends, which is the cycle of its requeue.
+  // The frame may already be settled when this runs.
   function automatic bit enq_timed(input int e);
     if (!plan[e].enq_on_abort) begin
+      return 1'b1;
+    end
+    if (fail_end[plan[e].session] + 1 == cycle) begin
       return 1'b1;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       foreach (frames[p][i]) begin
         if (frames[p][i].is_new && frames[p][i].started && frames[p][i].fail
-            && frames[p][i].end_plan == cycle && int'(frames[p][i].req.session) == plan[e].session) begin
+            && frames[p][i].end_plan + 1 == cycle
+            && int'(frames[p][i].req.session) == plan[e].session) begin
           return 1'b1;
         end
       end
@@ -499,6 +509,7 @@ module tb_gsk_trigger_sched;
       order_list[s].delete();
       session_sends[s]   = 0;
       doom_next_grant[s] = 1'b0;
+      fail_end[s] = -2;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_free[p] = NUM_BLOCKS;
@@ -519,6 +530,7 @@ module tb_gsk_trigger_sched;
     fail_pairs = 0;
     return_append_hits = 0;
     link_pop_hits = 0;
+    take_at_end_hits = 0;
     sent_count = 0;
     unlink_count = 0;
     abort_count = 0;
@@ -972,6 +984,9 @@ module tb_gsk_trigger_sched;
             s = int'(f.req.session);
             check(f.fail || !f.doomed, "frame behind a failed frame of its session was sent");
             if (f.fail && !f.doomed) begin
+              if (f.started) begin
+                fail_end[s] = f.end_plan;
+              end
               // every later frame of the session must follow it off the wire
               model_issue[s] = f.req.seq;
               for (int i = 0; i < frames[p].size(); i++) begin
@@ -1127,9 +1142,20 @@ module tb_gsk_trigger_sched;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (dut.return_valid[p] && dut.end_pair[p] && dut.append_hit[dut.return_queue[p]]) begin
+        if (dut.requeue_valid[p] && dut.requeue_pair[p] && dut.append_hit[dut.return_queue[p]]) begin
           return_append_hits++;
         end
+        if (dut.end_valid[p] && dut.end_failed[p] && !dut.end_slot[p].req.is_hseg) begin
+          end_cycle[dut.end_entry[p]]  = cycle;
+          end_cancel[dut.end_entry[p]] = dut.end_cancelled[p];
+        end
+        if (dut.take_go && !dut.take_linked && dut.return_valid[p] && !dut.end_slot[p].req.is_hseg
+            && dut.end_entry[p] == dut.take_entry_r) begin
+          take_at_end_hits++;
+        end
+      end
+      if (dut.take_go) begin
+        take_cycle[dut.take_entry_r] = cycle;
       end
       for (int q = 0; q < gsk_sched_pkg::NUM_QUEUES; q++) begin
         for (int k = 0; k < gsk_sched_pkg::NUM_POPS; k++) begin

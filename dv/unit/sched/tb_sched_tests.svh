@@ -1086,6 +1086,94 @@ task automatic test_takeover_join();
   check_all_final();
 endtask
 
+// A copy takes over for a session on the other port in the cycle in which
+// the frame of its failed copy ends. The failed order waits behind a long
+// frame and is cancelled, and the bad verdict is moved from round to round
+// by the distance between the take and that end, with an enqueue that holds
+// the take back in some rounds.
+task automatic test_take_at_end();
+  int x;
+  int y;
+  int z;
+  int base;
+  int offset;
+  int gap;
+  int lag;
+  int fillers;
+  plan_t p;
+  do_reset();
+  set_defaults();
+  spec_en <= 1'b1;
+  tpl_info[40].len <= TPL_LEN_W'(256);
+  tpl_info[40].enabled <= 1'b1;
+  tpl_info[41].len <= TPL_LEN_W'(20);
+  tpl_info[41].enabled <= 1'b1;
+  @(posedge clk);
+  install(54, 1'b0, 60000, 64, 0, 0, 0);
+  install(55, 1'b1, 60000, 64, 0, 0, 0);
+  install(56, 1'b1, 60000, 64, 0, 0, 0);
+  offset = 80;
+  gap = 2;
+  lag = 0;
+  fillers = 0;
+  for (int round = 0; round < 96; round++) begin
+    base = cycle;
+    // a long frame of the same session keeps the port busy
+    p = simple_plan(54, 40);
+    p.enq_at = base + 1;
+    x = add_trigger(p);
+    p = simple_plan(54, 40);
+    p.enq_at = base + 2;
+    p.verdict0 = base + offset;
+    p.promise = p.verdict0;
+    p.good0 = 1'b0;
+    p.has_copy1 = 1'b1;
+    p.session1 = 55;
+    p.tpl1 = 41;
+    p.present1 = base + 1;
+    p.fields1 = base + 3;
+    p.verdict1 = p.verdict0 + 4;
+    p.good1 = 1'b1;
+    p.unordered = 1'b1;
+    y = add_trigger(p);
+    take_cycle[y] = -1;
+    end_cycle[y] = -1;
+    // enqueues that hold the take back by the distance left
+    z = -1;
+    for (int i = 0; i < gap && gap <= 2; i++) begin
+      p = simple_plan(56, 41);
+      p.enq_at = plan[y].verdict0 + lag + round % 3 - 2;
+      z = add_trigger(p);
+      fillers++;
+    end
+    wait_quiet(4000);
+    check(ent_final[x] && ent_final[y] && (z < 0 || ent_final[z]), $sformatf(
+          "take at end: round %0d left unfinished", round));
+    check(sent_port[y] == 1, $sformatf("take at end: round %0d sent the takeover on port %0d",
+                                       round, sent_port[y]));
+    check(take_cycle[y] >= 0 && end_cycle[y] >= 0, $sformatf(
+          "take at end: round %0d without a take or an end", round));
+    gap = end_cycle[y] - take_cycle[y];
+    if (z < 0) begin
+      lag = take_cycle[y] - plan[y].verdict0;
+    end else if (gap == 0) begin
+      gap = end_cycle[y] - take_cycle[y] + (take_cycle[y] - plan[y].verdict0 - lag);
+    end
+    if (!end_cancel[y]) begin
+      offset -= 3;
+      gap = 3;
+    end else if (gap > 2 || z >= 0 && gap != 0) begin
+      offset += gap > 4 ? 3 : 1;
+    end else if (gap < 0) begin
+      offset -= 1;
+    end
+  end
+  check(sent_count == 96 * 2 + fillers, $sformatf("take at end: %0d sent", sent_count));
+  check(take_at_end_hits >= 1, $sformatf(
+        "take at end: a take met the end of its own frame %0d times", take_at_end_hits));
+  check_all_final();
+endtask
+
 task automatic run_named(input string name);
   case (name)
     "basic": test_basic();
@@ -1114,6 +1202,7 @@ task automatic run_named(input string name);
     "latency_deadline": test_latency_deadline();
     "action_stall": test_action_stall();
     "takeover_join": test_takeover_join();
+    "take_at_end": test_take_at_end();
     default: check(1'b0, {"unknown test ", name});
   endcase
 endtask
@@ -1159,6 +1248,7 @@ initial begin
     test_latency_deadline();
     test_action_stall();
     test_takeover_join();
+    test_take_at_end();
   end
   $display("checks %0d, errors %0d", checks, errors);
   if (errors == 0 && checks > (only.len() != 0 ? 0 : 1000)) begin
