@@ -451,15 +451,15 @@ the append and the new second node is read from the pending link. The last two
 count the cycles in which the case occurs and fail when it never does. A
 single case runs with ``+test=NAME``.
 
-In ``take_at_end`` (test ``sched_take_at_end``) a speculative order waits
-on port 0 behind a long frame of its session, and its standby copy takes
-over for a session on port 1, so the failed order is cancelled once the wire
-is free. Over 96 rounds the bad verdict is moved by the distance between the
-take and the end of the failed frame in the round before, and enqueues of
-another session hold the take back by the last cycle or two, so that some
-takes are carried out in the cycle in which their own frame ends. Every
-round must finish with the takeover copy sent on port 1, and the case fails
-when no take meets the end of its own frame.
+In ``take_at_end`` (test ``sched_take_at_end``) a speculative order waits on
+port 0 behind a long frame of its session, and its standby copy takes over for
+a session on port 1, so the failed order is cancelled once the wire is free.
+Over 192 rounds the bad verdict is moved by the distance between the take and
+the end of the failed frame in the round before, and enqueues of another
+session hold the take back by the last cycle or two, so that some takes are
+carried out in the cycle in which their own frame ends. Every round must
+finish with the takeover copy sent on port 1, and the case fails when no take
+meets the end of its own frame.
 
 The throughput test runs one session alone on each port with more orders
 than the port can carry. The MAC model starts a frame as soon as the

@@ -1116,7 +1116,7 @@ task automatic test_take_at_end();
   gap = 2;
   lag = 0;
   fillers = 0;
-  for (int round = 0; round < 96; round++) begin
+  for (int round = 0; round < 192; round++) begin
     base = cycle;
     // a long frame of the same session keeps the port busy
     p = simple_plan(54, 40);
@@ -1142,7 +1142,7 @@ task automatic test_take_at_end();
     z = -1;
     for (int i = 0; i < gap && gap <= 2; i++) begin
       p = simple_plan(56, 41);
-      p.enq_at = plan[y].verdict0 + lag + round % 3 - 2;
+      p.enq_at = plan[y].verdict0 + lag + round % 5 - 3;
       z = add_trigger(p);
       fillers++;
     end
@@ -1168,7 +1168,7 @@ task automatic test_take_at_end();
       offset -= 1;
     end
   end
-  check(sent_count == 96 * 2 + fillers, $sformatf("take at end: %0d sent", sent_count));
+  check(sent_count == 192 * 2 + fillers, $sformatf("take at end: %0d sent", sent_count));
   check(take_at_end_hits >= 1, $sformatf(
         "take at end: a take met the end of its own frame %0d times", take_at_end_hits));
   check_all_final();
