@@ -108,8 +108,18 @@ node stays where it is. The recorded queue is read in the cycle in which the
 nodes are put back, because a take in the cycle of the frame end can move the
 very node that returns. An entry between its frame end and the requeue still
 counts as a takeover candidate. The take counts as an entry leaving the old
-session for the entry caps and for the drain of a removed session, and a take
-from the head counts as a pop there.
+session for the entry caps, and a take from the head counts as a pop there.
+
+A remove counts the entries then queued or in flight for the session, and the
+session stays draining until each of them has left. A take of a linked entry
+counts as one leaving. An entry taken with its frame still at a port stays
+in flight for the old session, so it leaves when that frame commits or when
+it comes back and is not put on the queue, whether the take came before the
+remove or after it. An entry that joins the queue while the removal is in
+progress is marked in ``late_r`` and not counted, and a remove clears the
+marks of the entries in its queue. The assertion ``drain_within_session``
+checks that the count never exceeds the queue length plus the frames in
+flight.
 
 Head evaluation
 ---------------
@@ -460,6 +470,17 @@ session hold the take back by the last cycle or two, so that some takes are
 carried out in the cycle in which their own frame ends. Every round must
 finish with the takeover copy sent on port 1, and the case fails when no take
 meets the end of its own frame.
+
+In ``remove_after_take`` a standby copy takes over for a session on port 1
+while the failed order is on the wire of port 0, and the old session is
+removed at ten offsets from 8 cycles before the bad verdict to 28 after it,
+so that most takes come before the remove. Each round must retire the
+trigger queued behind the failed order as removed, end the drain within 20
+cycles of the release and send a trigger on the session installed again. In
+``remove_late_take`` two triggers wait for late verdicts in a removed queue,
+a trigger that joins behind them takes over for another session, and the
+session is released and installed again before the two verdicts. Both must
+be retired as removed, and a later trigger must be sent.
 
 The throughput test runs one session alone on each port with more orders
 than the port can carry. The MAC model starts a frame as soon as the

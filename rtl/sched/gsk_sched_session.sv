@@ -16,18 +16,22 @@ module gsk_sched_session
     input sess_t i_release,
 
     // entries that leave a removed session: head actions, takeovers to
-    // another session and commits
-    input logic                       i_action_pop,
-    input queue_t                     i_action_queue,
-    input logic                       i_take_valid,
-    input sess_t                      i_take_session,
-    input logic                       i_take_head,
-    input logic    [   NUM_PORTS-1:0] i_commit,
-    input sess_t   [   NUM_PORTS-1:0] i_commit_session,
-    input qlen_t   [NUM_SESSIONS-1:0] i_queue_len,
+    // another session, commits and returned frames of taken entries
+    input logic                            i_action_pop,
+    input queue_t                          i_action_queue,
+    input logic                            i_take_valid,
+    input sess_t                           i_take_session,
+    input logic                            i_take_head,
+    input logic                            i_take_linked,
+    input logic                            i_take_late,
+    input logic    [   NUM_PORTS-1:0]      i_commit,
+    input sess_t   [   NUM_PORTS-1:0]      i_commit_session,
+    input logic    [   NUM_PORTS-1:0][1:0] i_drop,
+    input sess_t   [   NUM_PORTS-1:0]      i_drop_session,
+    input qlen_t   [NUM_SESSIONS-1:0]      i_queue_len,
     // queues that take returned nodes this cycle, not yet in the length
-    input logic    [NUM_SESSIONS-1:0] i_requeue,
-    input flight_t [NUM_SESSIONS-1:0] i_flight,
+    input logic    [NUM_SESSIONS-1:0]      i_requeue,
+    input flight_t [NUM_SESSIONS-1:0]      i_flight,
 
     output logic       [NUM_SESSIONS-1:0] o_installed,
     output logic       [NUM_SESSIONS-1:0] o_closing,
@@ -126,13 +130,18 @@ module gsk_sched_session
     end
   end
 
-  // entries that leave each session this cycle
+  // Entries counted in the drain that leave each session this cycle. A taken
+  // entry with its frame still at a port stays counted until that frame
+  // commits or comes back and is not put on the queue, because the frame
+  // stays in flight for the old session whether the take came before the
+  // remove or after it. An entry that joined after the remove is not counted.
   always_comb begin
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       gone[s] = qlen_t'(i_action_pop && i_action_queue == queue_t'(s))
-          + qlen_t'(i_take_valid && i_take_session == sess_t'(s));
+          + qlen_t'(i_take_valid && i_take_linked && !i_take_late && i_take_session == sess_t'(s));
       for (int p = 0; p < NUM_PORTS; p++) begin
-        gone[s] = gone[s] + qlen_t'(i_commit[p] && i_commit_session[p] == sess_t'(s));
+        gone[s] = gone[s] + qlen_t'(i_commit[p] && i_commit_session[p] == sess_t'(s))
+            + (i_drop_session[p] == sess_t'(s) ? qlen_t'(i_drop[p]) : '0);
       end
       o_draining[s] = removing_r[s] || head_removed_r[s] || drain_r[s] != '0;
     end
@@ -143,6 +152,11 @@ module gsk_sched_session
     drain_never_wraps :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       drain_r[s] != '0 |-> gone[s] <= drain_r[s]);
+
+    // every counted entry is still queued or has a frame in flight
+    drain_within_session :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(drain_r[s]) <= int'(i_queue_len[s]) + int'(i_flight[s]));
 
     removal_keeps_session :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) removing_r[s] |-> installed_r[s]);

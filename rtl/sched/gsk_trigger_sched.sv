@@ -130,6 +130,7 @@ module gsk_trigger_sched
   logic          [       NUM_PORTS-1:0]                   requeue_valid;
   node_t         [       NUM_PORTS-1:0]                   requeue_first;
   logic          [       NUM_PORTS-1:0]                   requeue_pair;
+  logic          [       NUM_PORTS-1:0][             1:0] requeue_drop;
   queue_t        [        NODE_PAD-1:0]                   node_queue_pad;
 
   // takeovers to another session
@@ -147,6 +148,8 @@ module gsk_trigger_sched
   logic                                                   take_linked;
   logic                                                   take_head;
   logic          [    NUM_SESSIONS-1:0]                   take_touch;
+  logic          [     NUM_ENTRIES-1:0]                   late_r;
+  logic                                                   take_late;
 
   // heads, windows and readiness
   head_info_t    [    NUM_SESSIONS-1:0]                   head_info;
@@ -277,8 +280,12 @@ module gsk_trigger_sched
       .i_take_valid      (take_go),
       .i_take_session    (take_from_r[SESS_W-1:0]),
       .i_take_head       (take_head),
+      .i_take_linked     (take_linked),
+      .i_take_late       (take_late),
       .i_commit          (end_commit),
       .i_commit_session  (end_session),
+      .i_drop            (requeue_drop),
+      .i_drop_session    (return_session_r),
       .i_queue_len       (queue_len[NUM_SESSIONS-1:0]),
       .i_requeue         (requeue_hit),
       .i_flight          (flight_r),
@@ -417,6 +424,8 @@ module gsk_trigger_sched
       requeue_valid[p] = return_valid_r[p] && (keep_first || keep_second);
       requeue_first[p] = keep_first ? return_first_r[p] : return_second_r[p];
       requeue_pair[p] = keep_first && keep_second;
+      requeue_drop[p] = return_valid_r[p] ? 2'(!keep_first) + 2'(return_pair_r[p] && !keep_second)
+                                          : 2'b00;
     end
     pop_valid[POP_ACTION] = action_fire;
     pop_select[POP_ACTION] = '0;
@@ -537,6 +546,30 @@ module gsk_trigger_sched
       take_touch[s] = take_valid_r && (take_from_r == queue_t'(s) || take_session_r == sess_t'(s));
     end
   end
+
+  // Entries that joined a session queue while its removal was in progress
+  // are not in the drain count. A remove counts every entry then in the
+  // queue, so it clears their marks.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_r <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if (i_sess_cmd_valid && i_sess_cmd.op == SCMD_REMOVE
+            && node_queue[e] == queue_t'(i_sess_cmd.session)) begin
+          late_r[e] <= 1'b0;
+        end
+      end
+      if (append_valid && append_entry && !append_backlog) begin
+        late_r[append_node[ENTRY_W-1:0]] <= draining[append_session]
+            || (i_sess_cmd_valid && i_sess_cmd.op == SCMD_REMOVE
+                && i_sess_cmd.session == append_session);
+      end
+    end
+  end
+
+  assign take_late = late_r[take_entry_r] && !(i_sess_cmd_valid && i_sess_cmd.op == SCMD_REMOVE
+      && queue_t'(i_sess_cmd.session) == take_from_r);
 
   // entries with a frame at a port, from the pick to the frame's end
   always_ff @(posedge i_clk) begin

@@ -356,7 +356,7 @@ task automatic test_return_append();
   tight_wire = 1'b1;
   window_bytes = 60000;
   install(33, 1'b0, 60000, 64, 0, 0, 0);
-  for (int round = 0; round < 4; round++) begin
+  for (int round = 0; round < 10; round++) begin
     for (int i = 0; i < 5; i++) begin
       e = add_trigger(simple_plan(33, 40 + i));
     end
@@ -1174,6 +1174,158 @@ task automatic test_take_at_end();
   check_all_final();
 endtask
 
+// A copy takes over for session 58 while the failed order of its first copy
+// is still on the wire of session 57, and session 57 is removed at offsets
+// from before to after the take. Every removal must retire the queue as
+// removed and end its drain, and the session must be installed and used
+// again.
+task automatic test_remove_after_take();
+  int x;
+  int w;
+  int e;
+  int removed_at;
+  int limit;
+  int take_first;
+  plan_t p;
+  do_reset();
+  set_defaults();
+  spec_en <= 1'b1;
+  tpl_info[40].len <= TPL_LEN_W'(256);
+  tpl_info[40].enabled <= 1'b1;
+  tpl_info[41].len <= TPL_LEN_W'(20);
+  tpl_info[41].enabled <= 1'b1;
+  @(posedge clk);
+  install(57, 1'b0, 60000, 64, 0, 0, 0);
+  install(58, 1'b1, 60000, 64, 0, 0, 0);
+  take_first = 0;
+  for (int round = 0; round < 10; round++) begin
+    p = simple_plan(57, 40);
+    p.verdict0 = cycle + 40;
+    p.promise = p.verdict0;
+    p.good0 = 1'b0;
+    p.has_copy1 = 1'b1;
+    p.session1 = 58;
+    p.tpl1 = 41;
+    p.present1 = cycle + 1;
+    p.fields1 = cycle + 3;
+    p.verdict1 = cycle + 45;
+    p.good1 = 1'b1;
+    p.unordered = 1'b1;
+    x = add_trigger(p);
+    take_cycle[x] = -1;
+    w = add_trigger(simple_plan(57, 41));
+
+    // the failed frame runs for about 80 cycles past its grant
+    removed_at = plan[x].verdict0 + round * 4 - 8;
+    while (cycle < removed_at) begin
+      @(posedge clk);
+    end
+    check(first_grant[x] >= 0 && frames[0].size() != 0, $sformatf(
+          "remove after take: round %0d removed with the failed order off the wire", round));
+    remove(57);
+    expect_fate(w, FATE_RETIRE, OUT_REMOVED);
+    order_list[57].delete();
+    if (take_cycle[x] >= 0) begin
+      take_first++;
+    end
+    wait_quiet(4000);
+    check(ent_final[x] && ent_final[w] && sent_port[x] == 1, $sformatf(
+          "remove after take: round %0d left unfinished", round));
+    release_removed(57);
+
+    limit = cycle + 20;
+    while (dut.draining[57]) begin
+      check(cycle < limit, $sformatf(
+            "remove after take: round %0d drain of session 57 never ended", round));
+      @(posedge clk);
+    end
+    install(57, 1'b0, 60000, 64, 0, 0, 0);
+    e = add_trigger(simple_plan(57, 41));
+    limit = cycle + 400;
+    while (!ent_final[e]) begin
+      check(cycle < limit, $sformatf(
+            "remove after take: round %0d session 57 sent nothing after its install", round));
+      @(posedge clk);
+    end
+  end
+  check(retire_count[OUT_REMOVED] == 10 && sent_count == 20, $sformatf(
+        "remove after take: %0d removed and %0d sent", retire_count[OUT_REMOVED], sent_count));
+  check(take_first >= 3 && take_first < 10, $sformatf(
+        "remove after take: %0d of 10 takes came before the remove", take_first));
+  check_all_final();
+endtask
+
+// Two triggers wait for late verdicts in the queue of session 59 when it is
+// removed, and a trigger that joins behind them takes over for session 58
+// from the middle of the queue. The session is released and installed again
+// before the two verdicts, so both must still be retired as removed, and a
+// later trigger must be sent.
+task automatic test_remove_late_take();
+  int a;
+  int b;
+  int c;
+  int e;
+  int limit;
+  plan_t p;
+  do_reset();
+  set_defaults();
+  install(59, 1'b0, 60000, 64, 0, 0, 0);
+  install(58, 1'b1, 60000, 64, 0, 0, 0);
+  p = simple_plan(59, 41);
+  p.verdict0 = cycle + 300;
+  p.promise = p.verdict0;
+  a = add_trigger(p);
+  p.verdict0 = cycle + 320;
+  p.promise = p.verdict0;
+  b = add_trigger(p);
+  repeat (20) @(posedge clk);
+  remove(59);
+  expect_fate(a, FATE_RETIRE, OUT_REMOVED);
+  expect_fate(b, FATE_RETIRE, OUT_REMOVED);
+  order_list[59].delete();
+  repeat (4) @(posedge clk);
+
+  p = simple_plan(59, 41);
+  p.verdict0 = cycle + 30;
+  p.promise = p.verdict0;
+  p.good0 = 1'b0;
+  p.has_copy1 = 1'b1;
+  p.session1 = 58;
+  p.present1 = cycle + 1;
+  p.fields1 = cycle + 3;
+  p.verdict1 = cycle + 35;
+  p.good1 = 1'b1;
+  p.unordered = 1'b1;
+  c = add_trigger(p);
+  take_cycle[c] = -1;
+  limit = cycle + 400;
+  while (!ent_final[c]) begin
+    check(cycle < limit, "remove late take: the takeover copy was never sent");
+    @(posedge clk);
+  end
+  check(take_cycle[c] >= 0 && !ent_final[a] && !ent_final[b],
+        "remove late take: the take did not leave the removed triggers behind");
+  release_removed(59);
+  install(59, 1'b0, 60000, 64, 0, 0, 0);
+  while (cycle < plan[b].verdict0) begin
+    @(posedge clk);
+  end
+  wait_quiet(4000);
+  check(ent_final[a] && ent_final[b] && retire_count[OUT_REMOVED] == 2, $sformatf(
+        "remove late take: %0d of 2 triggers retired as removed", retire_count[OUT_REMOVED]));
+
+  e = add_trigger(simple_plan(59, 41));
+  limit = cycle + 400;
+  while (!ent_final[e]) begin
+    check(cycle < limit, "remove late take: session 59 sent nothing after its install");
+    @(posedge clk);
+  end
+  check(sent_count == 2 && retire_count[OUT_NO_SESSION] == 0, $sformatf(
+        "remove late take: %0d sent and %0d not installed", sent_count,
+        retire_count[OUT_NO_SESSION]));
+  check_all_final();
+endtask
+
 task automatic run_named(input string name);
   case (name)
     "basic": test_basic();
@@ -1203,6 +1355,8 @@ task automatic run_named(input string name);
     "action_stall": test_action_stall();
     "takeover_join": test_takeover_join();
     "take_at_end": test_take_at_end();
+    "remove_after_take": test_remove_after_take();
+    "remove_late_take": test_remove_late_take();
     default: check(1'b0, {"unknown test ", name});
   endcase
 endtask
@@ -1249,6 +1403,8 @@ initial begin
     test_action_stall();
     test_takeover_join();
     test_take_at_end();
+    test_remove_after_take();
+    test_remove_late_take();
   end
   $display("checks %0d, errors %0d", checks, errors);
   if (errors == 0 && checks > (only.len() != 0 ? 0 : 1000)) begin
