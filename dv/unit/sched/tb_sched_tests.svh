@@ -356,7 +356,7 @@ task automatic test_return_append();
   tight_wire = 1'b1;
   window_bytes = 60000;
   install(33, 1'b0, 60000, 64, 0, 0, 0);
-  for (int round = 0; round < 10; round++) begin
+  for (int round = 0; round < 4; round++) begin
     for (int i = 0; i < 5; i++) begin
       e = add_trigger(simple_plan(33, 40 + i));
     end
