@@ -1374,6 +1374,197 @@ bool tc_retx_random(Env& env) {
 
 namespace {
 
+constexpr uint64_t kPortBlocks = 2048;
+
+uint64_t blocks_of(size_t length) { return (length + 16 + 63) / 64; }
+
+}  // namespace
+
+// Host segments of one session at MSS fill the port's retransmit buffer
+// while the peer holds its ACKs. From then on the peer acknowledges the
+// oldest segment whenever the next one does not fit, so the blocks freed by
+// each ACK are taken at once by the next commit. Then one segment is lost, the ACKs
+// stop at the hole, and the timer resends the whole list while the ACKs
+// resume and new segments commit behind the resends.
+bool tc_retx_reuse_full(Env& env) {
+  Bench bench(env);
+  TopTest& test = bench.test;
+  test.default_config(2);
+  int session = test.sessions[0];
+  // the buffer fills in about 32,000 cycles without an ACK, well inside one timeout
+  bench.retry_settings(session, 48, 96, 15);
+  const uint64_t reuse_segments = env.plusarg_count("reuse_segments", 160);
+  const uint64_t tail_segments = env.plusarg_count("tail_segments", 60);
+  env.watchdog_cycles = 400000 + 900 * (reuse_segments + tail_segments);
+  if (!test.bring_up()) return false;
+  bench.watch();
+  test.allowed_peer_flags = {"tcp.analysis.duplicate_ack", "tcp.analysis.window_update"};
+  test.check_feed_pcaps = false;
+  env.host_tx->valid_probability = 1.0;
+  ExchangePeer& peer = bench.peer(session);
+  PeerSession& state = bench.state(session);
+  state.withhold_acks = true;
+
+  // full segments with a shorter one now and then, so block boundaries move
+  std::vector<Bytes> payloads;
+  auto feed_host = [&](uint64_t total) {
+    while (payloads.size() < total && payloads.size() < env.host_tx->accepted_records + 3) {
+      size_t length = payloads.size() % 9 == 5 ? 1 + env.random() % 1460 : 1460;
+      Bytes payload(length);
+      for (uint8_t& byte : payload) byte = static_cast<uint8_t>(env.random());
+      env.host_tx->send(gsk::encode_record(gsk::RecordType::kPayload, session, payload));
+      payloads.push_back(payload);
+    }
+  };
+
+  // cumulative ACKs of whole segments, never past what the peer holds in order
+  size_t acked = 0;
+  auto ack_through = [&](size_t count) {
+    std::vector<WireFrame> sent = bench.originals(session);
+    count = std::min(count, sent.size());
+    while (acked < count) {
+      uint32_t end = sent[acked].seq + static_cast<uint32_t>(sent[acked].payload.size());
+      if (seq_lt(state.rcv_nxt, end)) break;
+      acked++;
+    }
+    if (acked == 0) return;
+    gsk::TcpFields tcp;
+    tcp.seq = state.snd_nxt;
+    tcp.ack = sent[acked - 1].seq + static_cast<uint32_t>(sent[acked - 1].payload.size());
+    tcp.flags = gsk::kTcpAck;
+    tcp.window = state.window_raw;
+    if (seq_le(tcp.ack, state.wire_una)) return;
+    uint32_t edge = tcp.ack + (static_cast<uint32_t>(tcp.window) << state.window_scale);
+    if (seq_lt(state.right_edge, edge)) state.right_edge = edge;
+    peer.send_segment(session, tcp, {});
+  };
+  auto outstanding_blocks = [&] {
+    uint64_t blocks = 0;
+    std::vector<WireFrame> sent = bench.originals(session);
+    for (size_t i = acked; i < sent.size(); i++) blocks += blocks_of(sent[i].payload.size());
+    return blocks;
+  };
+
+  // fill until the session stops for lack of blocks
+  uint64_t last_new = env.cycle;
+  size_t seen = 0;
+  while (env.cycle < last_new + 3000) {
+    feed_host(UINT64_MAX);
+    env.step();
+    size_t now = bench.originals(session).size();
+    if (now != seen) {
+      seen = now;
+      last_new = env.cycle;
+    }
+    if (env.cycle > 200000) break;
+  }
+  uint64_t full = outstanding_blocks();
+  uint64_t head_blocks = seen < payloads.size() ? blocks_of(payloads[seen].size()) : 0;
+  std::printf("buffer full after %zu segments: %llu blocks held, head segment needs %llu\n", seen,
+              static_cast<unsigned long long>(full), static_cast<unsigned long long>(head_blocks));
+  env.check.expect(full <= kPortBlocks && head_blocks > 0 && full + head_blocks > kPortBlocks,
+                   "session stopped with " + text(full) + " of " + text(kPortBlocks) +
+                       " blocks held and a head segment of " + text(head_blocks) + " blocks");
+
+  // the oldest segment is acknowledged whenever the next one does not fit
+  size_t reuse_end = seen + reuse_segments;
+  uint64_t ack_due = 0;
+  bool ack_planned = false;
+  uint64_t least_free = kPortBlocks;
+  last_new = env.cycle;
+  while (bench.originals(session).size() < reuse_end) {
+    feed_host(UINT64_MAX);
+    size_t now = bench.originals(session).size();
+    uint64_t free_blocks = kPortBlocks - outstanding_blocks();
+    if (now != seen) {
+      least_free = std::min(least_free, free_blocks);
+      seen = now;
+      last_new = env.cycle;
+    }
+    uint64_t need = seen < payloads.size() ? blocks_of(payloads[seen].size()) : 0;
+    if (!ack_planned && free_blocks < need) {
+      ack_planned = true;
+      ack_due = env.cycle + env.random() % 64;
+    }
+    if (ack_planned && env.cycle >= ack_due) {
+      ack_through(acked + (env.random() % 8 == 0 ? 2 : 1));
+      ack_planned = false;
+    }
+    if (env.cycle > last_new + 20000) {
+      env.check.fail("hang: no new segment for 20,000 cycles with " + text(outstanding_blocks()) +
+                     " blocks held, at cycle " + text(env.cycle));
+      break;
+    }
+    env.step();
+  }
+  std::printf("reuse: %zu segments sent, %zu acknowledged, at most %llu blocks free after a commit\n",
+              seen, acked, static_cast<unsigned long long>(least_free));
+
+  // a lost segment, ACKs up to it, then the timer's resend of the list
+  uint64_t lost_index = state.new_segments + 2;
+  peer.drop_segment_if = [lost_index](const SegmentSeen& segment) {
+    return !segment.resent && segment.index == lost_index;
+  };
+  uint64_t lost_at = env.cycle;
+  bool resent = env.run_until(
+      [&] {
+        feed_host(UINT64_MAX);
+        if (env.cycle % 97 == 0) ack_through(bench.originals(session).size());
+        return !bench.resends(session, lost_at).empty();
+      },
+      200000, "the resend after the lost segment");
+  peer.drop_segment_if = nullptr;
+  size_t tail_end = bench.originals(session).size() + tail_segments;
+  std::printf("lost segment %llu, first resend at cycle %llu with %llu blocks held\n",
+              static_cast<unsigned long long>(lost_index), static_cast<unsigned long long>(env.cycle),
+              static_cast<unsigned long long>(outstanding_blocks()));
+
+  // ACKs as the peer likes from the resend picked here, while the rest of
+  // the list is still being walked
+  const uint64_t held_resends = 2 + env.random() % 12;
+  env.run_until(
+      [&] {
+        feed_host(UINT64_MAX);
+        return bench.resends(session, lost_at).size() >= held_resends;
+      },
+      100000, "resends before the ACKs resume");
+  state.withhold_acks = false;
+  peer.send_ack(session);
+  std::printf("ACKs resume after %llu resends at cycle %llu\n", static_cast<unsigned long long>(held_resends),
+              static_cast<unsigned long long>(env.cycle));
+  uint64_t tail_start = env.cycle;
+  if (resent) {
+    env.run_until(
+        [&] {
+          feed_host(tail_end);
+          return bench.originals(session).size() >= tail_end;
+        },
+        100000, "new segments behind the resends");
+  }
+  env.run_until([&] { return env.host_tx->idle(); }, 20000, "host segments accepted");
+  for (size_t i = 0; i < payloads.size() && i < env.host_tx->accept_cycles.size(); i++) {
+    test.host_segments.push_back({session, payloads[i], env.host_tx->accept_cycles[i]});
+  }
+  env.check.expect(env.host_tx->accept_cycles.size() == payloads.size(),
+                   text(env.host_tx->accept_cycles.size()) + " of " + text(payloads.size()) +
+                       " host segments accepted");
+
+  bool ok = test.finish();
+  bench.expect_stream(session);
+  bench.expect_readback(session);
+  size_t resends = bench.resends(session, lost_at).size();
+  size_t overlapped = 0;
+  for (const WireFrame& frame : bench.originals(session)) overlapped += frame.start > tail_start;
+  std::printf("resends %zu, new segments after the ACKs resumed %zu, host segments %zu\n", resends,
+              overlapped, payloads.size());
+  env.check.expect(resends >= 2, "the timer resent " + text(resends) + " segments, the list holds more");
+  env.check.expect(least_free < 2 * blocks_of(1460),
+                   "the buffer was never nearly full during reuse, " + text(least_free) + " blocks free");
+  return ok && env.check.failures.empty();
+}
+
+namespace {
+
 const bool registered = [] {
   auto& tests = added_tests();
   tests["tc_retx_rto_halt"] = tc_retx_rto_halt;
@@ -1388,6 +1579,7 @@ const bool registered = [] {
   tests["tm_throughput_loss"] = tm_throughput_loss;
   tests["tm_throughput_retx"] = tm_throughput_retx;
   tests["tc_retx_random"] = tc_retx_random;
+  tests["tc_retx_reuse_full"] = tc_retx_reuse_full;
   return true;
 }();
 

@@ -1614,6 +1614,201 @@ bool tc_takeover_other_window(Env& env) {
   return takeover_order(env, false, offsets, false);
 }
 
+namespace {
+
+// one round of a takeover out of a queue that a failed frame returns to
+struct ReturnRound {
+  int offset = 0;
+  int session = 0;
+  int taken_to = 0;
+  uint64_t holder = 0;
+  uint64_t returned = 0;
+  uint64_t taken = 0;
+  uint64_t later = 0;
+  uint64_t failed_end = 0;
+  uint64_t holder_end = 0;
+};
+
+// bytes of an order frame of the given template length on a port
+size_t order_frame_bytes(const gsk::BlockConfig& config, int port, int length) {
+  size_t header = config.ports[port].vlan_enable ? 18 : 14;
+  return std::max<size_t>(header + 40 + length, 60) + 4;
+}
+
+}  // namespace
+
+// Trigger H of session T sends a 256-byte order on port P. Trigger W of
+// session S on P fails its FCS on feed A while its order waits behind H, and
+// W's feed B copy takes over on S, so W's frame comes back to S's queue.
+// Trigger X of S is queued behind W, fails its FCS on feed A as well, and its
+// feed B copy names S2, so X leaves S's queue. Round r places the end of X's
+// failed frame r cycles from the expected end of H on the pins, which moves
+// the takeover across the return of W's frame, and later across W's abort on
+// the wire. A good trigger Z of S follows X on feed A.
+bool tc_takeover_return_sweep(Env& env) {
+  TopTest test(env);
+  speculation_config(test, 6);
+  if (!test.bring_up()) return false;
+
+  const int first = static_cast<int>(env.plusarg_count("first_offset", 8));
+  const int last = static_cast<int>(env.plusarg_count("last_offset", 40));
+  SpecCheck wanted;
+  std::vector<uint64_t> ids;
+  std::vector<ReturnRound> rounds;
+  for (int offset = -first; offset <= last; offset++) {
+    ReturnRound placed;
+    placed.offset = offset;
+    size_t index = rounds.size();
+    int port = static_cast<int>(index % 2);
+    std::vector<int> on_port;
+    std::vector<int> off_port;
+    for (int session : test.sessions) {
+      (env.config.sessions[session].port == port ? on_port : off_port).push_back(session);
+    }
+    placed.session = on_port[0];
+    int holder_session = on_port[1];
+    placed.taken_to = (index / 2) % 2 == 0 ? on_port[2] : off_port[index / 4 % off_port.size()];
+    env.run(test.feeds_free() + 800 - env.cycle);
+
+    // H on its own, then its start on the port pins
+    gsk::Trigger holder = test.random_trigger(holder_session, 3);
+    holder.patch_count = 0;
+    holder.trail.clear();
+    placed.holder = holder.id;
+    ids.push_back(holder.id);
+    test.send_one(1, test.trigger_frame(1, holder), env.cycle + 1);
+    if (!env.run_until([&] { return env.port_tx[port]->in_frame(); }, 4000,
+                       "the 256-byte order of round " + std::to_string(index))) {
+      break;
+    }
+    size_t holder_bytes = kPreambleBytes + order_frame_bytes(env.config, port, 256);
+    placed.holder_end = env.cycle + holder_bytes / 4;
+
+    // X's copies, with its failed frame ending at the swept cycle
+    gsk::Trigger taken = late_trigger(test, placed.session);
+    gsk::Trigger moved = taken;
+    moved.session_byte = static_cast<uint8_t>(placed.taken_to);
+    moved.template_byte = 1;
+    moved.patch_count = 2;
+    moved.trail.clear();
+    placed.taken = taken.id;
+    ids.push_back(taken.id);
+    LineFault line_x;
+    Bytes frame_x = apply_fault(test.trigger_frame(0, taken), Fault::kFcs, line_x);
+    Bytes frame_moved = test.trigger_frame(1, moved);
+    uint64_t failed_end = placed.holder_end + offset;
+    uint64_t start_x = failed_end - (kPreambleBytes + frame_x.size()) / 4;
+
+    // W's copies end well ahead of X's on each feed
+    gsk::Trigger returned = late_trigger(test, placed.session);
+    returned.template_byte = static_cast<uint8_t>(index % 3 == 2 ? 1 : 0);
+    placed.returned = returned.id;
+    ids.push_back(returned.id);
+    LineFault line_w;
+    Bytes frame_w = apply_fault(test.trigger_frame(0, returned), Fault::kFcs, line_w);
+    gsk::Trigger retry = returned;
+    retry.trail.clear();
+    Bytes frame_retry = test.trigger_frame(1, retry);
+    uint64_t start_w = start_x - 32;
+    uint64_t byte11_w = start_w + (kPreambleBytes + gsk::parse_frame(frame_w).l4_offset + 19) / 4;
+    uint64_t lead_b = (kPreambleBytes + gsk::parse_frame(frame_retry).l4_offset + 19) / 4;
+    if (start_w <= env.cycle + 1) {
+      env.check.fail("stimulus: round " + std::to_string(index) + " starts too early");
+      break;
+    }
+    int index_w = test.send_one(0, frame_w, start_w, line_w);
+    int index_retry = test.send_one(1, frame_retry, byte11_w + 2 - lead_b);
+    int index_x = test.send_one(0, frame_x, start_x, line_x);
+    uint64_t byte11_x = byte11_cycle(env.sent_copies[index_x].frame);
+    int index_moved = test.send_one(1, frame_moved, byte11_x + 2 - lead_b);
+    wanted.note({index_w, index_retry}, Fault::kFcs, Fault::kNone);
+    wanted.note({index_x, index_moved}, Fault::kFcs, Fault::kNone);
+
+    // Z of S right behind X on feed A
+    gsk::Trigger later = test.random_trigger(placed.session, 4);
+    placed.later = later.id;
+    ids.push_back(later.id);
+    test.send_one(0, test.trigger_frame(0, later), env.cycle + 1);
+
+    // the copies sit where they were planned
+    gsk::FeedCopy copy_x;
+    copy_x.frame = env.sent_copies[index_x].frame.bytes;
+    copy_x.start_cycle = env.sent_copies[index_x].frame.start_cycle;
+    copy_x.end_cycle = env.sent_copies[index_x].frame.end_cycle;
+    placed.failed_end = gsk::frame_end_cycle(copy_x);
+    gsk::FeedCopy copy_w;
+    copy_w.frame = env.sent_copies[index_w].frame.bytes;
+    copy_w.start_cycle = env.sent_copies[index_w].frame.start_cycle;
+    copy_w.end_cycle = env.sent_copies[index_w].frame.end_cycle;
+    uint64_t returned_end = gsk::frame_end_cycle(copy_w);
+    uint64_t byte11_retry = byte11_cycle(env.sent_copies[index_retry].frame);
+    uint64_t byte11_moved = byte11_cycle(env.sent_copies[index_moved].frame);
+    std::string where = "stimulus: round " + std::to_string(index) + " ";
+    env.check.expect(placed.failed_end == failed_end,
+                     where + "X's feed A frame ends at cycle " + std::to_string(placed.failed_end) +
+                         ", planned " + std::to_string(failed_end));
+    env.check.expect(byte11_retry > byte11_cycle(env.sent_copies[index_w].frame) &&
+                         byte11_retry + 3 <= returned_end,
+                     where + "W's feed B copy is not a standby");
+    env.check.expect(byte11_moved > byte11_x && byte11_moved + 3 <= placed.failed_end,
+                     where + "X's feed B copy is not a standby");
+    env.check.expect(byte11_cycle(env.sent_copies[index_w].frame) < byte11_x,
+                     where + "X is not queued behind W");
+    rounds.push_back(placed);
+  }
+
+  test.min_orders = ids.size();
+  wanted.min_aborts = 1;
+  bool ok = finish_speculation(test, wanted);
+  expect_one_order_each(test, ids);
+
+  // every order on the session its copies name, W ahead of Z on S
+  Scoreboard& board = *test.scoreboard;
+  int cancelled = 0;
+  int aborted = 0;
+  for (const ReturnRound& placed : rounds) {
+    std::string where = "round at offset " + std::to_string(placed.offset) + ": ";
+    auto returned = board.sent_orders.find(placed.returned);
+    auto taken = board.sent_orders.find(placed.taken);
+    auto later = board.sent_orders.find(placed.later);
+    auto holder = board.sent_orders.find(placed.holder);
+    if (returned == board.sent_orders.end() || taken == board.sent_orders.end() ||
+        later == board.sent_orders.end() || holder == board.sent_orders.end()) {
+      env.check.fail(where + "an order of the round is missing on the wire");
+      continue;
+    }
+    env.check.expect(returned->second.session == placed.session && later->second.session == placed.session,
+                     where + "W or Z left on another session than " + std::to_string(placed.session));
+    env.check.expect(taken->second.session == placed.taken_to,
+                     where + "X left on session " + std::to_string(taken->second.session) +
+                         ", its takeover copy names " + std::to_string(placed.taken_to));
+    env.check.expect(returned->second.start_cycle < later->second.start_cycle,
+                     where + "Z of session " + std::to_string(placed.session) + " started at cycle " +
+                         std::to_string(later->second.start_cycle) + " ahead of W at " +
+                         std::to_string(returned->second.start_cycle));
+
+    // W's first order aborted on the wire, or cancelled behind H. An abort
+    // early in the header names no session.
+    int port = env.config.sessions[placed.session].port;
+    bool on_wire = false;
+    for (const AbortSeen& seen : board.aborts_seen) {
+      on_wire |= seen.port == port && (seen.session == placed.session || seen.session < 0) &&
+                 seen.start_cycle > holder->second.start_cycle && seen.end_cycle < returned->second.start_cycle;
+    }
+    (on_wire ? aborted : cancelled)++;
+    std::printf("offset %d: H ends at %llu, X's failed frame at %llu, W %s, X on session %d at %llu\n",
+                placed.offset, static_cast<unsigned long long>(placed.holder_end),
+                static_cast<unsigned long long>(placed.failed_end), on_wire ? "aborted" : "cancelled",
+                placed.taken_to, static_cast<unsigned long long>(taken->second.start_cycle));
+  }
+  std::printf("rounds %zu, W cancelled %d, W aborted on the wire %d\n", rounds.size(), cancelled, aborted);
+  env.check.expect(rounds.size() == static_cast<size_t>(first + last + 1), "only " +
+                   std::to_string(rounds.size()) + " rounds placed");
+  env.check.expect(cancelled > 0 && aborted > 0,
+                   "the sweep did not cross from a cancelled W to one aborted on the wire");
+  return ok && env.check.failures.empty();
+}
+
 const bool registered = [] {
   auto& tests = added_tests();
   tests["tc_spec_abort_fcs"] = tc_spec_abort_fcs;
@@ -1641,6 +1836,7 @@ const bool registered = [] {
   tests["tc_takeover_same_after_idle"] = tc_takeover_same_after_idle;
   tests["tc_takeover_same_after_busy"] = tc_takeover_same_after_busy;
   tests["tc_takeover_other_window"] = tc_takeover_other_window;
+  tests["tc_takeover_return_sweep"] = tc_takeover_return_sweep;
   return true;
 }();
 
