@@ -328,6 +328,8 @@ module tb_gsk_retx;
   int         waiting_before;
   int         most_waiting;
   longint     zero_free_cycles;
+  longint     last_commit_at;
+  longint     last_freed_at;
   int         min_free = NUM_BLOCKS;
 
   initial begin
@@ -893,6 +895,8 @@ module tb_gsk_retx;
         if (stat[k]) stat_seen[k]++;
       end
       if (stat[BST_SEGMENTS] && commit_seen) paired_commits++;
+      if (stat[BST_SEGMENTS]) last_commit_at = cycle;
+      if (stat[BST_FREED]) last_freed_at = cycle;
       commit_seen <= stat[BST_SEGMENTS];
       // a retire shows one cycle late, so a count must hold for two cycles
       waiting_segments += int'(grant_valid[0] && grant[0].class_id == CLS_NEW)
@@ -1126,6 +1130,11 @@ module tb_gsk_retx;
   function automatic block_t list_head(int port, int session);
     if (port == 0) return dut.g_port[0].u_port.u_list.head_r[session];
     return dut.g_port[1].u_port.u_list.head_r[session];
+  endfunction
+
+  function automatic block_t list_tail(int port, int session);
+    if (port == 0) return dut.g_port[0].u_port.u_list.tail_first_r[session];
+    return dut.g_port[1].u_port.u_list.tail_first_r[session];
   endfunction
 
   // test-only read of the buffer, segment by segment along the session list
@@ -1413,6 +1422,100 @@ module tb_gsk_retx;
 
     if (bursts == 0) fail("four granted segments never waited to retire at once");
     $display("records full: %0d of 20 bursts had four segments waiting to retire", bursts);
+    pay_gap = -1;
+    checkpoint(1);
+  endtask
+
+  function automatic int len_of_blocks(int blocks);
+    return blocks * BLOCK_BYTES - SEG_DESC_BYTES > MAX_SEG_BYTES ? MAX_SEG_BYTES
+        : blocks * BLOCK_BYTES - SEG_DESC_BYTES;
+  endfunction
+
+  // The ring is empty when session 0 has its oldest segment acknowledged, so
+  // the first block that the walker returns is the next one taken. A
+  // one-beat segment of session 0 is granted as soon as the free count
+  // shows it, and commits on that block while the walk of the rest goes on.
+  // The acknowledged segment is swept from 24 blocks down to 2, alone in its
+  // list or ahead of a second segment that stays.
+  task automatic test_walk_reuse();
+    int sizes[9] = '{24, 20, 16, 12, 8, 6, 4, 3, 2};
+    int fill[$];
+    int left;
+    int reused;
+    int in_walk;
+    int least_margin;
+
+    stall_pct = 0;
+    pay_gap = 0;
+    reused = 0;
+    in_walk = 0;
+    least_margin = 1 << 30;
+
+    // session 2 keeps all but 25 blocks of port 0
+    left = NUM_BLOCKS - 25;
+    while (left > 0) begin
+      fill.push_back(len_of_blocks(left > 24 ? 24 : left));
+      left -= left > 24 ? 24 : left;
+    end
+    send_segments(2, fill);
+
+    foreach (sizes[k]) begin
+      for (int ahead = 0; ahead < 2; ahead++) begin
+        frame_t frame;
+        block_t first;
+        seq_t   una;
+        longint rise;
+        int     pad;
+        bit     taken;
+
+        send_segments(0, '{len_of_blocks(sizes[k])});
+        una = snd_nxt[0];
+        if (ahead) send_segments(0, '{20});
+        pad = 25 - sizes[k] - ahead;
+        if (pad > 0) send_segments(4, '{len_of_blocks(pad)});
+        wait_cycles(4);
+        if (free_blocks[0] != '0)
+          fail($sformatf("port 0 free %0d before the walk", free_blocks[0]));
+        first = list_head(0, 0);
+
+        ack_session_to(0, una);
+        `WAIT_UNTIL(free_blocks[0] != '0, 200, "the first freed block")
+        rise = cycle;
+        frame = new_segment(0, 4, FATE_COMMIT);
+        frame.done_delay = 2;
+        frame.psum_delay = 1;
+        snd_nxt[0] = frame.seq + seq_t'(frame.len);
+        directed[0].push_back(frame);
+        while (directed[0].size() + frames[0].size() + payloads[0].size() > 0) @(posedge clk);
+        wait_cycles(40);
+
+        taken = list_tail(0, 0) == first;
+        if (taken) begin
+          reused++;
+          if (last_commit_at < last_freed_at) begin
+            in_walk++;
+            if (int'(last_freed_at - last_commit_at) < least_margin)
+              least_margin = int'(last_freed_at - last_commit_at);
+          end
+        end
+        $display("walk reuse: %0d blocks%s, block %0d %s, commit at %0d, walk end at %0d",
+                 sizes[k], ahead ? " ahead" : "", first, taken ? "taken again" : "not taken",
+                 last_commit_at - rise, last_freed_at - rise);
+        checkpoint(0);
+
+        ack_session.push_back(0);
+        ack_una.push_back(snd_nxt[0]);
+        if (pad > 0) begin
+          ack_session.push_back(4);
+          ack_una.push_back(snd_nxt[4]);
+        end
+        checkpoint(0);
+      end
+    end
+
+    if (in_walk == 0) fail("no first block was committed again before its walk ended");
+    $display("walk reuse: %0d of 18 first blocks taken again, %0d in the walk, least margin %0d",
+             reused, in_walk, least_margin);
     pay_gap = -1;
     checkpoint(1);
   endtask
@@ -2038,6 +2141,7 @@ module tb_gsk_retx;
       "offer": test_offer();
       "held_link": test_held_link();
       "records_full": test_records_full();
+      "walk_reuse": test_walk_reuse();
       default: fail({"unknown test ", test_name});
     endcase
 
