@@ -359,6 +359,7 @@ module gsk_retx_ring_env
       .i_abort_job        (u_port.u_list.abort_job_r),
       .i_walk_session     (u_port.u_list.session_r),
       .i_seg_first        (u_port.u_list.seg_first_r),
+      .i_walk_tail        (u_port.u_list.seg_tail_r),
       .i_walk_block       (u_port.u_list.block_r),
       .i_block_from_ram   (u_port.u_list.block_from_ram_r),
       .i_left             (u_port.u_list.left_r),

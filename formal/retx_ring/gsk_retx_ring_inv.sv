@@ -78,6 +78,7 @@ module gsk_retx_ring_inv
     input logic                           i_abort_job,
     input sess_t                          i_walk_session,
     input block_t                         i_seg_first,
+    input logic                           i_walk_tail,
     input block_t                         i_walk_block,
     input logic                           i_block_from_ram,
     input seg_blocks_t                    i_left,
@@ -217,7 +218,6 @@ module gsk_retx_ring_inv
     logic        [  NUM_BLOCKS-1:0]      linked;
     logic        [  NUM_BLOCKS-1:0]      owner_ok;
     logic        [  NUM_BLOCKS-1:0]      fill_mask;
-    sess_t       [  NUM_BLOCKS-1:0]      held_session;
     logic        [  NUM_BLOCKS-1:0][1:0] held_kind;
     logic        [ NUM_RECORDS-1:0]      record_chain_ok;
     logic        [NUM_SESSIONS-1:0]      list_ok;
@@ -326,7 +326,6 @@ module gsk_retx_ring_inv
 
     held = '0;
     held_twice = '0;
-    held_session = '0;
     held_kind = '0;
     linked = '0;
     owner_ok = '1;
@@ -341,7 +340,6 @@ module gsk_retx_ring_inv
         if (j < int'(taken_now[i])) begin
           held_twice[cur] |= held[cur];
           held[cur] = 1'b1;
-          held_session[cur] = i_rec_session[rec];
           owner_ok[cur] = i_owner[cur] == i_rec_session[rec];
           held_kind[cur] = HELD_RECORD;
           linked[cur] = j + 1 < int'(taken_now[i]);
@@ -366,7 +364,6 @@ module gsk_retx_ring_inv
           if (j < int'(job.count)) begin
             held_twice[cur] |= held[cur];
             held[cur] = 1'b1;
-            held_session[cur] = job.session;
             owner_ok[cur] = i_owner[cur] == job.session;
             held_kind[cur] = HELD_JOB;
             linked[cur] = j + 1 < int'(job.count);
@@ -387,7 +384,6 @@ module gsk_retx_ring_inv
         if (j < int'(i_left)) begin
           held_twice[cur] |= held[cur];
           held[cur] = 1'b1;
-          held_session[cur] = i_walk_session;
           owner_ok[cur] = i_owner[cur] == i_walk_session;
           held_kind[cur] = HELD_WALK;
           linked[cur] = j + 1 < int'(i_left);
@@ -405,7 +401,7 @@ module gsk_retx_ring_inv
           && i_walk_session == sess_t'(s);
       list_ok[s] = 1'b1;
       if (on_walk) begin
-        is_tail = i_seg_first == i_tail_first[s];
+        is_tail = i_walk_tail;
         list_ok[s] = i_live[s] && i_head[s] == i_seg_first;
         if (i_walk_state == WALK_FREE && is_tail) begin
           list_ok[s] &= walk_last == i_tail_last[s];
@@ -432,7 +428,6 @@ module gsk_retx_ring_inv
         end
         held_twice[cur] |= held[cur];
         held[cur] = 1'b1;
-        held_session[cur] = sess_t'(s);
         owner_ok[cur] = i_owner[cur] == sess_t'(s);
         held_kind[cur] = HELD_LIST;
         seg_left = seg_left - 1'b1;
@@ -479,16 +474,15 @@ module gsk_retx_ring_inv
         && i_job_count == '0 && !i_alloc_pend && !i_unused_valid && !i_init_done_d
         && int'(i_ring_count) == int'(i_init_block));
 
-    // The walker checks the list head, and the first block of a segment it
-    // has begun to free is never the list's again while it still frees.
+    // The walker checks the list head, and a segment marked as the tail
+    // during its walk is still the tail of its session.
     check_ok = (i_walk_state != WALK_CHECK || (!i_abort_job && i_live[i_walk_session]
         && i_head[i_walk_session] == i_seg_first && i_walk_block == i_seg_first
         && !i_block_from_ram && i_seg_rd_blocks == seg_mem[i_seg_first]))
         && (i_walk_state != WALK_FREE || i_abort_job || i_block_from_ram
             || i_walk_block == i_seg_first)
-        && (!((i_walk_state == WALK_FREE && i_block_from_ram) || i_walk_state == WALK_NEXT)
-            || i_abort_job || !held[i_seg_first] || held_kind[i_seg_first] != HELD_LIST
-            || held_session[i_seg_first] != i_walk_session)
+        && (!(i_walk_state == WALK_FREE || i_walk_state == WALK_NEXT) || i_abort_job
+            || !i_walk_tail || i_tail_first[i_walk_session] == i_seg_first)
         && (i_walk_state != WALK_NEXT || !i_abort_job);
 
     // A link held back by commits is written before the walker reads it,

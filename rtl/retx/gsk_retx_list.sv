@@ -103,7 +103,9 @@ module gsk_retx_list
   block_t link_rd_data;
 
   logic next_step;
-  logic seg_was_tail;
+  logic [NUM_SESSIONS-1:0] head_is_tail;
+  logic seg_tail_r;
+  logic session_commit;
   logic requeue;
 
   // retire
@@ -132,15 +134,15 @@ module gsk_retx_list
   // A commit in the cycle in which the walker empties the list starts the
   // list again with the new segment as its head.
   assign next_step = state_r == WALK_NEXT;
-  assign seg_was_tail = seg_first_r == tail_first_r[session_r];
+  assign session_commit = commit && i_retire.session == session_r;
   assign list_kept = live_r[i_retire.session]
-      && !(next_step && seg_was_tail && session_r == i_retire.session);
+      && !(next_step && seg_tail_r && session_r == i_retire.session);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       live_r <= '0;
     end else begin
-      if (next_step && seg_was_tail) begin
+      if (next_step && seg_tail_r) begin
         live_r[session_r] <= 1'b0;
       end
       if (commit) begin
@@ -150,7 +152,7 @@ module gsk_retx_list
   end
 
   always_ff @(posedge i_clk) begin
-    if (next_step && !seg_was_tail) begin
+    if (next_step && !seg_tail_r) begin
       head_r[session_r] <= link_rd_data;
     end
     if (commit) begin
@@ -295,7 +297,7 @@ module gsk_retx_list
   end
 
   // segment check
-  assign seg_rd = (walk_start && walk_live) || (next_step && !seg_was_tail);
+  assign seg_rd = (walk_start && walk_live) || (next_step && !seg_tail_r);
   assign seg_rd_addr = next_step ? link_rd_data : head_r[walk_grant_idx];
 
   assign covered = i_flush[session_r] || seq_le(seg_rd_data.seq_end, i_snd_una[session_r]);
@@ -308,6 +310,24 @@ module gsk_retx_list
     end
   end
   assign requeue = state_r == WALK_CHECK && covered && pinned;
+
+  // The walk ends on a tail mark taken at the check and cleared by any later
+  // commit of the session. The first block is back in the ring from the
+  // first free and can be committed again for the same session before the
+  // walk ends, so it is never compared with the tail after the check.
+  always_comb begin
+    for (int session = 0; session < NUM_SESSIONS; session++) begin
+      head_is_tail[session] = head_r[session] == tail_first_r[session];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == WALK_CHECK) begin
+      seg_tail_r <= head_is_tail[session_r] && !session_commit;
+    end else if (session_commit) begin
+      seg_tail_r <= 1'b0;
+    end
+  end
 
   // block walk
   assign link_rd = state_r == WALK_FREE;
@@ -334,7 +354,7 @@ module gsk_retx_list
           end
         end
         default: begin
-          state_r <= seg_was_tail ? WALK_IDLE : WALK_CHECK;
+          state_r <= seg_tail_r ? WALK_IDLE : WALK_CHECK;
         end
       endcase
     end
@@ -408,6 +428,15 @@ module gsk_retx_list
   walk_check_follows_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_rd |=> state_r == WALK_CHECK);
 
+  walk_tail_mark_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == WALK_FREE || next_step) && !abort_job_r && seg_tail_r
+    |-> live_r[session_r] && tail_first_r[session_r] == seg_first_r);
+
+  walk_tail_mark_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == WALK_CHECK || state_r == WALK_FREE) && session_commit |=> !seg_tail_r);
+
   walk_stops_at_segment_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == WALK_FREE && left_r == SEG_BLOCKS_W'(1) |=> state_r != WALK_FREE);
@@ -417,7 +446,12 @@ module gsk_retx_list
 
   cp_commit_while_list_empties :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    commit && next_step && seg_was_tail && session_r == i_retire.session);
+    commit && next_step && seg_tail_r && session_r == i_retire.session);
+
+  cp_first_block_committed_again :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == WALK_FREE || next_step) && !abort_job_r && session_commit
+    && i_retire.first_block == seg_first_r);
 
   cp_abort_job_waits :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) job_push && state_r != WALK_IDLE);

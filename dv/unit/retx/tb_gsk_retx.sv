@@ -221,6 +221,7 @@ module tb_gsk_retx;
       .i_abort_job        (u_list.abort_job_r),
       .i_walk_session     (u_list.session_r),
       .i_seg_first        (u_list.seg_first_r),
+      .i_walk_tail        (u_list.seg_tail_r),
       .i_walk_block       (u_list.block_r),
       .i_block_from_ram   (u_list.block_from_ram_r),
       .i_left             (u_list.left_r),
