@@ -248,10 +248,11 @@ top-level test hit the point in ``make coverage``.
      - every block of a port is in use, and a block is freed in the cycle in
        which another is taken
    * - ``cp_pinned_segment_requeued``, ``cp_commit_while_list_empties``,
-       ``cp_abort_job_waits``
+       ``cp_first_block_committed_again``, ``cp_abort_job_waits``
      - an acknowledged segment that a reader holds is walked again later, a
-       commit meets the walk that empties its session's list, and an aborted
-       segment's blocks wait for a walk in progress
+       commit meets the walk that empties its session's list, a segment of
+       the walked session commits on the first block of the segment being
+       freed, and an aborted segment's blocks wait for a walk in progress
    * - ``cp_aborted_before_last_block``, ``cp_records_full``
      - an aborted segment returns fewer blocks than it reserved, and all four
        write records are in use

@@ -138,13 +138,15 @@ too.
    * - ``walker_consistent``
      - A segment under check is the head of its live list and its block
        count was read from the segment table. The walker frees 1 to the
-       segment's block count, starting at the segment's first block. The
-       first block of a segment it has begun to free does not return to the
-       same session's list before the walk ends.
+       segment's block count, starting at the segment's first block. While
+       the walk frees a segment marked as the tail, the tail of the session
+       starts at that segment's first block.
    * - ``lists_end_at_tail``
      - Every live list, from its head or from the segment after the one
        being freed, is a chain of segments whose block counts come from the
-       segment table and which ends at the tail's first and last block.
+       segment table and which ends at the tail's first and last block. A
+       segment being freed is followed by such a chain unless it is marked
+       as the tail, and then its last block is the tail's last block.
    * - ``jobs_hold_blocks``
      - Every aborted segment waiting for the walker holds 1 or more blocks.
    * - ``held_link_written_first``
@@ -157,13 +159,13 @@ one waits. The environment also asserts that its own counts follow the write
 side: grants, payloads and frame ends per record, the record lengths and
 sessions, and the beat count of the record being written.
 
-The proof uses facts that hold only at its sizes. Segments have 2 blocks at
-most (``SEG_BLOCKS_MAX`` of the invariant module, 33 in simulation), so
-when the walker frees a segment's second block the first is still in the
-ring. At the product's sizes a long segment's first block can be taken
-again while the walker still frees the rest, and a commit of the same
-session in that time would make the walker take the new tail for the end
-of the list. ``walker_consistent`` checks for this in every test.
+Segments have 2 blocks at most in the proof (``SEG_BLOCKS_MAX`` of the
+invariant module, 33 in simulation), so no run from reset of the proof
+commits a freed first block again before its walk ends. The invariants do
+not depend on this, because the walker ends a walk on its tail mark and
+never compares the walked segment's first block with the tail after the
+check. The case itself is reached at the product's sizes by the unit case
+``walk_reuse`` of :doc:`retx`.
 
 The prove task replaces the reader's outputs into the list and the data RAM
 (pins, list queries and chain and row reads) and the walker's coverage

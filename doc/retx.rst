@@ -65,6 +65,14 @@ returns one block per cycle to the ring and moves to the next segment. A
 segment of one block is freed every three cycles. Returns of aborted
 segments are served ahead of walks.
 
+Whether the walked segment is the tail of its list is decided while it is
+checked, before any of its blocks is freed, and is held in a mark that any
+later commit of the same session clears. The walk ends on that mark. Its
+first block goes back to the ring in the first cycle of the walk and can be
+taken again for a new segment of the same session before the last block is
+freed, so the first block of the walked segment is never compared with the
+tail once the walk has started.
+
 A segment that the reader has pinned is not freed. The walker leaves the
 session pending and tries again later. A remove frees nothing by itself. Only
 after the handoff of a halted session does the walker free the session's
@@ -388,6 +396,13 @@ case with ``+test=<case>``.
        payload sums eight cycles after the grant, so four granted segments
        wait to retire at once (counted from the grants and the retire
        pulses of ``o_stat``), one in five rounds with an abort
+   * - ``walk_reuse``
+     - the port's ring empty when a segment of 24 down to 2 blocks is
+       acknowledged, alone in its list or ahead of another segment, and a
+       one-beat segment of the same session granted as soon as the free
+       count rises, so it takes the freed first block again. Every list is
+       read back after each round, and at least one such commit must come
+       before the end of its walk (counted from the pulses of ``o_stat``).
 
 Each case also runs under Verilator (``_vl``) and with the RAM wrappers mapped
 to macros (``_macros``), and ``retx_unit_seed16_vl`` runs the unit case under

@@ -201,7 +201,8 @@ trigger scheduler        ``make synth-sched``       259,288   -212          ``i_
 order builder            ``make synth-build``       36,973    +310          into ``o_fld_rd_valid``
 TCP transmit             ``make synth-tcp_tx``      113,684   +229          ACK-due pick to a port's
                                                                             void flag
-retransmit manager       ``make synth-retx``        128,333   +372          into ``o_hoff``
+retransmit manager       ``make synth-retx``        130,384   +412          data RAM read to the
+                                                                            reader's acknowledged bit
 TCP receive              ``make synth-tcp_rx``      78,706    +328          into ``o_pay_desc``
 MAC transmit             ``make synth-mac_tx``      3,795     +560          ``i_new_pay_valid`` to the
                                                                             payload readies
@@ -333,9 +334,8 @@ host interface           ``o_hoff_idle``, ``o_hoff_ready``,
                          ``o_axil_wready``, ``o_htx_tready`` (the last four
                          from inputs)
 TCP transmit             ``o_ack_evt_ready`` (+582), ``o_rd_state`` (+458)
-retransmit manager       ``o_hoff`` (+372), ``o_hoff_valid`` (+399),
-                         ``o_init_done``, ``o_rtx_pay_valid``,
-                         ``o_rtx_req_valid``
+retransmit manager       ``o_init_done`` (+567), ``o_rtx_req_valid`` (+599),
+                         ``o_rtx_pay_valid`` (+620)
 TCP receive              ``o_ack_evt_valid``, ``o_ack_force_valid``,
                          ``o_pay``, ``o_pay_valid``, ``o_pay_first``,
                          ``o_pay_desc``, ``o_raw``, ``o_raw_valid``,
