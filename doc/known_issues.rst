@@ -14,7 +14,7 @@ No test of ``dv/tests.list`` is known to fail.
 Coverage
 --------
 
-No cover point of the plan is left as a known miss. ``cp_abort_late`` is
+No cover point is left as a known miss. ``cp_abort_late`` is
 excluded, with its reason, in ``dv/coverage/exclusions.txt``.
 
 Not built or not run
@@ -88,24 +88,14 @@ Timing
        clock edge and a unit input arrives at 800 ps), with the split port
        pairs of the synthesis page, ``make synth-UNIT`` gives these worst
        setup slacks at the slow corner: exact table +492, MAC transmit +560,
-       retransmit manager +372, host interface +395, TCP receive +328, order
+       retransmit manager +412, host interface +395, TCP receive +328, order
        builder +310, feed receive +308, dedup front +200, TCP transmit +229
-       and trigger scheduler -212 (row "Scheduler done input"). The figures
-       of the scheduler, the dedup front and the host interface are of the
-       current RTL. The others were measured before the retransmit
-       manager's handoff output was registered, and their RTL is otherwise
-       the current one. Layout results are on the layout page.
-   * - Scheduler done input
-     - ``make synth-sched`` misses the clock by -212.2 ps (depth 39) from
-       ``i_tx_done`` into the queues' second-node and length registers, 64
-       endpoints, because a frame end that returns a node to its queue now
-       meets the takeover's removal of a node from any place in the same
-       cycle, and the input arrives at 800 ps under the unit budget. Before
-       the takeover join the least slack from ``i_tx_done_valid`` was
-       +114 ps. The timing repair of the layout meets the path (+16.6 ps
-       after routing), and in ``make synth`` on the full design the same
-       logic from the port's issue slot has +136.2 ps, but the unit does
-       not meet its budget in synthesis.
+       and trigger scheduler +293 (on ``o_arrival_entry``, whose split is in
+       the row "Scheduler outputs from inputs"). The figures of the
+       scheduler, the retransmit manager, the dedup front and the host
+       interface are of the RTL that ships. The others were measured before
+       the retransmit manager's handoff output was registered, which changes
+       none of their sources. Layout results are on the layout page.
    * - TCP transmit ACK-due pick
      - The worst path of ``make synth-tcp_tx`` runs from the registered due
        flags of the ACK unit through the round-robin pick at a grant into the
@@ -129,7 +119,7 @@ Timing
        +543 ps. A further register on the header event would add a cycle
        to the latency of a trigger without a patch, whose path takes every
        stage of the budget (architecture page), and ``tm_latency`` measures
-       the target of 12 cycles as its worst case. It has not been tried.
+       the target of 12 cycles as its worst case.
    * - Dedup front reports
      - ``o_trig_rpt``, ``o_sent_rpt`` and ``o_abort_rpt`` leave from
        registers, and ``o_action_done_ready`` is one AND gate behind
@@ -144,9 +134,9 @@ Timing
        ``i_hseg_rd_slot`` and ``i_hseg_rd_addr`` drive the read pins of the
        macros directly, and a layout run with less hold repair to spare left
        them at -172.7 ps of hold. A register on either side would add a
-       cycle to the order builder's read. ``o_hseg`` now leaves from a
-       register, so its split is no longer needed, but the constraints keep
-       it. Logic added behind ``i_hseg_rd_data`` in the order builder must
+       cycle to the order builder's read. ``o_hseg`` leaves from a
+       register and does not need the 1,200 ps split that the constraints
+       also give it. Logic added behind ``i_hseg_rd_data`` in the order builder must
        fit in the 2,000 ps that the split leaves it.
    * - Dedup front layout
      - At the product's sizes the dedup front passes
@@ -269,17 +259,6 @@ Weaknesses
        converge. An induction step fails on ``send_window_not_negative``
        with the stored send state unconstrained, and invariants on the state
        RAM and the pipeline's forwarding have not been written.
-   * - Walker end of list
-     - At the product's sizes the first block of a segment being freed can,
-       in principle, be taken again and committed for the same session
-       before the walk of that segment ends, and the walker's end-of-list
-       test would then take the new segment for the tail and drop the
-       session's list. This has not been shown by a trace. A walk of the
-       largest segment (24 blocks at an MSS of 1,460) frees a block a cycle,
-       while a new segment needs its grant, its frame and its commit, about
-       25 cycles from the free, so the margin is a few cycles. The ring
-       proof's assertion ``walker_consistent`` checks for it in every
-       ``retx_*`` test, and the proof at its small sizes cannot reach it.
    * - Takeover beside a host segment
      - The specification gives the place of a takeover copy among the
        triggers of its new session, but not among host payload records of
@@ -366,3 +345,39 @@ Weaknesses
        may drop both kinds when their FIFO is full (Host receive records),
        so these tests run only with a host that reads often enough to take
        them all (ready in 80 % of cycles).
+   * - Offer after an abort
+     - The nodes of an aborted frame go back to the front of their queue one
+       cycle after the frame end, so that the frame end does not reach a
+       takeover's removal of a node in the same cycle. The requeue holds the
+       session's ready bit for its own cycle as well, so the order is offered
+       again four cycles after the frame end instead of three. The
+       specification gives no figure for this.
+   * - Takeover wait bound
+     - The scheduler's assertion ``takeover_joins_soon`` bounds the wait of
+       a takeover for the append to 6 cycles (``TAKE_WAIT_MAX``). It held in
+       every test run and is not proved.
+   * - Drain count of a removed session
+     - ``sched_remove_after_take`` and ``sched_remove_late_take`` drive
+       takeovers before and after a removal and entries that join during
+       it. The assertion ``drain_within_session`` bounds the count from
+       above only, so a drain that ends early is caught by the second test
+       alone, and the count has no proof.
+   * - Takeover beside a return
+     - ``tc_takeover_return_sweep`` moves a takeover's frame end over a
+       window around the return of another frame to the same queue, but the
+       cycle of a return cannot be seen at the pins, so the test does not
+       show which offsets it reached. ``sched_take_at_end`` reaches a take in
+       the cycle of its own frame's end by a timing search, 3 to 8 times per
+       seed.
+   * - Overtakes in the random test
+     - In 30 seeds ``tc_spec_random`` reached no later trigger inside a
+       takeover's window, so that window is tested by
+       ``tc_takeover_other_window`` alone.
+   * - Reuse of a freed first block
+     - A segment's first block can be committed again for the same session
+       while the walk of that segment goes on. The unit case
+       ``retx_walk_reuse`` reaches it (cover point
+       ``cp_first_block_committed_again``), and the walk ends on a tail
+       mark taken at its check. ``tc_retx_reuse_full`` fills the buffer at
+       an MSS of 1,460 but does not show that the reuse happened, and the
+       ``retx_ring`` proof cannot reach it at its sizes.
