@@ -58,6 +58,14 @@ uint32_t rcv_at(const SessionTrack& track, uint64_t cycle) {
   return value;
 }
 
+// cycle of the peer frame end that first took the model to a value
+uint64_t rcv_reached(const SessionTrack& track, uint32_t value) {
+  for (const auto& [when, rcv] : track.rcv_history) {
+    if (rcv == value) return when;
+  }
+  return 0;
+}
+
 uint64_t rcv_change_after(const SessionTrack& track, uint64_t cycle) {
   for (const auto& [when, rcv] : track.rcv_history) {
     if (when > cycle) return when;
@@ -85,6 +93,8 @@ Bytes random_bytes(Env& env, size_t size) {
 
 void expect_acks_after_aborts(TopTest& test, size_t& due, size_t& not_due) {
   constexpr uint64_t kSettle = 64;
+  // o_rcv_nxt of TCP receive follows the terminate character by 10 cycles
+  constexpr uint64_t kRcvNxtCycles = 10;
   Env& env = test.env;
   Checker& check = env.check;
   Scoreboard& board = *test.scoreboard;
@@ -122,14 +132,22 @@ void expect_acks_after_aborts(TopTest& test, size_t& due, size_t& not_due) {
     }
 
     if (rcv != whole) {
-      // due: the next frame of the session carries it
+      // due: the next frame of the session carries it, unless that frame
+      // started by the cycle in which the block's rcv_nxt reached it
       due++;
-      bool carried = !later.empty() && later.front().start <= after + board.ack_bound &&
-                     seq_le(rcv, later.front().ack);
-      check.expect(carried, where + ": acknowledgment " + text(rcv) + " due after the abort, " +
-                                (later.empty() ? std::string("no later frame")
-                                               : "next frame at cycle " + text(later.front().start) +
-                                                     " carries " + text(later.front().ack)));
+      uint64_t seen = rcv_reached(track, rcv) + kRcvNxtCycles;
+      auto carrier = std::find_if(later.begin(), later.end(),
+                                  [&](const WireFrame& frame) { return seq_le(rcv, frame.ack); });
+      for (auto frame = later.begin(); frame != carrier; ++frame) {
+        check.expect(frame->start <= seen,
+                     where + ": acknowledgment " + text(rcv) + " due after the abort from cycle " +
+                         text(seen) + ", frame at cycle " + text(frame->start) + " carries " +
+                         text(frame->ack));
+      }
+      check.expect(carrier != later.end() && carrier->start <= after + board.ack_bound,
+                   where + ": acknowledgment " + text(rcv) + " due after the abort, " +
+                       (carrier == later.end() ? std::string("no later frame carries it")
+                                               : "first carried at cycle " + text(carrier->start)));
     } else {
       // not due: no pure ACK until new peer data
       not_due++;
@@ -256,8 +274,9 @@ bool tc_remove_outcomes(Env& env) {
 
 // Speculative orders whose only copy fails, with peer data long before the
 // order, just before it, or not at all. A pure ACK follows an abort only when
-// rcv_nxt is ahead of the acknowledgment of the session's last whole frame,
-// and a takeover order carries the acknowledgment itself.
+// rcv_nxt is ahead of the acknowledgment of the session's last whole frame.
+// A takeover order carries the acknowledgment itself, unless its header was
+// built before rcv_nxt moved, and then the pure ACK follows it.
 bool tc_ack_after_abort(Env& env) {
   TopTest test(env);
   test.default_config(4);
