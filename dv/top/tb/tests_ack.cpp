@@ -318,6 +318,14 @@ bool tc_ack_after_abort(Env& env) {
               static_cast<unsigned long long>(test.scoreboard->pure_acks));
   env.check.expect(due >= 4 && not_due >= 4, "aborts with and without an acknowledgment due: " +
                                                  text(due) + " and " + text(not_due));
+
+  // an ACK lost after an abort shows as a resend of the peer
+  for (int session : test.sessions) {
+    ExchangePeer& peer = *env.peers[env.config.sessions[session].port];
+    uint64_t resent = peer.sessions[session].peer_retransmits;
+    env.check.expect(resent == 0, "session " + text(session) + ": the peer resent its data " +
+                                      text(resent) + " times");
+  }
   return ok && env.check.failures.empty();
 }
 
