@@ -42,12 +42,9 @@ Not built or not run
        "Stale bit stage"), which differs in ``gsk_sched_entries.sv`` alone
        and adds 64 registers of 24 bits. That RTL has not been laid out.
    * - Gate-level netlist
-     - ``make gate-test`` and ``make gate-xstart`` passed on the netlist of
-       ``make synth`` (840,444 cells) of the RTL that forms the scheduler's
-       stale bit in one stage and before the retransmit manager's handoff
-       output was registered. They have not been run on the netlist of the
-       current RTL. No routed netlist runs in the simulator, because the
-       full design is laid out unit by unit only.
+     - ``make gate-test`` and ``make gate-xstart`` pass on the netlist of
+       ``make synth`` of the RTL that ships. No routed netlist runs in the
+       simulator, because the full design is laid out unit by unit only.
    * - Dedup unit testbench
      - The dedup front's unit testbench checks against a transaction-level
        model written in SystemVerilog inside the testbench, not against the
@@ -66,23 +63,24 @@ Timing
      - ``make synth-check`` gives a worst hold slack of +11.4 ps at the fast
        corner with hold into the write data pins of the RAM macros taken out
        by a false path in ``syn/hold.tcl``. Into those pins the worst hold
-       slack is -1.8 ps, from registers of the dedup front and feed receive
+       slack is -1.5 ps, from registers of the dedup front and feed receive
        with no gate between them and the dedup field-store macros. The
        macro hold time is a flat 50 ps of the typical Liberty. Synthesis places no hold buffer, so these paths are left to
        the layout flow, which repairs hold at the fast corner. The exception
        is not in ``syn/gsk_toe.sdc``.
    * - Full-design setup
-     - ``make synth`` on the full design (848,363 cells) misses the clock at
+     - ``make synth`` on the full design (850,430 cells) misses the clock at
        the slow corner before placement, with a worst setup slack of
-       -101.0 ps and -3,864.6 ps in all. Every failing path runs inside the
-       scheduler from a port's issue slot through the frame end, the return
-       of a node to its queue and the takeover's removal of a node from any
-       place, into the queue links and lengths (depth 30 to 45). A run on the
-       RTL that forms the stale bit in one stage, and before the handoff
-       output of the retransmit manager was registered, gave +136.2 ps on the
-       same logic (840,444 cells), so the slack of this path moves by more
-       than 200 ps between runs. The path needs a register or a split of the
-       return and the take into separate cycles.
+       -179.9 ps and -5,775.1 ps in all, from the scheduler's registered
+       template lookup (``u_head.lookup_tpl_r``) through the head's length
+       and block count into the ready bits (depth 31). In the same netlist
+       nets of that path with a fan-out of 24 to 103 are driven by single
+       gates without buffers. ``make synth-sched`` gives +293 ps on the same
+       RTL, and ``make synth`` on the RTL before the drain count of a removed
+       session was made exact gave +24.6 ps with another worst path, so the
+       full-design figure moves by about 200 ps between runs. The path has
+       not been restructured, because a register on it would add a cycle to
+       the latency of a trigger.
    * - Unit ports
      - Under the unit budgets (a unit output leaves within 800 ps of the
        clock edge and a unit input arrives at 800 ps), with the split port
@@ -151,16 +149,15 @@ Timing
        then run by hand with ``pnr/check.py``. The unit's floorplan settings
        have not been run at the layout sizes.
    * - Retransmit manager layout
-     - At the product's sizes (``make pnr-retx``, 128,592 cells, 160 macros)
-       the retransmit manager routes with no violation and meets hold, and
-       fails setup at the slow corner by -237.1 ps, the best of two runs, on
-       ``o_hoff``, which then left a two-entry FIFO through its read mux
-       after about 450 ps of clock latency. The first run, with ``o_hoff``
-       straight from the port select, gave -240.0 ps. The RTL now drives
-       ``o_hoff`` from an output register with a skid register behind it,
-       and its layout run stopped in detailed routing when the disk of the
-       machine filled, so it has no result. The equivalence of these runs
-       was not checked.
+     - At the product's sizes (``make pnr-retx``, 130,384 cells, 160
+       macros) the retransmit manager routes with no violation, meets hold
+       at both corners and is proved equal to its sources, but fails setup
+       at the slow corner by -95.0 ps on the reader's registered outputs
+       (``o_rtx_pay_valid``, ``o_rtx_req``). Its clock tree reaches the
+       registers 284 ps to 676 ps after the clock pin, and the unit budget
+       gives a registered output 800 ps from the ideal edge. The best of
+       four runs, before the walker's tail mark, gave -74.5 ps on inputs
+       behind hold buffer chains (layout page).
    * - Host interface hold repair
      - ``make pnr-host_if`` passes (+30.6 ps setup and +64.4 ps hold at the
        slow corner, +391.2 ps and +9.1 ps at the fast corner), but the clock

@@ -2,7 +2,7 @@ Layout
 ======
 
 The block is laid out unit by unit on the ASAP7 PDK by the stock
-OpenROAD-flow-scripts flow, because the full design of about 700,000 cells is
+OpenROAD-flow-scripts flow, because the full design of about 850,000 cells (``make synth``) is
 too large for one layout run. Each unit is synthesized alone with the
 constraints of the full design (see the synthesis page), and its netlist is
 placed, given a clock tree, routed and timed at both corners. The router,
@@ -167,10 +167,9 @@ and MAC transmit are laid out once each, as the instance of feed A
 (``FEED`` 0) and of port 0 (``PORT`` 0). The time is the wall time of
 synthesis and layout on the shared 8-core machine with 2 to 4 threads,
 while other jobs ran on it, so it varies by a factor of two or more from run
-to run. The flow is deterministic: feed receive, the exact table, MAC
-transmit, TCP transmit, the order builder and TCP receive gave the same
-slack, cell count and DRC count on the current flow as in their runs before
-it. The runs of TCP transmit and of the dedup front were stopped once and
+to run. The flow is deterministic: repeated runs of feed receive, the
+exact table, MAC transmit, TCP transmit, the order builder and TCP receive
+gave the same slack, cell count and DRC count. The runs of TCP transmit and of the dedup front were stopped once and
 resumed from their last finished step by the flow's own make, so their
 times include a gap in which they did not run.
 
@@ -183,15 +182,15 @@ exact table            whole  6,054    +99.2     +85.2    +394.9    +25.3    0  
 trigger scheduler      whole  259,288  +16.6     +60.4    +317.1    +26.3    0    not decided  fail    77
 order builder          whole  37,033   +230.7    +68.5    +505.3    +10.8    0    proved       pass    7
 TCP transmit           whole  113,684  +140.5    +71.4    +432.7    +21.1    0    proved       pass    101
-retransmit manager     whole  128,592  -237.1    +44.1    +221.8    +18.6    0    not run      fail    46
+retransmit manager     whole  130,384  -95.0     +49.6    +310.4    +19.2    0    proved       fail    24
 TCP receive            whole  78,706   +119.4    +65.7    +441.5    +16.7    0    proved       pass    10
 MAC transmit (port 0)  whole  3,795    +578.1    +35.9    +689.3    +31.1    0    proved       pass    14
 host interface         whole  85,116   +30.6     +64.4    +391.2    +9.1     0    proved       pass    71
 =====================  =====  =======  ========  =======  ========  =======  ===  ===========  ======  =======
 
 A run at the layout sizes fails the table, whatever its figures (see
-Sizes). Every unit routes with no router violation, now that each RAM macro
-is moved onto the via grid of its pins (see the macro pins below), and every
+Sizes). Every unit routes with no router violation, with each RAM macro
+moved onto the via grid of its pins (see the macro pins below), and every
 routed netlist that was checked is proved equal to its sources.
 
 The trigger scheduler's row is the run of its RTL in which the stale bit of
@@ -204,20 +203,43 @@ The equivalence check of the run, against the sources of the run, was
 stopped before it decided, so the row fails the table. The scheduler section below describes both runs at the
 product's sizes.
 
-The retransmit manager was laid out three times at the product's sizes
+The retransmit manager was laid out four times at the product's sizes
 (2,048 blocks per port and 64 sessions, 160 RAM macros on a die of 602 um
-square). The first run, on the RTL whose handoff stream left through the
-select between the two ports (``hoff_port`` in ``gsk_retx.sv``), routed with
-no violation, met hold and failed setup at the slow corner by -240.0 ps at
-86 endpoints on ``o_hoff``: 453 ps of clock latency, 86 ps from the clock to
-the register's output and 500 ps of select logic and wire, against the
-800 ps in which a unit output must leave. The second run, with a two-entry
-FIFO after the select, gave the row above: setup -237.1 ps from the FIFO's
-read pointer through its read mux to ``o_hoff``, so a read mux after the
-clock tree still misses. The RTL now drives ``o_hoff`` straight from an
-output register with a skid register behind it. Its run reached detailed
-routing and stopped there when the disk of the machine filled, so it has no
-result.
+square), and every run routed with no violation and met hold at both
+corners. Its clock tree reaches the registers 284 ps to 676 ps after the
+clock pin (skew 392 ps in the run of the table), while every unit port is
+timed against the ideal clock edge. Hold repair after the clock tree
+stopped at its buffer limit (42,162 buffers for 12,092 endpoints), and the
+buffers that it places on paths from the unit inputs take setup time at the
+slow corner.
+
+====  ==============================================  =======  ========  ===========
+Run   Handoff output and walker                        Cells    Setup WC  Worst paths
+====  ==============================================  =======  ========  ===========
+1     ``o_hoff`` from the select between the ports     128,627  -240.0    ``o_hoff``
+2     two-entry FIFO after the select                  128,592  -237.1    ``o_hoff``
+3     output register with a skid register behind it   128,680  -74.5     ``i_rst_n``,
+                                                                          ``i_wnd_upd_valid``,
+                                                                          ``i_sess_cmd``,
+                                                                          ``i_tx_req``
+4     as run 3, walk ended on a tail mark              130,384  -95.0     ``o_rtx_pay_valid``,
+                                                                          ``o_rtx_req_valid``,
+                                                                          ``o_rtx_req``,
+                                                                          ``i_tx_req``
+====  ==============================================  =======  ========  ===========
+
+The first two runs missed on ``o_hoff``: 453 ps of clock latency, 86 ps
+from the clock to the register's output and the select logic and wire,
+against the 800 ps in which a unit output must leave. With ``o_hoff``
+registered, run 3 failed on inputs that fan out to the per-session
+registers, behind chains of hold buffers, and run 4, of the RTL that ships,
+failed on the reader's registered outputs (``u_rd.out_valid_r``,
+``offer_r``), which leave the die more than 800 ps after the clock edge.
+Both runs 3 and 4 were proved equal to their sources by ``make equiv-retx``.
+No RTL change closes these paths, because they already start or end at a
+register next to the port. The ideal-edge unit budget does not count the
+clock latency that the driving or receiving unit has too, and the unit is
+listed as failing.
 
 The clock tree of the host interface reaches its flip-flops up to 600 ps
 after the clock pin and its 70 RAM macros about 220 ps after it, so a path
@@ -274,7 +296,7 @@ the clock tree, setup failed by up to 325 ps on ``o_trig_rpt`` and
 endpoints by up to 572 ps. The hold repair of that step stopped at its limit
 of 27,472 buffers, a quarter of the cells.
 
-Three things were changed for the dedup front:
+The dedup front differs from the common settings in three ways:
 
 - ``o_trig_rpt`` and ``o_action_done_ready`` leave from registers (dedup
   page, reports and readies), with no change of any cycle at the pins.
@@ -425,7 +447,7 @@ after its first pass to 4,140 after its fifth, when 3,934 of them lay
 within 1 um of 42 of the 160 macros, most as M4 spacing to a fixed shape at
 the macro's edge, and to none after its eleventh.
 
-Each row below is one run, with the command that repeats it on the current
+Each row below is one run, with the command that repeats it on
 ``pnr/config.mk`` (``POST_MACRO_PLACE_TCL=`` leaves out the shift). The
 earlier RTL is that before the unit outputs were registered, and the
 previous RTL that before the order builder's lookup queue became a shift
@@ -537,7 +559,7 @@ other jobs, and slack is in ps.
      - +21.7
      - 26 min
    * - order builder
-     - current
+     - shipped
      - ``make pnr-build``
      - 0
      - +256.7
@@ -546,7 +568,7 @@ other jobs, and slack is in ps.
      - +17.2
      - 9 min
    * - TCP receive
-     - current
+     - shipped
      - ``make pnr-tcp_rx``
      - 0
      - +119.4
@@ -600,17 +622,15 @@ result: for each XOR2 and XNOR2 cell type in the unit, and for each of its
 inputs, it writes the worst setup and hold slack of the paths through that
 input at both corners. ``pnr/check.py`` fails the unit where such an input
 has no timed path, which would be the case if a library dropped a
-conditional group at one corner. In every unit laid out on the current flow
+conditional group at one corner. In every unit laid out with these settings
 each input of each such cell type has a timed path at both corners, and the
 least hold slack through them at ``BC`` is +42.3 ps (feed receive).
 
 Gate-level results
 ------------------
 
-``make gate-test`` passes on the netlist of ``make synth`` (840,444 cells) of
-the RTL that forms the scheduler's stale bit in one stage and before the
-retransmit manager's handoff output was registered. Neither check has run on
-the netlist of the current RTL.
+``make gate-test`` passes on the netlist of ``make synth`` (850,430 cells) of
+the RTL that ships.
 ``tc_basic_sf_sim`` on the netlist compared 300 orders and 300 frames with
 the reference model in 24,624 cycles, and the frame checks and the
 independent rebuild of every frame found all of them clean.
