@@ -174,27 +174,24 @@ Every figure below was taken before placement, slack in ps and area in um2.
 Each unit has a target of at least +320 ps alone, and the full design the
 same, a tenth of the period.
 
-``make synth`` on the full design gives 848,363 cells (345,057 um2) and
-misses the clock at the slow corner, with a worst setup slack of -101.0 ps
-and -3,864.6 ps in all. Every failing path runs inside the scheduler, from a
-port's issue slot through the frame end, the return of a node to its queue
-and the takeover's removal of a node from any place, into the queue links
-and lengths (depth 30 to 45). A run on the RTL that forms the scheduler's
-stale bit in one stage, and before the retransmit manager's handoff output
-was registered, gave 840,444 cells and +136.2 ps, worst on the same logic.
-The slack of a path can move by more than 200 ps between two runs that
-differ only in logic elsewhere in the design.
+``make synth`` on the full design gives 850,430 cells (345,409 um2) and
+misses the clock at the slow corner, with a worst setup slack of -179.9 ps
+and -5,775.1 ps in all. Every failing path runs in the scheduler from the
+registered template lookup through the head's length and block count into
+the ready bits (depth 31), through nets with a fan-out of 24 to 103 that
+synthesis left unbuffered. A run on the RTL before the drain count of a
+removed session was made exact gave 845,876 cells and +24.6 ps, worst from
+the queues' pending node-queue write into the second-node registers. The
+slack of a path can move by about 200 ps between two runs that differ only
+in logic elsewhere in the design.
 
 ``make synth-check`` on the netlist of ``make synth`` gives a worst hold
 slack of +11.4 ps at the fast corner. Into the macro write data the worst
-hold slack is -1.8 ps, from registers of the dedup front and feed receive
+hold slack is -1.5 ps, from registers of the dedup front and feed receive
 with no gate between them and the write data of the dedup field-store
 macros. These paths are left to layout as described above.
 
 The units synthesized alone with the unit budgets give the figures below.
-The retransmit manager's figures, in this table and in the table of outputs
-further down, are of its RTL before the handoff output ``o_hoff`` was
-registered.
 
 =======================  =========================  ========  ============  ==========================
 Unit                     Make target                Cells     Worst slack   Worst path
@@ -203,8 +200,8 @@ feed receive             ``make synth-feed_rx``     12,478    +308          into
 dedup front              ``make synth-dedup``       110,330   +200          ``i_done`` to the report
                                                                             stage's ID register
 exact table              ``make synth-exact``       6,054     +492          into ``o_init_done``
-trigger scheduler        ``make synth-sched``       259,288   -212          ``i_tx_done`` to the
-                                                                            queues' second nodes
+trigger scheduler        ``make synth-sched``       264,068   +293          ``i_ent_status`` to
+                                                                            ``o_arrival_entry``
 order builder            ``make synth-build``       36,973    +310          into ``o_fld_rd_valid``
 TCP transmit             ``make synth-tcp_tx``      113,684   +229          ACK-due pick to a port's
                                                                             void flag
@@ -218,20 +215,12 @@ host interface           ``make synth-host_if``     85,116    +395          into
 
 The exact table, the retransmit manager, TCP receive, MAC transmit and the
 host interface reach the +320 ps target. Feed receive, the dedup front, the
-order builder and TCP transmit meet the clock short of the target, and the
-scheduler fails: 64 endpoints have negative slack, every one a
-second-node or length register of the queues reached from a port's
-``i_tx_done`` (-212 ps, depth 39), and 1,538 of the 2,000 reported
-endpoints are under +320 ps. The takeover join alone, on the RTL before the
-session heads were narrowed, gave 356,391 cells and -291.8 ps on the same
-path (depth 37). Before the takeover copy was linked into its
-new queue at the takeover (scheduler page), the same RTL with its narrowed
-session heads gave 246,332 cells and +205 ps, from the registered template
-index of a lookup port through the session heads into the ready bits
-(depth 40), with the least slack from ``i_tx_done_valid`` at +699 ps. Before
-the session heads were narrowed, the worst path ran from
-``i_tx_done_valid`` into the next-node links of the queues (+114 ps,
-depth 24). In TCP
+scheduler, the order builder and TCP transmit meet the clock short of the
+target. The scheduler's worst path is the split port ``o_arrival_entry``
+(constraints above). Its frame end reaches its queues one cycle later than
+the takeover's removal of a node (scheduler page), and in a run before the
+drain count of a removed session was made exact the worst path of that
+logic, from the registered return into the next-node links, had +570 ps. In TCP
 transmit the worst path runs from the registered due flags of the ACK unit
 through the round-robin pick at a grant into the void flag of the port's
 header pipeline (depth 54). The same path had +393 ps in a run in which only
