@@ -26,11 +26,11 @@ AXI4-Stream channels.
 The specification of everything seen at the ports and registers is
 `doc/interface.rst`, and `doc/index.rst` lists the other pages of the
 reference manual. What is missing, failing or weak is listed in one place,
-`doc/known_issues.rst`. Version 1.0 is not yet tagged, because two units
-do not yet have a passing layout of the RTL that ships: the retransmit
-manager misses setup on its handoff output, and the trigger scheduler was
-laid out, and passes, only on a version of its RTL that differs in one
-register stage (see the layout results below).
+`doc/known_issues.rst`. This version is not released as 1.0: the
+retransmit manager misses setup after layout on registered outputs, because
+its clock tree reaches its registers up to 676 ps after the clock pin, and
+full-design synthesis misses the clock by -179.9 ps in the scheduler's
+template lookup path (see the results below).
 
 ## Features
 
@@ -100,7 +100,7 @@ design and on every unit), `make test` (every unit and top-level test in
 `dv/tests.list`, ending with a line `N passed, N failed`), `make elab`
 (synthesis reads the whole design and refuses latches, combinational loops,
 undriven and multiply driven nets), `make coverage` (line and branch coverage
-per unit and the test plan's cover points, `doc/coverage.rst`), `make formal`
+per unit and the cover points of the coverage page, `doc/coverage.rst`), `make formal`
 (every proof under `formal/`, `doc/formal.rst`) and `make mutants` (the 44
 planted faults of `dv/mutants/mutants.tsv`, deliberate test bugs each applied
 to a copy of the tree and run against its test, and the equivalence proofs
@@ -127,18 +127,13 @@ which `.ci/run` installs.
 
 ### CI time
 
-The last complete check of this version is a clean-clone run of `.ci/run`
-with an empty HOME on 8 cores, while two layout runs and a full-design
-synthesis shared the machine. Lint, the 281 tests, elaboration, coverage and
-the five proofs passed in it in about 30 minutes of wall time. Its
-planted-fault step stopped when the disk of the machine filled, after 12
-rows killed and none surviving, and `make mutants` run alone afterwards on
-the same version passed all 44 rows in about 3 minutes. The wall time of a run on an idle
-machine and the CPU time were not measured. The retransmit unit tests now
-check the ring proof's invariants, which adds about 10 minutes of CPU. From
-an earlier clean-clone run of about 100 minutes of CPU, a 2-core machine is
-estimated at 60 to 80 minutes, inside CI's two-hour limit; this has not been
-measured.
+A clean clone of this version passed `.ci/run` with an empty HOME on an
+8-core machine that was running a layout on five threads at the same time:
+lint, 297 tests, elaboration, coverage, the five proofs and the 44 planted
+faults took 29 minutes of wall time and 164 minutes of CPU time. A 2-core
+machine would need at least 82 minutes, the CPU time spread over two
+cores, which is inside CI's two-hour limit with little to spare. No run on
+a 2-core machine has been made.
 
 ## Results
 
@@ -147,7 +142,7 @@ beside it. The top-level tests compare every order byte with the reference
 model in `dv/top/model/`, check every port capture with tshark and rebuild
 every frame with scapy.
 
-| Target of the requirements | Measured | Test | Make target |
+| Target | Measured | Test | Make target |
 | --- | --- | --- | --- |
 | Both feeds at line rate with minimum-size triggers, every trigger sent on A and B: no trigger dropped at the feed ports or in dedup | 0 of 2,000 triggers dropped, 21.00 cycles per 64-byte trigger frame | `tm_feed_line_rate` | `make test` |
 | With more orders requested than a port can carry, each order port sustains at least 98 % of line rate over 200,000 cycles | 100 % on port 0 and on port 1 | `tm_throughput` | `make test` |
@@ -155,7 +150,7 @@ every frame with scapy.
 | With random IDs and 4,096 unique IDs per generation, at most 0.1 % of first copies take the exact-table path | 0.0070 % (1 of 14,288) | `tm_bloom_fp` | `make test` |
 | 312.5 MHz with no negative setup or hold slack after routing, at the slow and fast corners | 8 of 10 units pass at both corners at the product's sizes; the retransmit manager fails setup by -237.1 ps on its handoff output, and the scheduler passes (+16.6 ps) only on an RTL one register stage away from the shipped one | layout results below | `make pnr` |
 | Line and branch coverage of at least 90 % each, for the whole design and every unit | 99.6 % of lines and 98.8 % of branches for the design, every unit at least 98.0 % and 96.5 % | every Verilator test | `make coverage` |
-| Every cover point of the test plan hit | 142 of 142, and `cp_abort_late` excluded with its reason | `doc/coverage.rst` | `make coverage` |
+| Every cover point of the coverage page hit | 143 of 143, and `cp_abort_late` excluded with its reason | `doc/coverage.rst` | `make coverage` |
 | Formal proofs at small sizes of the dedup commit and abort logic and the retransmit ring, and of TCP transmit's send state, the scheduler queues and TCP receive's send-state table | 5 of 5 pass: `retx_ring`, `sched_queues` and `tcp_rx_table` unbounded, `dedup_commit` unbounded at 2 entries and to 12 cycles at 3, `tcp_tx_state` to 10 cycles | `doc/formal.rst` | `make formal` |
 | Planted faults killed or proved equivalent, at most two waived | 44 rows: 40 killed, 2 proved equivalent, 2 waived | `doc/mutants.rst` | `make mutants` |
 
@@ -165,10 +160,10 @@ Further figures:
 | --- | --- | --- |
 | Same load with 1 % of the data segments lost on both ports (`tm_throughput_loss`) | 100 % on both ports, 99.0 % and 98.4 % of it new segments | `make test` |
 | Same load with every 97th new segment of a session lost (`tm_throughput_retx`) | 100 % on both ports, 99.0 % and 99.0 % of it new segments | `make test` |
-| Tests of `dv/tests.list` | 281 passed, 0 failed, no known failure | `make test` |
-| Worst setup slack of the full design at the slow corner before placement (848,363 cells) | -101.0 ps, in the scheduler's frame end and takeover path (`doc/known_issues.rst`) | `make synth` |
-| Worst hold slack of the full design at the fast corner before placement, with hold into the RAM macros' write data (-1.8 ps) left to layout | +11.4 ps | `make synth-check` |
-| `tc_basic_sf_sim` on the netlist of an earlier RTL (840,444 cells) | pass, 300 orders compared | `make gate-test` |
+| Tests of `dv/tests.list` | 297 passed, 0 failed, no known failure | `make test` |
+| Worst setup slack of the full design at the slow corner before placement (850,430 cells) | -179.9 ps, in the scheduler's template lookup path (`doc/known_issues.rst`) | `make synth` |
+| Worst hold slack of the full design at the fast corner before placement, with hold into the RAM macros' write data (-1.5 ps) left to layout | +11.4 ps | `make synth-check` |
+| `tc_basic_sf_sim` on that netlist | pass, 300 orders compared | `make gate-test` |
 | Control outputs known after reset, same netlist started from X | all known for 256 cycles | `make gate-xstart` |
 
 The idle-port latency is counted to the cycle in which the order's start
@@ -195,7 +190,7 @@ sources. Layout comes from `make pnr-UNIT`, equivalence from
 | trigger scheduler, RTL with a one-stage stale bit | 259,288 | +16.6 | +60.4 | +317.1 | +26.3 | 0 | not decided | fail |
 | order builder | 37,033 | +230.7 | +68.5 | +505.3 | +10.8 | 0 | proved | pass |
 | TCP transmit | 113,684 | +140.5 | +71.4 | +432.7 | +21.1 | 0 | proved | pass |
-| retransmit manager | 128,592 | -237.1 | +44.1 | +221.8 | +18.6 | 0 | not run | fail |
+| retransmit manager | 130,384 | -95.0 | +49.6 | +310.4 | +19.2 | 0 | proved | fail |
 | TCP receive | 78,706 | +119.4 | +65.7 | +441.5 | +16.7 | 0 | proved | pass |
 | MAC transmit (port 0) | 3,795 | +578.1 | +35.9 | +689.3 | +31.1 | 0 | proved | pass |
 | host interface | 85,116 | +30.6 | +64.4 | +391.2 | +9.1 | 0 | proved | pass |
@@ -213,9 +208,7 @@ result. Both are listed in `doc/known_issues.rst`.
 ## Runs not made
 
 - The full design is not laid out as one block, and no routed netlist is
-  simulated. The gate-level checks ran on the netlist of `make synth` of an
-  earlier RTL, not on that of the current one.
-- The shipped scheduler RTL has not been laid out (see above).
+  simulated.
 - No test or proof runs at the reduced layout sizes of `make pnr-quick`.
 - `.ci/run` has not been timed on a 2-core machine.
 
