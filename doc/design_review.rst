@@ -128,8 +128,9 @@ described in :doc:`models`).
        pick is an arbiter over registered ready bits.
      - ``make synth`` at the slow corner before placement. The pick from
        the ready bits is not among the failing paths of the full
-       design, whose worst slack (-101.0 ps) lies in the frame end and
-       takeover path of the queues (see :doc:`known_issues`, Timing).
+       design, whose worst slack (-179.9 ps) lies in the path from the
+       template lookup into the ready bits (see :doc:`known_issues`,
+       Timing).
        ``make pnr-sched`` meets the clock at both corners at the product's
        sizes, on the RTL with a one-stage stale bit.
    * - DR-12

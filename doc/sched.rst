@@ -539,7 +539,7 @@ The proof is unbounded, by k-induction of depth 2 with the
 head, second node, tail, next pointers, pending link and linked bits to the
 reference list, keep every node in the reference at most once, and keep a
 node whose frame is on the wire after a takeover on a list. With Yices the
-induction step of this harness had not ended after 29 minutes. The same
+induction step of this harness does not end within 29 minutes. The same
 harness fails within five cycles when the three-step length sum is inverted,
 or when the second node is refilled without the pending link, and its
 induction step fails when a take from the middle of a queue leaves the next
