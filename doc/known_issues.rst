@@ -34,13 +34,15 @@ Not built or not run
        fail ``make pnr-table``. No test or proof runs at the layout sizes,
        and the floorplan settings of the dedup front have not been run at
        them.
-   * - Scheduler layout of the shipped RTL
-     - The scheduler passes layout at the product's sizes (``make
-       pnr-sched``, +16.6 ps setup at the slow corner, +26.3 ps hold at the
-       fast corner) on the RTL in which the stale bit is formed in one
-       stage. The RTL that ships takes the bit from a registered age (row
-       "Stale bit stage"), which differs in ``gsk_sched_entries.sv`` alone
-       and adds 64 registers of 24 bits. That RTL has not been laid out.
+   * - Scheduler layout
+     - At the product's sizes (``make pnr-sched``, 264,068 cells) the
+       scheduler of the RTL that ships meets setup (+37.8 ps) and hold after
+       global routing, but detailed routing stops with 9,190 violations,
+       in a crowded band near the lower edge of the die. The RTL that forms
+       the stale bit in one stage (row "Stale bit stage"), 1,536 registers
+       smaller, passed layout with no router violation (+16.6 ps setup at
+       the slow corner). No run with a lower placement density for this
+       unit has been made.
    * - Gate-level netlist
      - ``make gate-test`` and ``make gate-xstart`` pass on the netlist of
        ``make synth`` of the RTL that ships. No routed netlist runs in the

@@ -173,35 +173,33 @@ gave the same slack, cell count and DRC count. The runs of TCP transmit and of t
 resumed from their last finished step by the flow's own make, so their
 times include a gap in which they did not run.
 
-=====================  =====  =======  ========  =======  ========  =======  ===  ===========  ======  =======
-Unit                   Size   Cells    Setup WC  Hold WC  Setup BC  Hold BC  DRC  Equivalence  Result  Minutes
-=====================  =====  =======  ========  =======  ========  =======  ===  ===========  ======  =======
-feed receive (feed A)  whole  12,478   +433.2    +48.2    +608.0    +19.2    0    proved       pass    10
-dedup front            whole  110,330  +9.9      +46.0    +374.5    +20.7    0    proved       pass    71
-exact table            whole  6,054    +99.2     +85.2    +394.9    +25.3    0    proved       pass    20
-trigger scheduler      whole  259,288  +16.6     +60.4    +317.1    +26.3    0    not decided  fail    77
-order builder          whole  37,033   +230.7    +68.5    +505.3    +10.8    0    proved       pass    7
-TCP transmit           whole  113,684  +140.5    +71.4    +432.7    +21.1    0    proved       pass    101
-retransmit manager     whole  130,384  -95.0     +49.6    +310.4    +19.2    0    proved       fail    24
-TCP receive            whole  78,706   +119.4    +65.7    +441.5    +16.7    0    proved       pass    10
-MAC transmit (port 0)  whole  3,795    +578.1    +35.9    +689.3    +31.1    0    proved       pass    14
-host interface         whole  85,116   +30.6     +64.4    +391.2    +9.1     0    proved       pass    71
-=====================  =====  =======  ========  =======  ========  =======  ===  ===========  ======  =======
+=====================  =====  =======  ========  =======  ========  =======  =====  ===========  ======  =======
+Unit                   Size   Cells    Setup WC  Hold WC  Setup BC  Hold BC  DRC    Equivalence  Result  Minutes
+=====================  =====  =======  ========  =======  ========  =======  =====  ===========  ======  =======
+feed receive (feed A)  whole  12,478   +433.2    +48.2    +608.0    +19.2    0      proved       pass    10
+dedup front            whole  110,330  +9.9      +46.0    +374.5    +20.7    0      proved       pass    71
+exact table            whole  6,054    +99.2     +85.2    +394.9    +25.3    0      proved       pass    20
+trigger scheduler      whole  264,068  --        --       --        --       9,190  not run      fail    99
+order builder          whole  37,033   +230.7    +68.5    +505.3    +10.8    0      proved       pass    7
+TCP transmit           whole  113,684  +140.5    +71.4    +432.7    +21.1    0      proved       pass    101
+retransmit manager     whole  130,384  -95.0     +49.6    +310.4    +19.2    0      proved       fail    24
+TCP receive            whole  78,706   +119.4    +65.7    +441.5    +16.7    0      proved       pass    10
+MAC transmit (port 0)  whole  3,795    +578.1    +35.9    +689.3    +31.1    0      proved       pass    14
+host interface         whole  85,116   +30.6     +64.4    +391.2    +9.1     0      proved       pass    71
+=====================  =====  =======  ========  =======  ========  =======  =====  ===========  ======  =======
 
 A run at the layout sizes fails the table, whatever its figures (see
 Sizes). Every unit routes with no router violation, with each RAM macro
 moved onto the via grid of its pins (see the macro pins below), and every
 routed netlist that was checked is proved equal to its sources.
 
-The trigger scheduler's row is the run of its RTL in which the stale bit of
-an entry is formed from the arrival register and the deadline in one stage.
-The RTL that ships takes that bit from a registered age instead (the
-scheduler page and the known issues give the reason), which adds 64
-registers of 24 bits between the arrival registers and the stale compare and
-differs in ``gsk_sched_entries.sv`` alone. That RTL has not been laid out.
-The equivalence check of the run, against the sources of the run, was
-stopped before it decided, so the row fails the table. The scheduler section below describes both runs at the
-product's sizes.
+The trigger scheduler's row is the run of the RTL that ships. After global
+routing it met setup (+37.8 ps at the slow corner) and hold, but detailed
+routing stopped after 11 rounds with 9,190 violations, because the count
+fell too slowly. Global routing had found 6 % of the die asking for more
+tracks than detailed routing can fill, up to 145 % near the lower edge
+(242, 33 um). The scheduler section below describes the earlier runs,
+among them a pass of the RTL that forms the stale bit in one stage.
 
 The retransmit manager was laid out four times at the product's sizes
 (2,048 blocks per port and 64 sessions, 160 RAM macros on a die of 602 um
@@ -213,20 +211,14 @@ stopped at its buffer limit (42,162 buffers for 12,092 endpoints), and the
 buffers that it places on paths from the unit inputs take setup time at the
 slow corner.
 
-====  ==============================================  =======  ========  ===========
-Run   Handoff output and walker                        Cells    Setup WC  Worst paths
-====  ==============================================  =======  ========  ===========
-1     ``o_hoff`` from the select between the ports     128,627  -240.0    ``o_hoff``
-2     two-entry FIFO after the select                  128,592  -237.1    ``o_hoff``
-3     output register with a skid register behind it   128,680  -74.5     ``i_rst_n``,
-                                                                          ``i_wnd_upd_valid``,
-                                                                          ``i_sess_cmd``,
-                                                                          ``i_tx_req``
-4     as run 3, walk ended on a tail mark              130,384  -95.0     ``o_rtx_pay_valid``,
-                                                                          ``o_rtx_req_valid``,
-                                                                          ``o_rtx_req``,
-                                                                          ``i_tx_req``
-====  ==============================================  =======  ========  ===========
+===  ==============================================  =======  ========  ===========
+Run  Handoff output and walker                       Cells    Setup WC  Worst paths
+===  ==============================================  =======  ========  ===========
+1    ``o_hoff`` from the select between the ports    128,627  -240.0    ``o_hoff``
+2    two-entry FIFO after the select                 128,592  -237.1    ``o_hoff``
+3    output register with a skid register behind it  128,680  -74.5     inputs ``i_rst_n``, ``i_wnd_upd_valid``, ``i_sess_cmd``, ``i_tx_req``
+4    as run 3, walk ended on a tail mark             130,384  -95.0     outputs ``o_rtx_pay_valid``, ``o_rtx_req_valid``, ``o_rtx_req``
+===  ==============================================  =======  ========  ===========
 
 The first two runs missed on ``o_hoff``: 453 ps of clock latency, 86 ps
 from the clock to the register's output and the select logic and wire,
@@ -411,10 +403,18 @@ makes every input that is registered with no logic before it fail hold
 against the minimum input delay of 50 ps, and the registers that take
 ``i_ent_status`` and ``i_tpl_info`` are the largest group of these.
 
-The second run, with ``o_done`` registered and the takeover join, passes
-with the figures of the results table (259,288 cells, 77 minutes with 4
-threads). It is the run of the RTL with the stale bit formed in one stage,
-as the results say.
+The second run, with ``o_done`` registered and the takeover join, passed
+(259,288 cells, 77 minutes with 4 threads, setup +16.6 ps and hold +60.4 ps
+at the slow corner, +317.1 ps and +26.3 ps at the fast corner, no router
+violation). Its RTL formed the stale bit of an entry in one stage, and its
+equivalence check was stopped before it decided. The third run, of the RTL
+that ships (264,068 cells), adds the registered age behind the stale bit
+(64 registers of 24 bits), the requeue one cycle after the frame end and
+the exact drain count. Its clock tree has an insertion delay of 369.6 ps to
+382.8 ps, and after global routing setup was met with +37.8 ps and hold
+with +5.2 ps, after 14,496 hold buffers. Detailed routing ended with 9,190
+violations (results above), so the run has no timing after routing and no
+equivalence check.
 
 Routing at the macro pins
 -------------------------

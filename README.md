@@ -28,8 +28,8 @@ The specification of everything seen at the ports and registers is
 reference manual. What is missing, failing or weak is listed in one place,
 `doc/known_issues.rst`. This version is not released as 1.0: the
 retransmit manager misses setup after layout on registered outputs, because
-its clock tree reaches its registers up to 676 ps after the clock pin, and
-full-design synthesis misses the clock by -179.9 ps in the scheduler's
+its clock tree reaches its registers up to 676 ps after the clock pin, the
+scheduler's detailed routing does not converge, and full-design synthesis misses the clock by -179.9 ps in the scheduler's
 template lookup path (see the results below).
 
 ## Features
@@ -148,7 +148,7 @@ every frame with scapy.
 | With more orders requested than a port can carry, each order port sustains at least 98 % of line rate over 200,000 cycles | 100 % on port 0 and on port 1 | `tm_throughput` | `make test` |
 | On an idle port, the first order byte appears within 12 cycles of the last patch-field byte | 12 cycles without a patch, 10 with one, 8 with two to four, to the order's start character, on both feeds with and without a VLAN tag | `tm_latency` | `make test` |
 | With random IDs and 4,096 unique IDs per generation, at most 0.1 % of first copies take the exact-table path | 0.0070 % (1 of 14,288) | `tm_bloom_fp` | `make test` |
-| 312.5 MHz with no negative setup or hold slack after routing, at the slow and fast corners | 8 of 10 units pass at both corners at the product's sizes; the retransmit manager fails setup by -237.1 ps on its handoff output, and the scheduler passes (+16.6 ps) only on an RTL one register stage away from the shipped one | layout results below | `make pnr` |
+| 312.5 MHz with no negative setup or hold slack after routing, at the slow and fast corners | 8 of 10 units pass at both corners at the product's sizes; the retransmit manager fails setup by -95.0 ps on registered outputs, and the scheduler stops in detailed routing with 9,190 violations | layout results below | `make pnr` |
 | Line and branch coverage of at least 90 % each, for the whole design and every unit | 99.6 % of lines and 98.8 % of branches for the design, every unit at least 98.0 % and 96.5 % | every Verilator test | `make coverage` |
 | Every cover point of the coverage page hit | 143 of 143, and `cp_abort_late` excluded with its reason | `doc/coverage.rst` | `make coverage` |
 | Formal proofs at small sizes of the dedup commit and abort logic and the retransmit ring, and of TCP transmit's send state, the scheduler queues and TCP receive's send-state table | 5 of 5 pass: `retx_ring`, `sched_queues` and `tcp_rx_table` unbounded, `dedup_commit` unbounded at 2 entries and to 12 cycles at 3, `tcp_tx_state` to 10 cycles | `doc/formal.rst` | `make formal` |
@@ -187,7 +187,7 @@ sources. Layout comes from `make pnr-UNIT`, equivalence from
 | feed receive (feed A) | 12,478 | +433.2 | +48.2 | +608.0 | +19.2 | 0 | proved | pass |
 | dedup front | 110,330 | +9.9 | +46.0 | +374.5 | +20.7 | 0 | proved | pass |
 | exact table | 6,054 | +99.2 | +85.2 | +394.9 | +25.3 | 0 | proved | pass |
-| trigger scheduler, RTL with a one-stage stale bit | 259,288 | +16.6 | +60.4 | +317.1 | +26.3 | 0 | not decided | fail |
+| trigger scheduler | 264,068 | - | - | - | - | 9,190 | not run | fail |
 | order builder | 37,033 | +230.7 | +68.5 | +505.3 | +10.8 | 0 | proved | pass |
 | TCP transmit | 113,684 | +140.5 | +71.4 | +432.7 | +21.1 | 0 | proved | pass |
 | retransmit manager | 130,384 | -95.0 | +49.6 | +310.4 | +19.2 | 0 | proved | fail |
@@ -195,15 +195,14 @@ sources. Layout comes from `make pnr-UNIT`, equivalence from
 | MAC transmit (port 0) | 3,795 | +578.1 | +35.9 | +689.3 | +31.1 | 0 | proved | pass |
 | host interface | 85,116 | +30.6 | +64.4 | +391.2 | +9.1 | 0 | proved | pass |
 
-The scheduler row is of its RTL before the stale bit of an entry was taken
-from a registered age again, which is the only difference from the RTL that
-ships (`gsk_sched_entries.sv`). The shipped scheduler has not been laid out.
-Its equivalence check was stopped before it decided, so the row counts as a
-fail. The retransmit manager misses setup on `o_hoff`, which the run above
-took from a two-entry FIFO behind the select between the ports; the handoff
-stream now leaves straight from its output register, and a run of that RTL
-ended in detailed routing when the disk of the machine filled, with no
-result. Both are listed in `doc/known_issues.rst`.
+The scheduler meets setup (+37.8 ps) and hold after global routing, but
+its detailed routing stops with 9,190 violations in a crowded band of the
+die. A run of its RTL with the stale bit formed in one stage, 1,536
+registers smaller, passed with no violation (+16.6 ps). The retransmit
+manager routes, meets hold and is proved equal to its sources, and misses
+setup on outputs that leave its reader's registers, whose clock arrives up
+to 676 ps after the clock pin. Both are listed in `doc/known_issues.rst`,
+and the layout page gives every run.
 
 ## Runs not made
 
