@@ -131,8 +131,10 @@ described in :doc:`models`).
        design, whose worst slack (-179.9 ps) lies in the path from the
        template lookup into the ready bits (see :doc:`known_issues`,
        Timing).
-       ``make pnr-sched`` meets the clock at both corners at the product's
-       sizes, on the RTL with a one-stage stale bit.
+       ``make pnr-sched`` met the clock at both corners at the product's
+       sizes on the RTL with a one-stage stale bit. The RTL that ships
+       meets setup after global routing and stops in detailed routing
+       (see :doc:`layout`).
    * - DR-12
      - A retransmission is selected, an ACK frees its segment's blocks before
        the ring read, and a new speculative segment reuses them. The
