@@ -79,13 +79,15 @@ Every unit and feature of the block is built and tested at the top level.
 | `dv/unit/` | unit testbenches |
 | `dv/top/` | transaction-level reference model and the top-level C++ harness |
 | `dv/model/` | protocol models |
-| `dv/tests/cases/` | test inputs written by the project |
 | `dv/mutants/` | planted-fault table, runner and equivalence proofs |
 | `doc/` | specification (`interface.rst`), architecture, unit pages, review table, known issues |
 | `sw/gsk_regs.h` | register header for host software |
 | `syn/` | constraints and synthesis settings, macro simulation models, start-from-X testbench |
 | `pnr/` | layout settings of the flow, its timing hook and the report check |
 | `tools/` | everything that names the team's synthesis, layout, simulation and equivalence tools |
+
+The testbenches generate their own inputs from fixed seeds, so the repository
+holds no test input files.
 
 ## Build and test
 
