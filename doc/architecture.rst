@@ -225,7 +225,7 @@ An order is offered once its session head is sendable, which needs both the
 entry that the header event creates and the fields. On the header path the
 dedup front allocates and enqueues the entry, and the scheduler then holds
 the head until it has registered the entry's template facts, its speculation
-test and its stale bit. The stale bit comes last, in the fourth cycle after
+test and its stale bit. The stale bit comes last, in the third cycle after
 the entry's first busy cycle. On the fields path the fields event sets
 ``fields_in``. Without a patch both paths start at byte 11 and the header
 path decides. With one patch the header path starts two cycles earlier and
@@ -238,7 +238,7 @@ starts from its queue head.
 The table gives the cycles of each stage on the path that decides. Rows
 that lie on the other path, or ahead of the last field byte, count 0. With
 one patch the header event is raised in cycle -1 and the entry is enqueued
-in cycle 2, so the head is sendable in cycle 5, two cycles after
+in cycle 2, so the head is sendable in cycle 4, one cycle after
 ``fields_in``.
 
 .. list-table::
@@ -289,8 +289,8 @@ in cycle 2, so the head is sendable in cycle 5, two cycles after
      - 1
    * - scheduler
      - head held for the new entry's speculation test and stale bit
-     - 3
      - 2
+     - 1
      - 0
    * - scheduler
      - ready bit register, pick from the ready bits
@@ -319,8 +319,8 @@ in cycle 2, so the head is sendable in cycle 5, two cycles after
      - 1
    * - total
      -
-     - 12
-     - 10
+     - 11
+     - 9
      - 8
 
 ``tm_latency`` measures every patch count on both feeds, each with and
@@ -350,8 +350,8 @@ input event is valid:
    * - scheduler
      - ``o_tx_req_valid`` two cycles after the head becomes sendable on an
        idle port with a free issue slot. The head of a new entry becomes
-       sendable no earlier than four cycles after the entry's first busy
-       cycle, so the offer follows ``o_enq_valid`` by at least five cycles.
+       sendable no earlier than three cycles after the entry's first busy
+       cycle, so the offer follows ``o_enq_valid`` by at least four cycles.
    * - MAC transmit
      - start character on TXD three cycles after a new-segment offer on an
        idle port
@@ -744,8 +744,8 @@ Budgets
    * - Latency from the last trigger field byte to the order's start
        character
      - 12 cycles on an idle port
-     - 12 cycles for a trigger without a patch, 10 with one and 8 with two
-       to four (see the latency budget above)
+     - 11 cycles for a trigger without a patch, 9 with one patch and 8 with
+       two to four (see the latency budget above)
    * - Scheduler pick
      - one pick a cycle at 312.5 MHz
      - registered ready bits and usable windows, arbiter only

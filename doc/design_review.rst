@@ -215,10 +215,10 @@ described in :doc:`models`).
        (overtaken update, kept edge). tc_window_reorder at the top level
        (reordered old segment with a larger window).
    * - LB-1
-     - A trigger without a patch is granted in cycle 10. A MAC that starts a
+     - A trigger without a patch is granted in cycle 9. A MAC that starts a
        frame only once its header beat and its first payload beat are valid
        waits for the first header beat, two cycles after the grant, so the
-       start character is on the pins in cycle 14 or later.
+       start character is on the pins in cycle 13 or later.
      - latency target missed
      - The MAC starts a frame on the grant alone and aborts with
        ``ABORT_UNDERRUN`` if a beat is late.

@@ -179,17 +179,19 @@ register array (64 x 24 bits of flip-flops), loaded through the dedup front's
 read port. An entry is named on ``o_arrival_entry`` in its first busy cycle,
 and again whenever its active copy changes, and ``i_arrival`` is written one
 cycle later. A new entry takes the port ahead of a changed copy. After a copy
-change or a read the head treats the entry as waiting for three cycles, and
+change or a read the head treats the entry as waiting for two cycles, and
 its stale bit is masked, until the bit has been computed from the new
 arrival. A fresh entry is therefore never retired on the old copy's age, and
 a stale one never offered.
 
-The age of every entry, ``i_cycle`` less its arrival, is registered for the
-cycle of the offer that a ready bit taken in the next cycle would make. The
+The age of every entry, ``i_cycle`` less its arrival, is taken for the cycle
+of the offer that a ready bit taken in the next cycle would make, and it is
+compared with the entry's deadline in the same stage as it is formed. The
 session's deadline is copied to the entry in the cycle after it is appended
 to a session queue, including a takeover, and a deadline of zero turns the check
-off. The entry's stale bit is cleared at the append and masked, with the
-head waiting, until it has been computed from the copied deadline. An entry is
+off. The entry's stale bit is cleared at the append and computed from the
+copied deadline in the cycle in which it is copied, while the append still
+holds the session's ready and action bits. An entry is
 stale once that age passes its deadline, and the stale bit is read
 by the head three cycles before the offer it can stop. An enqueue that goes
 straight to its ready bit compares its age one cycle sooner, in its own

@@ -70,8 +70,6 @@ module gsk_sched_entries
   entry_t                       read_entry;
   logic                         read_valid_r;
   entry_t                       read_entry_r;
-  entry_t                       read_old_entry_r;
-  logic                         read_old_r;
   sess_t                        read_session_r;
   sess_t                        new_session;
   logic                         read_single_r;
@@ -84,7 +82,6 @@ module gsk_sched_entries
   logic     [ NUM_SESSIONS-1:0] sess_huge_r;
   cyc_t                         enq_margin;
   logic                         enq_hit;
-  cyc_t     [  NUM_ENTRIES-1:0] age_r;
   cyc_t     [  NUM_ENTRIES-1:0] deadline_r;
   logic     [  NUM_ENTRIES-1:0] deadline_en_r;
   logic     [  NUM_ENTRIES-1:0] stale_r;
@@ -184,12 +181,10 @@ module gsk_sched_entries
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_valid_r <= 1'b0;
-      read_old_r <= 1'b0;
       arrival_named_r <= '0;
       age_wait_r <= '0;
     end else begin
       read_valid_r <= read_valid;
-      read_old_r   <= read_valid_r;
       for (int e = 0; e < NUM_ENTRIES; e++) begin
         if (!i_ent_status[e].busy) begin
           arrival_named_r[e] <= 1'b0;
@@ -197,9 +192,7 @@ module gsk_sched_entries
           arrival_named_r[e] <= 1'b1;
         end
         age_wait_r[e] <= arrival_new[e] || arrival_moved[e]
-            || (read_valid_r && read_entry_r == entry_t'(e))
-            || (read_old_r && read_old_entry_r == entry_t'(e))
-            || (deadline_wr_r && deadline_slot_r == entry_t'(e));
+            || (read_valid_r && read_entry_r == entry_t'(e));
       end
     end
   end
@@ -235,7 +228,6 @@ module gsk_sched_entries
 
   always_ff @(posedge i_clk) begin
     read_entry_r <= read_entry;
-    read_old_entry_r <= read_entry_r;
     read_session_r <= new_session;
     read_deadline_on_r <= sess_on_r[new_session];
     read_deadline_huge_r <= sess_huge_r[new_session];
@@ -248,7 +240,7 @@ module gsk_sched_entries
     end
   end
 
-  // The stale bit of an entry lags its arrival by three cycles, so the head
+  // The stale bit of an entry lags its arrival by two cycles, so the head
   // waits from a copy change or a read until the bit has caught up, and the
   // bit is masked meanwhile because it may still hold the age of an older
   // copy or of the entry's last trigger.
@@ -258,10 +250,7 @@ module gsk_sched_entries
   // The age of every entry is taken at the offer that a ready bit of the
   // next cycle would make, so a stale bit stops every late offer.
   always_ff @(posedge i_clk) begin
-    lead_r <= i_cycle + cyc_t'(STALE_AGE_LEAD_CYCLES + 1);
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      age_r[e] <= lead_r - arrival_r[e];
-    end
+    lead_r <= i_cycle + cyc_t'(STALE_AGE_LEAD_CYCLES);
   end
 
   // An enqueue that goes straight to its ready bit is offered a cycle
@@ -277,8 +266,8 @@ module gsk_sched_entries
       && !enq_margin[CYC_W-1] && enq_margin != '0 : i_deadline[i_enq_session] != '0);
 
   // The deadline of an appended entry is written one cycle after the append
-  // to keep the enqueue off the enables of the deadline array. The entry
-  // waits, with its stale bit masked, until the bit has been taken from it.
+  // to keep the enqueue off the enables of the deadline array, and its stale
+  // bit is taken from the new deadline in that cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       deadline_wr_r <= 1'b0;
@@ -295,11 +284,18 @@ module gsk_sched_entries
       stale_r <= '0;
     end else begin
       for (int e = 0; e < NUM_ENTRIES; e++) begin
-        stale_r[e] <= deadline_en_r[e] && age_r[e] >= deadline_r[e];
+        logic deadline_on;
+        cyc_t deadline;
+        deadline_on = deadline_en_r[e];
+        deadline = deadline_r[e];
+        if (deadline_wr_r && deadline_slot_r == entry_t'(e)) begin
+          deadline_on = deadline_val_r != '0;
+          deadline = deadline_val_r;
+        end
+        stale_r[e] <= deadline_on && lead_r - arrival_r[e] >= deadline;
       end
       if (deadline_wr_r) begin
         deadline_en_r[deadline_slot_r] <= deadline_val_r != '0;
-        stale_r[deadline_slot_r] <= 1'b0;
       end
       if (i_end_valid) begin
         deadline_en_r[i_end_entry] <= 1'b0;
