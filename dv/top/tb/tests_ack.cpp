@@ -548,12 +548,193 @@ bool tc_halt_no_frames(Env& env) {
   return ok && check.failures.empty();
 }
 
+// Each victim session on port 0 gets one order while a 1,500-byte host raw
+// frame holds the port, so the order is granted behind it, and the peer
+// resets the session before that frame ends. The host removes the session as
+// soon as the SEV_RST record arrives. A granted order may still start after
+// the record, but the removal must wait for it: its bytes belong in snd_nxt
+// and in the REC_UNACKED records, all before SEV_REMOVED, and no frame of the
+// session may start after SEV_REMOVED, when the host owns the connection again.
+bool tc_halt_granted_order(Env& env) {
+  TopTest test(env);
+  test.default_config(14);
+  env.watchdog_cycles = 3000000;
+  std::vector<int> victims;
+  for (int session : test.sessions) {
+    if (env.config.sessions[session].port == 0) victims.push_back(session);
+  }
+  if (!test.bring_up()) return false;
+  env.host_rx->ready_probability = 1.0;
+  env.host_tx->valid_probability = 1.0;
+  test.allowed_peer_flags = {"tcp.analysis.reused_ports"};
+  Checker& check = env.check;
+  ExchangePeer& peer = *env.peers[0];
+  const gsk::PortConfig& port = env.config.ports[0];
+
+  // a well-formed frame of a local EtherType, so the packet checks can read it
+  Bytes raw;
+  for (int i = 5; i >= 0; i--) raw.push_back(static_cast<uint8_t>(gsk::mac_to_u64(port.next_hop_mac) >> (8 * i)));
+  for (int i = 5; i >= 0; i--) raw.push_back(static_cast<uint8_t>(gsk::mac_to_u64(port.local_mac) >> (8 * i)));
+  raw.push_back(0x88);
+  raw.push_back(0xB5);
+  while (raw.size() < 1500) raw.push_back(static_cast<uint8_t>(raw.size()));
+  Bytes raw_wire = raw;
+  uint32_t crc = gsk::crc32(raw_wire);
+  for (int i = 0; i < 4; i++) raw_wire.push_back(static_cast<uint8_t>(crc >> (8 * i)));
+
+  struct Case {
+    int session;
+    uint64_t trigger_cycle = 0;
+    uint64_t reset_cycle = 0;
+  };
+  std::vector<Case> cases;
+
+  for (size_t i = 0; i < victims.size(); i++) {
+    int session = victims[i];
+    Case item{session};
+    peer.sessions[session].withhold_acks = true;
+
+    // the trigger once the long raw frame is on the wire, except for the
+    // last session, whose order has ended before the RST
+    bool control = i + 1 == victims.size();
+    if (!control) {
+      env.host_tx->send(gsk::encode_record(gsk::RecordType::kRawPort, 0, raw));
+      test.raw_from_host[0].push_back(raw_wire);
+      env.run_until([&] { return env.port_tx[0]->in_frame(); }, 20000, "raw frame start");
+    }
+    gsk::Trigger trigger = test.random_trigger(session, 1);
+    test.send_pair(trigger, 0, {}, {}, true, true, env.cycle);
+    item.trigger_cycle = env.cycle;
+    if (control) {
+      uint64_t frames_before = env.block_frames[0].size();
+      env.run_until([&] { return env.block_frames[0].size() > frames_before; }, 20000, "control order");
+    }
+
+    // RST in window, 60 to 260 cycles later, well inside the raw frame
+    PeerSession& state = peer.sessions[session];
+    gsk::TcpFields tcp;
+    tcp.seq = state.snd_nxt;
+    tcp.ack = state.rcv_nxt;
+    tcp.window = state.window_raw;
+    tcp.flags = gsk::kTcpRst | gsk::kTcpAck;
+    item.reset_cycle = env.cycle + 60 + 40 * i;
+    peer.send_segment(session, tcp, {}, item.reset_cycle);
+    test.expected_events[session].push_back({static_cast<int>(gsk::SessionEvent::kRst), 0});
+
+    // the host takes the session back at once
+    env.run_until([&] { return event_cycle(env, session, gsk::SessionEvent::kRst) != 0; }, 20000,
+                  "SEV_RST of session " + text(session));
+    check.expect(test.driver.session_command(session, 1) == reg::kOkay,
+                 "remove of session " + text(session) + " refused");
+    test.expected_events[session].push_back({static_cast<int>(gsk::SessionEvent::kRemoved), 0});
+    env.run_until([&] { return event_cycle(env, session, gsk::SessionEvent::kRemoved) != 0; }, 40000,
+                  "SEV_REMOVED of session " + text(session));
+    test.removed_at[session] = event_cycle(env, session, gsk::SessionEvent::kRemoved);
+    env.run(1500);
+    cases.push_back(item);
+  }
+
+  // the grant is not seen at the pins, so the order's presence decides its outcome
+  size_t late_orders = 0;
+  std::vector<WireFrame> frames = wire_frames(env, 0);
+  std::vector<gsk::HostRecord> decoded;
+  for (const StreamRecord& record : env.host_rx->records) decoded.push_back(gsk::decode_record(record.bytes));
+  for (const Case& item : cases) {
+    int session = item.session;
+    const gsk::SessionConfig& config = env.config.sessions[session];
+    std::string where = "session " + text(session);
+    uint64_t reset = event_cycle(env, session, gsk::SessionEvent::kRst);
+    uint64_t removed = event_cycle(env, session, gsk::SessionEvent::kRemoved);
+    if (reset == 0 || removed == 0) {
+      check.fail(where + ": SEV_RST at cycle " + text(reset) + ", SEV_REMOVED at cycle " + text(removed));
+      continue;
+    }
+
+    // committed bytes on the wire, in order
+    Bytes sent;
+    uint32_t sent_seq = config.snd_nxt;
+    bool order_seen = false;
+    for (const ReceivedFrame& frame : env.block_frames[0]) {
+      if (frame.error_char) continue;
+      gsk::ParsedFrame parsed = gsk::parse_frame(frame.bytes);
+      if (!parsed.is_tcp || parsed.packet.tcp.source_port != config.local_port) continue;
+      check.expect(frame.start_cycle <= removed,
+                   where + ": frame starts at cycle " + text(frame.start_cycle) +
+                       " after SEV_REMOVED at cycle " + text(removed));
+      if (parsed.packet.payload.empty()) continue;
+      check.expect(frame.end_cycle < removed, where + ": order ends at cycle " + text(frame.end_cycle) +
+                                                  ", SEV_REMOVED at cycle " + text(removed));
+      check.expect(parsed.packet.tcp.seq == sent_seq + static_cast<uint32_t>(sent.size()),
+                   where + ": order sequence " + text(parsed.packet.tcp.seq));
+      sent.insert(sent.end(), parsed.packet.payload.begin(), parsed.packet.payload.end());
+      order_seen = true;
+      late_orders += frame.start_cycle > reset;
+      std::printf("%s: trigger at cycle %llu, RST sent at %llu, SEV_RST header at %llu, order %llu to %llu, "
+                  "SEV_REMOVED header at %llu\n",
+                  where.c_str(), static_cast<unsigned long long>(item.trigger_cycle),
+                  static_cast<unsigned long long>(item.reset_cycle), static_cast<unsigned long long>(reset),
+                  static_cast<unsigned long long>(frame.start_cycle),
+                  static_cast<unsigned long long>(frame.end_cycle), static_cast<unsigned long long>(removed));
+    }
+    if (!order_seen) {
+      std::printf("%s: no order, SEV_RST header at %llu\n", where.c_str(), static_cast<unsigned long long>(reset));
+    }
+
+    // the peer acknowledged nothing, so every committed byte comes back
+    Bytes handed;
+    uint32_t handed_seq = config.snd_nxt;
+    size_t removed_index = 0;
+    for (size_t k = 0; k < decoded.size(); k++) {
+      const gsk::HostRecord& record = decoded[k];
+      if (record.source != session) continue;
+      if (record.type == static_cast<int>(gsk::RecordType::kSessionEvent) && (record.word(0) & 7) == 4) {
+        removed_index = k;
+        check.expect(record.word(1) == config.snd_una &&
+                         record.word(2) == config.snd_nxt + static_cast<uint32_t>(sent.size()),
+                     where + ": SEV_REMOVED carries snd_una " + text(record.word(1)) + " and snd_nxt " +
+                         text(record.word(2)) + ", expected " + text(config.snd_una) + " and " +
+                         text(config.snd_nxt + static_cast<uint32_t>(sent.size())));
+      }
+      if (record.type != static_cast<int>(gsk::RecordType::kUnacked)) continue;
+      check.expect(record.word(0) == handed_seq + static_cast<uint32_t>(handed.size()),
+                   where + ": REC_UNACKED sequence " + text(record.word(0)));
+      check.expect(removed_index == 0, where + ": REC_UNACKED after SEV_REMOVED");
+      if (record.body.size() > 4) handed.insert(handed.end(), record.body.begin() + 4, record.body.end());
+    }
+    check.expect(handed == sent, where + ": " + text(sent.size()) + " bytes committed on the wire, " +
+                                     text(handed.size()) + " handed back in REC_UNACKED, or the bytes differ");
+    check.expect(env.read(reg::session_word(session, 2)) == config.snd_nxt + static_cast<uint32_t>(sent.size()),
+                 where + ": final R_SND_NXT does not count the bytes sent");
+    peer.sessions.erase(session);
+  }
+  for (const gsk::HostRecord& record : decoded) {
+    if (record.type != static_cast<int>(gsk::RecordType::kTriggerFull)) continue;
+    uint64_t id = (static_cast<uint64_t>(record.word(0)) << 32) | record.word(1);
+    if ((record.word(2) & 0xF) == static_cast<uint32_t>(gsk::Outcome::kClosing)) {
+      test.outcome_override[id] = gsk::Outcome::kClosing;
+    }
+  }
+  std::printf("orders that started after their session's SEV_RST record: %zu of %zu\n", late_orders, cases.size());
+  check.expect(late_orders + 1 >= cases.size(),
+               "orders that started after their SEV_RST record: " + text(late_orders) + " of " +
+                   text(cases.size() - 1) + " cases");
+  test.min_orders = late_orders;
+  bool ok = test.finish();
+  size_t unacked_total = 0;
+  for (const StreamRecord& record : env.host_rx->records) {
+    unacked_total += gsk::decode_record(record.bytes).type == static_cast<int>(gsk::RecordType::kUnacked);
+  }
+  std::printf("REC_UNACKED records by the end of the run: %zu\n", unacked_total);
+  return ok && check.failures.empty();
+}
+
 const bool registered = [] {
   auto& tests = added_tests();
   tests["tc_remove_outcomes"] = tc_remove_outcomes;
   tests["tc_ack_after_abort"] = tc_ack_after_abort;
   tests["tc_ack_withdrawn"] = tc_ack_withdrawn;
   tests["tc_halt_no_frames"] = tc_halt_no_frames;
+  tests["tc_halt_granted_order"] = tc_halt_granted_order;
   return true;
 }();
 
