@@ -111,6 +111,10 @@ module gsk_retx
   logic        [NUM_SESSIONS-1:0]                   halting;
   logic        [NUM_SESSIONS-1:0]                   sendable;
   logic        [NUM_SESSIONS-1:0]                   hoff_req;
+  logic        [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_pending;
+  logic        [NUM_SESSIONS-1:0]                   new_held;
+  logic        [NUM_SESSIONS-1:0]                   new_held_r;
+  logic        [NUM_SESSIONS-1:0]                   new_held_d_r;
   logic        [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_sessions;
   logic        [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_busy;
   logic        [NUM_SESSIONS-1:0]                   rtx_busy;
@@ -232,7 +236,35 @@ module gsk_retx
   end
 
   assign sendable = active & ~halting;
-  assign hoff_req = installed_r & halted_r & remove_pend_r & ~flush_r;
+
+  // A new segment granted before the halt can still commit after it, behind
+  // a long frame on the MAC. The handoff therefore waits until the removal
+  // has settled and the session has no new frame offered or granted and not
+  // yet in its list, so that the walk meets every committed segment.
+  always_comb begin
+    new_held = offered;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      new_held = new_held | port_pending[port];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      new_held_r   <= '0;
+      new_held_d_r <= '0;
+    end else begin
+      new_held_r   <= new_held;
+      new_held_d_r <= new_held_r;
+    end
+  end
+
+  always_comb begin
+    for (int session = 0; session < NUM_SESSIONS; session++) begin
+      hoff_req[session] = installed_r[session] && halted_r[session] && remove_pend_r[session]
+          && !flush_r[session] && remove_settle_r[session][1]
+          && !new_held_r[session] && !new_held_d_r[session];
+    end
+  end
 
   // send state copies
   always_ff @(posedge i_clk) begin
@@ -431,7 +463,8 @@ module gsk_retx
         .o_commit_session   (commit_session[port]),
         .o_commit_seq_end   (commit_seq_end[port]),
         .o_seg_freed        (seg_freed[port]),
-        .o_seg_rolled_back  (seg_rolled_back[port])
+        .o_seg_rolled_back  (seg_rolled_back[port]),
+        .o_pending          (port_pending[port])
     );
 
     assign commit_valid[port] = seg_committed[port];
@@ -773,6 +806,23 @@ module gsk_retx
   removed_with_no_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       removed_load |-> !offered[removed_pick_idx]);
+
+  logic [NUM_SESSIONS-1:0] handoff_begun_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      handoff_begun_r <= '0;
+    end else begin
+      handoff_begun_r <= handoff_begun_r | hoff_req;
+      if (i_sess_cmd_valid && i_sess_cmd.op == SCMD_INSTALL) begin
+        handoff_begun_r[i_sess_cmd.session] <= 1'b0;
+      end
+    end
+  end
+
+  cp_handoff_waits_for_new :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      |(installed_r & halted_r & remove_pend_r & ~flush_r & (new_held_r | new_held_d_r)));
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_check
     block_cnt_t port_blocks;
 
@@ -788,6 +838,14 @@ module gsk_retx
     free_and_session_blocks_are_all :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       init_done[port] |-> int'(o_free_blocks[port]) + int'(port_blocks) == NUM_BLOCKS);
+
+    no_grant_after_handoff :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant_new[port] |-> !handoff_begun_r[i_tx_req[port].session]);
+
+    no_commit_after_handoff :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      commit_valid[port] |-> !handoff_begun_r[commit_session[port]]);
 
     grant_for_own_session :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -63,7 +63,9 @@ module gsk_retx_port
     output sess_t o_commit_session,
     output seq_t  o_commit_seq_end,
     output logic  o_seg_freed,
-    output logic  o_seg_rolled_back
+    output logic  o_seg_rolled_back,
+
+    output logic [NUM_SESSIONS-1:0] o_pending
 );
 
   localparam block_cnt_t ALL_BLOCKS = block_cnt_t'(NUM_BLOCKS);
@@ -172,7 +174,8 @@ module gsk_retx_port
       .o_reserve_blocks (o_reserve_blocks),
       .o_retire_valid   (retire_valid),
       .o_retire_aborted (retire_aborted),
-      .o_retire         (retire)
+      .o_retire         (retire),
+      .o_pending        (o_pending)
   );
 
   // payload writes cannot wait, so reads take the cycles without one

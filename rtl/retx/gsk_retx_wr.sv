@@ -38,7 +38,10 @@ module gsk_retx_wr
 
     output logic        o_retire_valid,
     output logic        o_retire_aborted,
-    output seg_retire_t o_retire
+    output seg_retire_t o_retire,
+
+    // sessions with a granted segment not yet retired
+    output logic [NUM_SESSIONS-1:0] o_pending
 );
 
   // record fields
@@ -58,6 +61,7 @@ module gsk_retx_wr
   logic        [NUM_RECORDS-1:0]                rec_desc_done_r;
   logic        [NUM_RECORDS-1:0]                rec_done_r;
   logic        [NUM_RECORDS-1:0]                rec_aborted_r;
+  logic        [NUM_RECORDS-1:0]                rec_live_r;
 
   record_t                                      grant_ptr_r;
   record_t                                      psum_ptr_r;
@@ -208,8 +212,13 @@ module gsk_retx_wr
       rec_desc_done_r  <= '0;
       rec_done_r       <= '0;
       rec_aborted_r    <= '0;
+      rec_live_r       <= '0;
     end else begin
+      if (retire) begin
+        rec_live_r[retire_ptr_r] <= 1'b0;
+      end
       if (i_grant_valid) begin
+        rec_live_r[grant_ptr_r]       <= 1'b1;
         rec_psum_ok_r[grant_ptr_r]    <= 1'b0;
         rec_pay_done_r[grant_ptr_r]   <= 1'b0;
         rec_desc_ready_r[grant_ptr_r] <= 1'b0;
@@ -281,6 +290,15 @@ module gsk_retx_wr
     end
   end
 
+  always_comb begin
+    o_pending = '0;
+    for (int rec = 0; rec < NUM_RECORDS; rec++) begin
+      if (rec_live_r[rec]) begin
+        o_pending[rec_session_r[rec]] = 1'b1;
+      end
+    end
+  end
+
   // retire
   assign o_retire_valid = retire;
   assign o_retire_aborted = rec_aborted_r[retire_ptr_r];
@@ -327,6 +345,11 @@ module gsk_retx_wr
   committed_segment_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     retire && !o_retire_aborted |-> o_retire.taken == o_retire.blocks);
+
+  live_records_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      rec_live_r
+  ) == int'(rec_count_r));
 
   end_before_retire :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
