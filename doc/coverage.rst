@@ -256,5 +256,8 @@ top-level test hit the point in ``make coverage``.
    * - ``cp_aborted_before_last_block``, ``cp_records_full``
      - an aborted segment returns fewer blocks than it reserved, and all four
        write records are in use
+   * - ``cp_handoff_waits_for_new``
+     - the handoff of a halted, removed session waits for a new segment of
+       the session that was offered or granted and has not yet retired
    * - ``unaligned_read_seen``, ``unaligned_write_seen``
      - AXI4-Lite accesses with an unaligned address

@@ -1137,8 +1137,9 @@ issues no new segment and its queued triggers are retired to the host:
      - outcome ``OUT_CLOSING``. ACK processing, acknowledgments and
        retransmission continue.
    * - SYN, RST, retry limit
-     - outcome ``OUT_CLOSING``. The session sends nothing more and its
-       received segments are dropped.
+     - outcome ``OUT_CLOSING``. The session starts nothing new beyond the
+       frames already granted (see below), and its received segments are
+       dropped.
    * - remove
      - outcome ``OUT_REMOVED``. The session is uninstalled when the removal
        completes.
@@ -1158,7 +1159,11 @@ word of its ``SEV_SYN``, ``SEV_RST``, ``SEV_RTO_HALT`` or ``SEV_REMOVED``
 record on the host receive stream. Such a frame that the port had already
 granted but not started is dropped before its start character, and every
 retransmission queued for the session is dropped. An order or host segment
-that the port granted before the halt is still sent or aborted as usual.
+that the port granted before the halt is still sent or aborted as usual,
+and it can start after the halt record has reached the host when it waits
+behind a long frame. Its bytes then count in ``snd_nxt``, and once the
+session is removed they reach the host as a ``REC_UNACKED`` record like
+every other unacknowledged segment.
 
 Host streams
 ------------

@@ -188,8 +188,12 @@ discarded.
 A remove stops nothing in this unit. Acknowledgments free the segments and the
 timers run on. When the session is both removed and halted, the reader hands
 each of its unacknowledged segments to the host on ``o_hoff`` in list order.
-Once the last beat has been taken, the walker frees every segment of the
-session. A removal completes when the session holds no block, no new frame of
+The handoff waits until the remove has settled for two cycles and, for two
+cycles more, no new frame of the session is offered on ``i_tx_req_valid`` or
+held by the write side between its grant and its retirement. A segment
+granted before the halt can wait behind a long frame on the MAC and commit
+after it, and it must be in the list before the walk. Once the last beat has
+been taken, the walker frees every segment of the session. A removal completes when the session holds no block, no new frame of
 it is offered on ``i_tx_req_valid`` and no resend of it is queued or on the
 wire. An offer cannot be withdrawn, so a frame offered before the remove is
 granted after it and its blocks must be acknowledged too. The scheduler can

@@ -261,7 +261,8 @@ signals.
      - retransmit manager to scheduler, TCP transmit and TCP receive
      - the retry limit was reached. The scheduler handles it as a close
        (outcome ``OUT_CLOSING``), TCP receive drops the session's segments
-       and TCP transmit sends nothing more for it. The retransmit manager
+       and TCP transmit starts nothing new for it beyond a frame already
+       granted. The retransmit manager
        reports ``SEV_RTO_HALT`` itself.
    * - ``o_release_valid``, ``o_release``
      - retransmit manager to TCP transmit, TCP receive and scheduler
