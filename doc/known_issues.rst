@@ -117,9 +117,7 @@ Timing
        delineation valid bit, whose fan-out of 44 takes most of the budget
        (+308 ps in ``make synth-feed_rx``). The other header fields have
        +543 ps. A further register on the header event would add a cycle
-       to the latency of a trigger without a patch, whose path takes every
-       stage of the budget (architecture page), and ``tm_latency`` measures
-       the target of 12 cycles as its worst case.
+       to the latency of every trigger (architecture page).
    * - Dedup front reports
      - ``o_trig_rpt``, ``o_sent_rpt`` and ``o_abort_rpt`` leave from
        registers, and ``o_action_done_ready`` is one AND gate behind
@@ -192,7 +190,11 @@ Weaknesses
      - An order or host segment that the port granted before its session
        halts is still sent or aborted. Behind a long frame it can start after
        the session's halt record has reached the host, because the scheduler
-       does not cancel a granted new segment when its session halts.
+       does not cancel a granted new segment when its session halts. Its
+       bytes reach the host as ``REC_UNACKED`` when the session is removed
+       (``tc_halt_granted_order``), which covers a reset session only. A
+       halt by SYN or the retry limit and a granted host segment take the
+       same path in the retransmit manager but have no test of their own.
    * - Cost of a void frame
      - A pure ACK or retransmit that is void at its start is cancelled, not
        taken back at its grant, so the port stays idle while the MAC drains
@@ -209,7 +211,13 @@ Weaknesses
      - A peer that shrinks its window in a segment with the same sequence
        number and acknowledgment as the last window update is taken for an
        overtaken update. Its smaller window is ignored, so the block may send
-       beyond the new edge until a newer update arrives.
+       beyond the new edge until a newer update arrives. The two cases look
+       the same in the header, and the rule keeps an overtaken update from
+       moving the edge back (TCP transmit page). The peer drops the bytes
+       beyond its edge and they are resent. A peer that closes its window
+       to zero this way and repeats the same acknowledgment lets the
+       retransmissions run to ``RETRY_LIMIT``, which halts a live session.
+       No test plays that case.
    * - Counters checked by difference or in one test
      - ``tc_counters_overload`` checks ``SST_WND_BLOCK`` only as the
        difference of two waits on closed windows, which must equal the
@@ -320,16 +328,8 @@ Weaknesses
        character is on TXD, as the latency budget of the architecture page
        defines it. On the 32-bit interface the preamble and the start frame
        delimiter fill the first two words, so the first destination address
-       byte of the same orders is on TXD two cycles later, at 14 cycles.
-   * - Stale bit stage
-     - The scheduler holds the head of a new entry until its stale bit has
-       been formed from a registered age, in the fourth cycle after the
-       entry's first busy cycle, which is the stage that sets the latency of
-       a trigger without a patch to 12 cycles. Forming the bit in one stage
-       gives 11 cycles without a patch and passed every top-level test
-       (``tc_*`` and ``tm_*``), but it is not taken in this version, because
-       the layout, synthesis and gate-level runs were made with the
-       registered age.
+       byte of the same orders is on TXD two cycles later, 13 cycles after
+       the last field byte of a trigger without a patch.
    * - Latency byte lanes
      - Every field ahead of the last trigger field byte has a fixed length,
        so that byte is always in lane 1 of its word, and ``tm_latency``
