@@ -40,8 +40,9 @@ void ExchangePeer::start_session(int session) {
 
 uint16_t ExchangePeer::advertised_window(const PeerSession& state) const {
   if (!state.hold_edge) return state.window_raw;
-  if (seq_le(state.right_edge, state.rcv_nxt)) return 0;
-  uint32_t room = (state.right_edge - state.rcv_nxt) >> state.window_scale;
+  uint32_t edge = state.shrunk ? state.shrunk_edge : state.right_edge;
+  if (seq_le(edge, state.rcv_nxt)) return 0;
+  uint32_t room = (edge - state.rcv_nxt) >> state.window_scale;
   return static_cast<uint16_t>(std::min<uint32_t>(room, 0xFFFF));
 }
 
@@ -133,11 +134,21 @@ void ExchangePeer::open_window(int session, uint32_t bytes, bool deliver) {
   if (seq_lt(edge, state.right_edge)) error(cycle_, "a test moved the right edge back");
   state.right_edge = edge;
   state.hold_edge = true;
+  state.shrunk = false;
   if (deliver) {
     send_ack(session);
   } else {
     state.dropped_acks++;
   }
+}
+
+// right_edge keeps the highest edge advertised, which still bounds the block
+void ExchangePeer::shrink_window(int session, uint32_t bytes) {
+  PeerSession& state = sessions[session];
+  state.shrunk = true;
+  state.shrunk_edge = state.rcv_nxt + bytes;
+  state.hold_edge = true;
+  send_ack(session);
 }
 
 void ExchangePeer::ack_storm(int session, int count) {
@@ -381,6 +392,11 @@ void ExchangePeer::on_frame(const ReceivedFrame& frame) {
   if (!resent) {
     if (state.new_segments == 0) state.first_data_cycle = frame.start_cycle;
     state.new_segments++;
+  }
+  if (state.shrunk && seq_lt(state.shrunk_edge, end)) {
+    state.dropped_past_edge++;
+    send_ack(session);
+    return;
   }
   if ((drop_segment_if && drop_segment_if(seen)) || chance(random_, faults.drop_data)) {
     state.dropped_segments++;

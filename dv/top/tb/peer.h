@@ -83,6 +83,12 @@ struct PeerSession {
 
   // the application stops reading, so the window closes as data arrives
   bool hold_edge = false;
+  // the peer moved its edge back to shrunk_edge in an update that repeats its
+  // last sequence and acknowledgment, so the block keeps the older edge and
+  // segments past the new one are dropped until the window opens again
+  bool shrunk = false;
+  uint32_t shrunk_edge = 0;
+  uint64_t dropped_past_edge = 0;
   uint64_t drop_acks_until = 0;
   uint64_t new_segments = 0;
   uint64_t dropped_segments = 0;
@@ -125,6 +131,7 @@ class ExchangePeer {
 
   // directed impairments
   void open_window(int session, uint32_t bytes, bool deliver = true);
+  void shrink_window(int session, uint32_t bytes);
   void ack_storm(int session, int count);
   void send_ack_ahead(int session, uint32_t distance);
   void line_done(const ScheduledFrame& frame);

@@ -72,6 +72,7 @@ constexpr int kExactCounters = 5;
 constexpr int kSchedCounters = 12;
 constexpr int kBuildCounters = 3;
 constexpr int kTcpTxAckAhead = 2;
+constexpr int kTcpTxWindowBack = 5;
 constexpr int kTcpTxCounters = 7;
 constexpr int kRetxCounters = 4;
 constexpr int kPortRxInitDrop = 13;

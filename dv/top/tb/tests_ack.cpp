@@ -548,12 +548,312 @@ bool tc_halt_no_frames(Env& env) {
   return ok && check.failures.empty();
 }
 
+// send state of a session in the reference model after every peer frame that
+// has reached the block, with snd_nxt at the end of the block's highest data
+gsk::SessionModel send_state(Env& env, int session) {
+  const gsk::SessionConfig& config = env.config.sessions[session];
+  gsk::SessionModel model(config);
+  model.snd_nxt = env.peers[config.port]->sessions[session].wire_nxt;
+  for (const ScheduledFrame& frame : env.peer_frames[config.port]) {
+    gsk::ParsedFrame parsed = gsk::parse_frame(frame.bytes);
+    if (!parsed.fcs_ok || !parsed.is_tcp) continue;
+    if (gsk::find_session(env.config, config.port, parsed.packet) != session) continue;
+    model.receive(parsed.packet.tcp, parsed.packet.payload);
+  }
+  return model;
+}
+
+std::vector<gsk::HostRecord> event_records(Env& env, int session, gsk::SessionEvent event) {
+  std::vector<gsk::HostRecord> list;
+  for (const StreamRecord& record : env.host_rx->records) {
+    gsk::HostRecord decoded = gsk::decode_record(record.bytes);
+    if (decoded.error.empty() &&
+        decoded.type == static_cast<int>(gsk::RecordType::kSessionEvent) &&
+        decoded.source == session && decoded.length == 12 &&
+        (decoded.word(0) & 7) == static_cast<uint32_t>(event)) {
+      list.push_back(decoded);
+    }
+  }
+  return list;
+}
+
+std::vector<uint32_t> tcp_tx_counters(Env& env) {
+  std::vector<uint32_t> values;
+  for (int i = 0; i < reg::kTcpTxCounters; i++) values.push_back(env.read(reg::tcp_tx_counter(i)));
+  return values;
+}
+
+// send state as read back against the reference model
+void expect_send_state(Env& env, int session, const gsk::SessionModel& reference, uint32_t snd_nxt,
+                       const std::string& where) {
+  const char* names[] = {"R_SND_UNA", "R_SND_NXT", "R_SND_WND", "R_SND_WL1", "R_SND_WL2"};
+  uint32_t expected[] = {reference.snd_una, snd_nxt, reference.snd_wnd, reference.snd_wl1,
+                         reference.snd_wl2};
+  for (int word = 1; word <= 5; word++) {
+    uint32_t value = env.read(reg::session_word(session, word));
+    env.check.expect(value == expected[word - 1], where + ": " + names[word - 1] + " reads " +
+                                                      text(value) + ", reference model " +
+                                                      text(expected[word - 1]));
+  }
+}
+
+// Two pure window updates with one sequence number and acknowledgment reach
+// the block in reverse order, the larger first, while the session has orders
+// that need the larger window. The late smaller one is an overtaken update.
+// On the first session it arrives right behind the larger one, on the second
+// after the orders up to the larger edge have left. Then each peer shrinks its
+// window for real in an update that repeats the sequence and acknowledgment.
+// The block keeps the older edge until a newer acknowledgment, the peer drops
+// the orders past its new edge, and retransmission completes the stream.
+bool tc_window_update_overtaken(Env& env) {
+  TopTest test(env);
+  test.default_config(2);
+  for (int session : test.sessions) {
+    gsk::SessionConfig& config = env.config.sessions[session];
+    config.snd_wnd_raw = 0;
+    config.rto_init = 4;
+    config.rto_max = 16;
+  }
+  if (!test.bring_up()) return false;
+  // the resend sweep goes on past segments acknowledged after their selection
+  test.allowed_flags = {"tcp.analysis.retransmission", "tcp.analysis.fast_retransmission",
+                        "tcp.analysis.spurious_retransmission"};
+  test.allowed_peer_flags = {"tcp.analysis.window_update", "tcp.analysis.zero_window",
+                             "tcp.analysis.duplicate_ack"};
+  Checker& check = env.check;
+
+  // orders of template 1 are 32 bytes, a whole number of window units
+  constexpr uint32_t kOrderBytes = 32;
+  constexpr int kFirstOrders = 12;
+  constexpr uint16_t kSmallWindow = 8;
+  constexpr uint16_t kLargeWindow = 18;
+  constexpr uint32_t kReopenBytes = 416;
+  constexpr int kSecondOrders = 13;
+  constexpr uint32_t kShrunkBytes = 128;
+  constexpr uint32_t kFinalBytes = 1024;
+  constexpr int kLateHold = 1500;
+  check.expect(env.config.templates[1].payload.size() == kOrderBytes, "template 1 is not 32 bytes");
+
+  auto queue_orders = [&](int session, int count) {
+    for (int i = 0; i < count; i++) {
+      test.send_pair(test.random_trigger(session, 1), 0, {}, {}, true, true, test.feeds_free() + 20);
+    }
+    env.run(test.feeds_free() - env.cycle + 400);
+  };
+  auto read_back = [&] { return env.read(reg::tcp_tx_counter(reg::kTcpTxWindowBack)); };
+  uint32_t back_start = read_back();
+
+  // overtaken update, early on the first session and late on the second
+  for (size_t index = 0; index < test.sessions.size(); index++) {
+    int session = test.sessions[index];
+    bool late = index == 1;
+    int port = env.config.sessions[session].port;
+    ExchangePeer& peer = *env.peers[port];
+    PeerSession& state = peer.sessions[session];
+    std::string where = "session " + text(session) + (late ? " late update" : " early update");
+    uint32_t una = state.rcv_nxt;
+    uint64_t frames_before = state.new_segments;
+    uint32_t back_before = read_back();
+    state.hold_edge = true;
+    state.withhold_acks = true;
+
+    queue_orders(session, kFirstOrders);
+    check.expect(state.new_segments == frames_before, where + ": an order left on a closed window");
+
+    // the peer opens to the smaller window and then to the larger one, and
+    // the smaller update is held back on its way
+    uint32_t small_edge = una + (static_cast<uint32_t>(kSmallWindow) << state.window_scale);
+    uint32_t large_edge = una + (static_cast<uint32_t>(kLargeWindow) << state.window_scale);
+    size_t updates_at = env.peer_frames[port].size();
+    state.withhold_acks = false;
+    if (late) {
+      peer.faults.delay_ack = 1.0;
+      peer.faults.ack_hold_min = kLateHold;
+      peer.faults.ack_hold_max = kLateHold;
+    } else {
+      peer.faults.reorder = 1.0;
+    }
+    peer.open_window(session, small_edge - una);
+    peer.faults.delay_ack = 0.0;
+    peer.faults.reorder = 0.0;
+    peer.open_window(session, large_edge - una);
+    state.withhold_acks = true;
+
+    std::vector<uint32_t> counters_before;
+    if (late) {
+      env.run(300);
+      gsk::SessionModel taken = send_state(env, session);
+      uint32_t fit = std::min<uint32_t>(kFirstOrders, (taken.snd_una + taken.snd_wnd - una) / kOrderBytes);
+      env.run_until([&] { return state.new_segments - frames_before >= fit; }, kLateHold,
+                    where + ": orders up to the larger edge");
+      env.run(100);
+      counters_before = tcp_tx_counters(env);
+    }
+    uint64_t snapshot = env.cycle;
+    env.run_until([&] { return env.peer_frames[port].size() >= updates_at + 2; }, 2 * kLateHold,
+                  where + ": both updates on the line");
+    env.run(1000);
+
+    // the stimulus is the one intended
+    if (env.peer_frames[port].size() >= updates_at + 2) {
+      const ScheduledFrame& first = env.peer_frames[port][updates_at];
+      const ScheduledFrame& second = env.peer_frames[port][updates_at + 1];
+      gsk::ParsedFrame larger = gsk::parse_frame(first.bytes);
+      gsk::ParsedFrame smaller = gsk::parse_frame(second.bytes);
+      bool shape = larger.packet.tcp.window == kLargeWindow && smaller.packet.tcp.window == kSmallWindow &&
+                   larger.packet.tcp.seq == smaller.packet.tcp.seq &&
+                   larger.packet.tcp.ack == una && smaller.packet.tcp.ack == una &&
+                   larger.packet.payload.empty() && smaller.packet.payload.empty();
+      check.expect(shape, where + ": stimulus is not the larger update and then the smaller one");
+      check.expect(!late || second.start_cycle > snapshot,
+                   where + ": stimulus: the smaller update started at cycle " + text(second.start_cycle) +
+                       ", before the orders had left");
+    }
+
+    // orders up to the larger edge and none past it
+    gsk::SessionModel reference = send_state(env, session);
+    uint32_t edge = reference.snd_una + reference.snd_wnd;
+    uint32_t fit = std::min<uint32_t>(kFirstOrders, (edge - una) / kOrderBytes);
+    check.expect(edge == large_edge && reference.window_back == 0,
+                 where + ": reference model edge " + text(edge) + " after the overtaken update, " +
+                     "larger edge " + text(large_edge));
+    uint64_t sent = state.new_segments - frames_before;
+    check.expect(sent == fit, where + ": " + text(sent) + " orders left, the reference edge " +
+                                  text(edge) + " holds " + text(fit));
+    check.expect(state.wire_nxt == una + fit * kOrderBytes,
+                 where + ": data up to " + text(state.wire_nxt) + ", expected " +
+                     text(una + fit * kOrderBytes));
+    expect_send_state(env, session, reference, una + fit * kOrderBytes, where);
+
+    // nothing reports a window that moved back
+    check.expect(read_back() == back_before, where + ": CST_WND_BACK counted an overtaken update");
+    check.expect(event_records(env, session, gsk::SessionEvent::kWindowBack).empty(),
+                 where + ": SEV_WND_BACK for an overtaken update");
+    if (late) {
+      // the update is one ACK event and changes nothing else
+      const char* names[] = {"CST_ACK_EVT", "CST_ACK_OLD", "CST_ACK_AHEAD", "CST_DUP_ACK",
+                             "CST_WND_UPD", "CST_WND_BACK", "CST_PURE_ACK"};
+      std::vector<uint32_t> counters_after = tcp_tx_counters(env);
+      for (int i = 0; i < reg::kTcpTxCounters && !counters_before.empty(); i++) {
+        uint32_t rise = counters_after[i] - counters_before[i];
+        check.expect(rise == (i == 0 ? 1u : 0u), where + ": " + names[i] + " rose by " + text(rise) +
+                                                    " for the overtaken update");
+      }
+    }
+
+    // the peer reads the data and opens its window for the rest
+    state.withhold_acks = false;
+    peer.open_window(session, kReopenBytes);
+    env.run_until([&] { return state.rcv_nxt == una + kFirstOrders * kOrderBytes; }, 20000,
+                  where + ": first orders delivered");
+    env.run(600);
+  }
+
+  // a real shrink that repeats the sequence and acknowledgment
+  struct BackEvent {
+    int session;
+    uint32_t seq;
+    uint32_t ack;
+  };
+  std::vector<BackEvent> back_events;
+  for (int session : test.sessions) {
+    ExchangePeer& peer = *env.peers[env.config.sessions[session].port];
+    PeerSession& state = peer.sessions[session];
+    std::string where = "session " + text(session) + " shrink";
+    uint32_t base = state.rcv_nxt;
+    uint64_t frames_before = state.new_segments;
+    uint64_t resends_before = state.resends.size();
+    gsk::SessionModel before = send_state(env, session);
+    uint32_t old_edge = before.snd_una + before.snd_wnd;
+
+    peer.shrink_window(session, kShrunkBytes);
+    env.run(300);
+    gsk::SessionModel kept = send_state(env, session);
+    check.expect(kept.snd_una + kept.snd_wnd == old_edge && kept.window_back == before.window_back,
+                 where + ": reference model took the equal update");
+    expect_send_state(env, session, kept, base, where + " before the orders");
+
+    // orders up to the older edge leave while no newer acknowledgment arrives
+    state.withhold_acks = true;
+    queue_orders(session, kSecondOrders);
+    uint32_t fit = std::min<uint32_t>(kSecondOrders, (old_edge - base) / kOrderBytes);
+    env.run_until([&] { return state.new_segments - frames_before >= fit; }, 5000,
+                  where + ": orders up to the older edge");
+    env.run(300);
+    uint64_t sent = state.new_segments - frames_before;
+    uint32_t past = fit - std::min<uint32_t>(fit, kShrunkBytes / kOrderBytes);
+    check.expect(sent == fit, where + ": " + text(sent) + " orders left, the older edge " +
+                                  text(old_edge) + " holds " + text(fit));
+    check.expect(state.dropped_past_edge == past,
+                 where + ": peer dropped " + text(state.dropped_past_edge) + " orders past its edge, " +
+                     text(past) + " expected");
+
+    // the first newer acknowledgment moves the edge back
+    uint32_t back_before = read_back();
+    state.withhold_acks = false;
+    back_events.push_back({session, state.snd_nxt, state.rcv_nxt});
+    peer.send_ack(session);
+    env.run(500);
+    gsk::SessionModel moved = send_state(env, session);
+    check.expect(moved.window_back == kept.window_back + 1,
+                 where + ": reference model saw no window moved back");
+    check.expect(read_back() - back_before == moved.window_back - kept.window_back,
+                 where + ": CST_WND_BACK rose by " + text(read_back() - back_before));
+    expect_send_state(env, session, moved, base + fit * kOrderBytes, where + " after the newer ACK");
+    check.expect(state.new_segments - frames_before == fit,
+                 where + ": new data while the usable window is below zero");
+    test.expected_events[session].push_back({static_cast<int>(gsk::SessionEvent::kWindowBack), 0});
+
+    // the peer reads again, and the dropped orders are sent again
+    peer.open_window(session, kFinalBytes);
+    uint32_t end = base + kSecondOrders * kOrderBytes;
+    env.run_until([&] { return state.rcv_nxt == end; }, 60000, where + ": stream complete");
+    check.expect(state.resends.size() > resends_before, where + ": no resend after the drops");
+    check.expect(state.dropped_past_edge == past, where + ": peer dropped more past its edge");
+    env.run(200);
+    uint32_t una = env.read(reg::session_word(session, 1));
+    uint32_t nxt = env.read(reg::session_word(session, 2));
+    check.expect(una == end && nxt == end, where + ": R_SND_UNA " + text(una) + " and R_SND_NXT " +
+                                               text(nxt) + " at the end of the stream " + text(end));
+    env.run(600);
+  }
+
+  test.min_orders = test.sessions.size() * (kFirstOrders + kSecondOrders);
+  bool ok = test.finish();
+
+  // the move back as the host sees it
+  uint32_t modelled = 0;
+  for (const BackEvent& back : back_events) {
+    std::string where = "session " + text(back.session);
+    const gsk::SessionModel& model = test.scoreboard->tracks.at(back.session).model;
+    modelled += static_cast<uint32_t>(model.window_back);
+    check.expect(model.window_back == 1,
+                 where + ": reference model moved the edge back " + text(model.window_back) + " times");
+    std::vector<gsk::HostRecord> records = event_records(env, back.session, gsk::SessionEvent::kWindowBack);
+    if (records.size() != 1) continue;
+    check.expect(records[0].word(1) == back.seq && records[0].word(2) == back.ack,
+                 where + ": SEV_WND_BACK carries " + text(records[0].word(1)) + " and " +
+                     text(records[0].word(2)) + ", the segment " + text(back.seq) + " and " +
+                     text(back.ack));
+  }
+  check.expect(read_back() - back_start == modelled,
+               "CST_WND_BACK rose by " + text(read_back() - back_start) + ", reference model " +
+                   text(modelled));
+  std::printf("orders past the shrunk edge dropped %llu, resends %llu\n",
+              static_cast<unsigned long long>(
+                  env.peers[0]->sessions[test.sessions[0]].dropped_past_edge +
+                  env.peers[1]->sessions[test.sessions[1]].dropped_past_edge),
+              static_cast<unsigned long long>(test.scoreboard->retransmits));
+  return ok && check.failures.empty();
+}
+
 const bool registered = [] {
   auto& tests = added_tests();
   tests["tc_remove_outcomes"] = tc_remove_outcomes;
   tests["tc_ack_after_abort"] = tc_ack_after_abort;
   tests["tc_ack_withdrawn"] = tc_ack_withdrawn;
   tests["tc_halt_no_frames"] = tc_halt_no_frames;
+  tests["tc_window_update_overtaken"] = tc_window_update_overtaken;
   return true;
 }();
 
