@@ -54,10 +54,11 @@ cycle plus the 4-cycle abort latency lies before the first FCS byte of the
 order at its earliest start. A copy that can be sent has at most 32 bytes
 after its last patch byte (byte 11 without patches) and an IPv4 length that
 matches its UDP length. Its terminate therefore follows that byte by at most
-37 bytes, and its verdict by at most 13 cycles. The order starts at least 9
-cycles after the same byte, and the first FCS byte of the shortest order
-(54-byte header and one payload byte padded to 60) comes 17 cycles after the
-start, so it is due no earlier than 26 cycles after the last patch byte. An
+37 bytes, and its verdict by at most 13 cycles. The order starts at least 8
+cycles after the same byte (the latency budget of :doc:`architecture`), and
+the first FCS byte of the shortest order (54-byte header and one payload
+byte padded to 60) comes 17 cycles after the start, so it is due no earlier
+than 25 cycles after the last patch byte. An
 order behind another frame starts later, which widens the margin. A copy
 whose IPv4 length promises a later verdict fails the speculation test and
 waits for its verdict. A frame that never ends gets ``VRD_LONG`` at its

@@ -132,9 +132,9 @@ described in :doc:`models`).
        template lookup into the ready bits (see :doc:`known_issues`,
        Timing).
        ``make pnr-sched`` met the clock at both corners at the product's
-       sizes on the RTL with a one-stage stale bit. The RTL that ships
-       meets setup after global routing and stops in detailed routing
-       (see :doc:`layout`).
+       sizes on an RTL that forms the stale bit in one stage, as the RTL
+       that ships does, without its requeue one cycle after the frame end
+       and its exact drain count (see :doc:`layout`).
    * - DR-12
      - A retransmission is selected, an ACK frees its segment's blocks before
        the ring read, and a new speculative segment reuses them. The

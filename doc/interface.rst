@@ -867,8 +867,9 @@ session payload, retransmissions and pure ACKs) has the headers below.
 
 A template holds 1 to 256 bytes and four patch slots. A slot has an offset, a
 width of 1 to 8 bytes and an enable, and the enabled slots are slots 0 to
-``n - 1``. Patch value ``k`` is written into slot ``k``: its last ``width``
-bytes replace template bytes ``offset`` to ``offset + width - 1``, in order.
+``n - 1``. Patch value ``k`` is written into slot ``k``, and its last
+``width`` bytes replace template bytes ``offset`` to ``offset + width - 1``,
+in order.
 A slot at or above the trigger's patch count keeps the template's bytes. The
 TCP and IPv4 checksums are always correct for the bytes sent.
 
@@ -1067,7 +1068,7 @@ checksum whose 4-tuple matches an installed session of that port. TCP options
 are skipped. When two installed sessions share a 4-tuple, the lower session
 index receives. A good frame whose destination MAC is neither ``LOCAL_MAC``
 nor broadcast, or whose tagging does not match the port's VLAN setting, is
-not for the block: it is dropped and counted (``RST_NOT_OURS``). Any other
+not for the block and is dropped and counted (``RST_NOT_OURS``). Any other
 good frame that goes to no session is forwarded raw to the host. A bad frame,
 or one whose IPv4 or TCP checksum is wrong, is dropped and counted. On an
 order port a frame longer than 1,522 bytes (a tagged frame of a 1,500-byte
@@ -2341,7 +2342,7 @@ removed. An operation code of 2 or 3 is refused with SLVERR.
 
 A remove stops the session's issues, waits for its frame on the wire to
 commit or abort and retires its queue as ``OUT_REMOVED``. Committed data is
-never discarded: ACK processing and retransmission go on until ``snd_una``
+never discarded. ACK processing and retransmission go on until ``snd_una``
 equals ``snd_nxt``, and if the session is halted first (RST, SYN or the retry
 limit), the unacknowledged bytes are passed to the host as ``REC_UNACKED``
 records before their retransmit blocks are released. Then the session's timers are released and it is uninstalled,

@@ -4,8 +4,8 @@ Trigger scheduler
 ``gsk_trigger_sched`` keeps one FIFO queue per session, decides when the head
 of each queue may leave, and offers one new segment per port to the MAC. It
 owns ``issue_nxt`` of every session, the token buckets, the entry caps and the
-per-port issue slots. Its ports and their protocol are given in the unit
-interfaces document.
+per-port issue slots. Its ports and their protocol are given in
+:doc:`unit_interfaces`.
 
 Structure
 ---------
@@ -241,11 +241,13 @@ round-robin arbiter. The pick selects the head's node, sequence number and
 length by its one-hot grant from registers written in the same cycle as the
 ready bit, so it needs no adder. The copy, template and patch count of an
 order are read by the picked node's entry index from registers that take
-them from the entry status in that same cycle, so the session heads carry
-only the kind, length and block count. Every change to a session (append, pop, pick, grant, frame
+them from the entry status in that same cycle. Each session head therefore
+reads only the code and length of its head node, and registers the head's
+kind, a host-segment flag, the length and the block count, which follows
+from the length. Every change to a session (append, pop, pick, grant, frame
 end, window update, command, halt, release) holds its ready and action bits
-low for two cycles, because the usable window
-is one register stage behind ``issue_nxt``. An enqueue into an empty queue
+low for two cycles, because the usable window is one register stage behind
+``issue_nxt``. An enqueue into an empty queue
 is the exception when nothing else changes the session in that cycle. After a
 grant the port does not pick for one cycle, so that ``i_free_blocks`` already
 counts the granted segment. A pick whose session has a frame failing in the

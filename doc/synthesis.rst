@@ -172,16 +172,19 @@ Results
 
 Every figure below was taken before placement, slack in ps and area in um2.
 Each unit has a target of at least +320 ps alone, and the full design the
-same, a tenth of the period.
+same, a tenth of the period. The figures of the full design and of the
+scheduler were taken on an RTL that registers the age of every entry behind
+its stale bit (64 registers of 24 bits). The RTL that ships forms the stale
+bit in one stage and is otherwise the same.
 
 ``make synth`` on the full design gives 850,430 cells (345,409 um2) and
 misses the clock at the slow corner, with a worst setup slack of -179.9 ps
 and -5,775.1 ps in all. Every failing path runs in the scheduler from the
 registered template lookup through the head's length and block count into
 the ready bits (depth 31), through nets with a fan-out of 24 to 103 that
-synthesis left unbuffered. A run on the RTL before the drain count of a
-removed session was made exact gave 845,876 cells and +24.6 ps, worst from
-the queues' pending node-queue write into the second-node registers. The
+synthesis left unbuffered. A variant without the exact drain count of a
+removed session gave 845,876 cells and +24.6 ps, worst from the queues'
+pending node-queue write into the second-node registers. The
 slack of a path can move by about 200 ps between two runs that differ only
 in logic elsewhere in the design.
 
@@ -218,9 +221,9 @@ host interface reach the +320 ps target. Feed receive, the dedup front, the
 scheduler, the order builder and TCP transmit meet the clock short of the
 target. The scheduler's worst path is the split port ``o_arrival_entry``
 (constraints above). Its frame end reaches its queues one cycle later than
-the takeover's removal of a node (scheduler page), and in a run before the
-drain count of a removed session was made exact the worst path of that
-logic, from the registered return into the next-node links, had +570 ps. In TCP
+the takeover's removal of a node (scheduler page), and in the variant without
+the exact drain count the worst path of that logic, from the registered
+return into the next-node links, had +570 ps. In TCP
 transmit the worst path runs from the registered due flags of the ACK unit
 through the round-robin pick at a grant into the void flag of the port's
 header pipeline (depth 54). The same path had +393 ps in a run in which only
@@ -235,14 +238,14 @@ leaves from a register.
 Scheduler cells by module
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth-cells-sched`` at the product's sizes gives the figures below
-for two older versions of the RTL. The first column is the RTL before the
-session heads were narrowed, the second the RTL laid out at the product's
-sizes (layout page), before ``o_done`` was registered. ``make synth-sched``
-gave 340,924 cells on the RTL of the first column and 246,332 on that of the
-second with ``o_done`` registered. On the RTL of the unit table above, which
-also links a takeover copy into its new queue at the takeover, it gives
-259,288.
+The table compares wide and narrow session heads, each measured with
+``make synth-cells-sched`` at the product's sizes on an RTL whose ``o_done``
+leaves without a register. The narrow heads are those of the RTL that
+ships. ``make synth-sched`` gave 340,924 cells with the wide heads and
+246,332 with the narrow heads and ``o_done`` registered. Linking a takeover
+copy into its new queue at the takeover brought it to 259,288, and the
+registered age behind the stale bit, the requeue one cycle after the frame
+end and the exact drain count to the 264,068 of the unit table above.
 
 ===============================  ==========  ==========
 Module                           Wide heads  Narrow
@@ -263,15 +266,15 @@ total                            341,644     244,866
 
 The head module looks up template lengths and slot counts on two shared
 ports (scheduler page, head evaluation), and each entry keeps only a live
-read of its template's enable. The session heads carry only the node code
-and the length, because the block count follows from the length, and the
+read of its template's enable. Each session head reads only the code and
+length of its head node and forms the block count from the length, and the
 copy, template and patch count of an order are read by the picked entry
-after the pick. In the first column each of the 64 entries looked up the
-length and slot count of its template from all 128 templates in every
-cycle, and each of the 64 session heads read a 31-bit summary of its head
-node through a 72-way multiplexer, which made most of the head module's
-cells. The top module's own logic is smaller in the second column because
-its per-session head registers and the pick multiplexers are narrower.
+after the pick. With wide heads each of the 64 entries looks up the length
+and slot count of its template from all 128 templates in every cycle, and
+each of the 64 session heads reads a 31-bit summary of its head node through
+a 72-way multiplexer, which makes most of the head module's cells. The top
+module's own logic is smaller with narrow heads because its per-session head
+registers and the pick multiplexers are narrower.
 
 The other modules differ little between the two columns. The largest of
 them hold the queues' next-node reads behind every queue's second node
@@ -281,10 +284,12 @@ usable window and token credit of every session, which the ready bits need
 in every cycle.
 
 With the split of the two scheduler port pairs, ``make synth-sched`` gives
-+316 ps (depth 14) from ``i_ent_status`` to ``o_arrival_entry`` and +286 ps
-from ``i_enq_valid`` to ``o_hseg_ready``. On an older RTL these paths had
--469.6 ps (depth 10) and -83.2 ps under the unit budget, against a required
-time of 800 ps, and +329 ps (depth 12) and +268 ps with the split.
++293 ps into ``o_arrival_entry`` (unit table above). The RTL that ships,
+taken without its requeue one cycle after the frame end and its exact drain
+count, gave +316 ps (depth 14) from ``i_ent_status`` to ``o_arrival_entry`` and +286 ps
+from ``i_enq_valid`` to ``o_hseg_ready``. Under the unit budget, against a
+required time of 800 ps, these paths had -469.6 ps (depth 10) and -83.2 ps in
+another variant, which gave +329 ps (depth 12) and +268 ps with the split.
 On the receiving side the worst path of ``make synth-dedup`` from
 ``i_arrival_entry`` has +638 ps, into the read register of the
 arrival-cycle array. In ``make synth-host_if`` the worst path from
@@ -294,11 +299,11 @@ register of the staged segment queue.
 The host interface's segment read data (``o_hseg_rd_data``) leaves through
 the bank mux behind the segment macros, and the staged host segment
 (``o_hseg``) from the head register of its queue. These two port pairs are
-split at 1,200 ps. On an older RTL, in which ``o_hseg`` left through the
-read mux of its queue, both met the unit budget by +252 ps before placement,
-but the layout of the host interface missed them by up to 161.5 ps at the
-slow corner. The scheduler and the order builder take them into
-registers after little logic: none of the 2,000 worst paths of
+split at 1,200 ps. In a variant in which ``o_hseg`` left through the read
+mux of its queue, both met the unit budget by +252 ps before placement, but
+the layout of the host interface missed them by up to 161.5 ps at the slow
+corner. The scheduler and the order builder take them into registers after
+little logic. None of the 2,000 worst paths of
 ``make synth-sched`` starts at ``i_hseg`` (the last of them has +385 ps) and none
 of those of the synthesis in ``make pnr-build`` starts at ``i_hseg_rd_data`` (the least
 has +1,140 ps). With the split, ``make synth-host_if`` gives +601 ps into
@@ -345,8 +350,11 @@ full design              ``o_axil_awready``, ``o_axil_wready``,
                          ``o_htx_tready``
 =======================  ==================================================
 
-In the unit runs only the scheduler and the host interface have outputs
-that follow inputs. The host interface's four are block pins with 960 ps on
+The scheduler's figures in this table are those of the RTL that ships
+without its requeue one cycle after the frame end and its exact drain
+count. In the
+unit runs only the scheduler and the host interface have outputs that
+follow inputs. The host interface's four are block pins with 960 ps on
 each side (``o_axil_awready``, ``o_axil_wready`` and ``o_axil_arready``
 +908 ps, ``o_htx_tready`` +1,385 ps), and the scheduler's two are the split
 port pairs above.
