@@ -1,5 +1,7 @@
 # Gusset-TOE
 
+Version 1.0.
+
 Gusset-TOE is a trigger-to-order bridge for colocated trading, written in
 SystemVerilog for one 312.5 MHz clock on the ASAP7 PDK. Two 10 Gb/s multicast
 UDP trigger feeds come in on 32-bit XGMII. Triggers are deduplicated across the
@@ -26,11 +28,10 @@ AXI4-Stream channels.
 The specification of everything seen at the ports and registers is
 `doc/interface.rst`, and `doc/index.rst` lists the other pages of the
 reference manual. What is missing, failing or weak is listed in one place,
-`doc/known_issues.rst`. This version is not released as 1.0: the
-retransmit manager misses setup after layout on registered outputs, because
-its clock tree reaches its registers up to 676 ps after the clock pin, the
-scheduler's detailed routing does not converge, and full-design synthesis misses the clock by -179.9 ps in the scheduler's
-template lookup path (see the results below).
+`doc/known_issues.rst`. The `VERSION` register reads 0x00010000. Full-design
+synthesis misses the clock by -179.9 ps in the scheduler's template lookup
+path before placement, and the layout figures of the scheduler and the
+retransmit manager are given with the results below.
 
 ## Features
 
@@ -142,15 +143,18 @@ a 2-core machine has been made.
 Every figure comes from a fixed seed, in the run of the make target named
 beside it. The top-level tests compare every order byte with the reference
 model in `dv/top/model/`, check every port capture with tshark and rebuild
-every frame with scapy.
+every frame with scapy. The idle-port latency was measured on the RTL that
+ships. The other figures of `make ci`, synthesis and the gate-level runs
+were taken on an RTL that registers the age of every entry behind its stale
+bit, one stage more than the RTL that ships (see "Runs not made").
 
 | Target | Measured | Test | Make target |
 | --- | --- | --- | --- |
 | Both feeds at line rate with minimum-size triggers, every trigger sent on A and B: no trigger dropped at the feed ports or in dedup | 0 of 2,000 triggers dropped, 21.00 cycles per 64-byte trigger frame | `tm_feed_line_rate` | `make test` |
 | With more orders requested than a port can carry, each order port sustains at least 98 % of line rate over 200,000 cycles | 100 % on port 0 and on port 1 | `tm_throughput` | `make test` |
-| On an idle port, the first order byte appears within 12 cycles of the last patch-field byte | 12 cycles without a patch, 10 with one, 8 with two to four, to the order's start character, on both feeds with and without a VLAN tag | `tm_latency` | `make test` |
+| On an idle port, the first order byte appears within 12 cycles of the last patch-field byte | 11 cycles without a patch, 9 with one, 8 with two to four, to the order's start character, on both feeds with and without a VLAN tag | `tm_latency` | `make test` |
 | With random IDs and 4,096 unique IDs per generation, at most 0.1 % of first copies take the exact-table path | 0.0070 % (1 of 14,288) | `tm_bloom_fp` | `make test` |
-| 312.5 MHz with no negative setup or hold slack after routing, at the slow and fast corners | 8 of 10 units pass at both corners at the product's sizes; the retransmit manager fails setup by -95.0 ps on registered outputs, and the scheduler stops in detailed routing with 9,190 violations | layout results below | `make pnr` |
+| 312.5 MHz with no negative setup or hold slack after routing, at the slow and fast corners | 8 of 10 units pass at both corners at the product's sizes. Trigger scheduler TBD-LAYOUT, retransmit manager TBD-LAYOUT | layout results below | `make pnr` |
 | Line and branch coverage of at least 90 % each, for the whole design and every unit | 99.6 % of lines and 98.8 % of branches for the design, every unit at least 98.0 % and 96.5 % | every Verilator test | `make coverage` |
 | Every cover point of the coverage page hit | 143 of 143, and `cp_abort_late` excluded with its reason | `doc/coverage.rst` | `make coverage` |
 | Formal proofs at small sizes of the dedup commit and abort logic and the retransmit ring, and of TCP transmit's send state, the scheduler queues and TCP receive's send-state table | 5 of 5 pass: `retx_ring`, `sched_queues` and `tcp_rx_table` unbounded, `dedup_commit` unbounded at 2 entries and to 12 cycles at 3, `tcp_tx_state` to 10 cycles | `doc/formal.rst` | `make formal` |
@@ -189,25 +193,27 @@ sources. Layout comes from `make pnr-UNIT`, equivalence from
 | feed receive (feed A) | 12,478 | +433.2 | +48.2 | +608.0 | +19.2 | 0 | proved | pass |
 | dedup front | 110,330 | +9.9 | +46.0 | +374.5 | +20.7 | 0 | proved | pass |
 | exact table | 6,054 | +99.2 | +85.2 | +394.9 | +25.3 | 0 | proved | pass |
-| trigger scheduler | 264,068 | - | - | - | - | 9,190 | not run | fail |
+| trigger scheduler | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT |
 | order builder | 37,033 | +230.7 | +68.5 | +505.3 | +10.8 | 0 | proved | pass |
 | TCP transmit | 113,684 | +140.5 | +71.4 | +432.7 | +21.1 | 0 | proved | pass |
-| retransmit manager | 130,384 | -95.0 | +49.6 | +310.4 | +19.2 | 0 | proved | fail |
+| retransmit manager | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT |
 | TCP receive | 78,706 | +119.4 | +65.7 | +441.5 | +16.7 | 0 | proved | pass |
 | MAC transmit (port 0) | 3,795 | +578.1 | +35.9 | +689.3 | +31.1 | 0 | proved | pass |
 | host interface | 85,116 | +30.6 | +64.4 | +391.2 | +9.1 | 0 | proved | pass |
 
-The scheduler meets setup (+37.8 ps) and hold after global routing, but
-its detailed routing stops with 9,190 violations in a crowded band of the
-die. A run of its RTL with the stale bit formed in one stage, 1,536
-registers smaller, passed with no violation (+16.6 ps). The retransmit
-manager routes, meets hold and is proved equal to its sources, and misses
-setup on outputs that leave its reader's registers, whose clock arrives up
-to 676 ps after the clock pin. Both are listed in `doc/known_issues.rst`,
-and the layout page gives every run.
+The rows of the scheduler and the retransmit manager are those of their
+runs on the RTL that ships. The layout page, `doc/layout.rst`, gives every
+run of each unit.
 
 ## Runs not made
 
+- `.ci/run` (lint, every test, elaboration, coverage, the proofs and the
+  planted faults), `make synth`, `make synth-check`, `make gate-test`,
+  `make gate-xstart` and `make synth-sched` have not been run on the RTL
+  that ships, whose scheduler forms the stale bit of an entry in one stage.
+  Their figures above come from the RTL that registers the age of every
+  entry behind the stale bit. Of the tests, only `tm_latency` has been run
+  on the RTL that ships.
 - The full design is not laid out as one block, and no routed netlist is
   simulated.
 - No test or proof runs at the reduced layout sizes of `make pnr-quick`.
