@@ -1809,6 +1809,189 @@ bool tc_takeover_return_sweep(Env& env) {
   return ok && env.check.failures.empty();
 }
 
+namespace {
+
+// one round of a takeover beside a payload record of its new session
+struct HostRound {
+  int offset = 0;
+  int session = 0;
+  int failed_session = 0;
+  uint64_t taken = 0;
+  uint64_t failed_end = 0;
+  uint64_t accepted = 0;
+  Bytes payload;
+};
+
+// start cycle of the frame of a session that carries the payload, zero when none does
+uint64_t payload_start(const Env& env, int session, const Bytes& payload) {
+  const gsk::SessionConfig& config = env.config.sessions[session];
+  for (const ReceivedFrame& frame : env.block_frames[config.port]) {
+    if (frame.error_char) continue;
+    gsk::ParsedFrame parsed = gsk::parse_frame(frame.bytes);
+    if (parsed.is_tcp && parsed.packet.tcp.source_port == config.local_port &&
+        parsed.packet.payload == payload) {
+      return frame.start_cycle;
+    }
+  }
+  return 0;
+}
+
+}  // namespace
+
+// Trigger X fails its FCS on feed A in the longest frame a trigger may have,
+// naming session S1, and its short feed B copy takes over for S2. The host
+// sends a payload record of S2 whose last word is accepted d cycles after
+// the end of X's feed A frame, d swept over the window of a trigger's byte 11
+// and a few cycles to either side. S1 is on S2's port in every other pair of
+// rounds.
+bool tc_takeover_hseg_sweep(Env& env) {
+  TopTest test(env);
+  speculation_config(test, 6);
+  if (!test.bring_up()) return false;
+  env.host_tx->valid_probability = 1.0;
+
+  const int first = static_cast<int>(env.plusarg_count("first_offset", 6));
+  const int last = static_cast<int>(env.plusarg_count("last_offset", 20));
+  constexpr size_t kPayloadBytes = 20;
+  auto host_payload = [&] {
+    Bytes payload(kPayloadBytes);
+    for (uint8_t& byte : payload) byte = static_cast<uint8_t>(env.random());
+    return payload;
+  };
+
+  // cycles from the send of a record to the acceptance of its last word
+  env.run(200);
+  Bytes probe = host_payload();
+  uint64_t sent_at = env.cycle;
+  env.host_tx->send(gsk::encode_record(gsk::RecordType::kPayload, test.sessions[5], probe));
+  if (!env.run_until([&] { return env.host_tx->idle(); }, 2000, "the first payload record")) return false;
+  uint64_t lag = env.host_tx->accept_cycles.back() - sent_at;
+  test.host_segments.push_back({test.sessions[5], probe, env.host_tx->accept_cycles.back()});
+
+  SpecCheck wanted;
+  std::vector<uint64_t> ids;
+  std::vector<HostRound> rounds;
+  for (int offset = -first; offset <= last; offset++) {
+    HostRound placed;
+    placed.offset = offset;
+    size_t index = rounds.size();
+    placed.session = test.sessions[index % 4];
+    placed.failed_session = test.sessions[index % 4 + 1 + (index / 2) % 2];
+    uint64_t base = test.feeds_free() + 600;
+
+    // X's copies, feed B a standby behind feed A
+    gsk::Trigger taken = test.random_trigger(placed.session, 2);
+    taken.patch_count = 0;
+    taken.trail.clear();
+    gsk::Trigger failed = taken;
+    failed.session_byte = static_cast<uint8_t>(placed.failed_session);
+    failed.patch_count = gsk::kNumSlots;
+    failed.trail.assign(gsk::kMaxTrailBytes, 0);
+    for (uint8_t& byte : failed.trail) byte = static_cast<uint8_t>(env.random());
+    placed.taken = taken.id;
+    ids.push_back(taken.id);
+    LineFault line_a;
+    Bytes frame_a = apply_fault(test.trigger_frame(0, failed), Fault::kFcs, line_a);
+    int index_a = test.send_one(0, frame_a, base, line_a);
+    int index_b = test.send_one(1, test.trigger_frame(1, taken), base + 1);
+    wanted.note({index_a, index_b}, Fault::kFcs, Fault::kNone);
+    ScheduledFrame sent_a = env.sent_copies[index_a].frame;
+    ScheduledFrame sent_b = env.sent_copies[index_b].frame;
+    gsk::FeedCopy copy_a;
+    copy_a.frame = sent_a.bytes;
+    copy_a.start_cycle = sent_a.start_cycle;
+    copy_a.end_cycle = sent_a.end_cycle;
+    placed.failed_end = gsk::frame_end_cycle(copy_a);
+    env.check.expect(byte11_cycle(sent_b) > byte11_cycle(sent_a) &&
+                         byte11_cycle(sent_b) + 3 <= placed.failed_end,
+                     "stimulus: the feed B copy of round " + std::to_string(index) +
+                         " is not a standby behind the feed A copy");
+
+    // the record's last word at the offset from the failed frame's end
+    uint64_t target = placed.failed_end + offset;
+    if (target < env.cycle + lag + 1) {
+      env.check.fail("stimulus: round " + std::to_string(index) + " places its record too early");
+      break;
+    }
+    env.run(target - lag - env.cycle);
+    placed.payload = host_payload();
+    env.host_tx->send(gsk::encode_record(gsk::RecordType::kPayload, placed.session, placed.payload));
+    if (!env.run_until([&] { return env.host_tx->idle(); }, 2000,
+                       "the payload record of round " + std::to_string(index))) {
+      break;
+    }
+    placed.accepted = env.host_tx->accept_cycles.back();
+    test.host_segments.push_back({placed.session, placed.payload, placed.accepted});
+    env.check.expect(placed.accepted == target, "stimulus: the last word of round " + std::to_string(index) +
+                                                    " accepted at cycle " + std::to_string(placed.accepted) +
+                                                    ", planned " + std::to_string(target));
+    rounds.push_back(placed);
+  }
+
+  test.min_orders = ids.size();
+  bool ok = finish_speculation(test, wanted);
+  expect_one_order_each(test, ids);
+
+  // order on S2's port, decided from the pins alone
+  Scoreboard& board = *test.scoreboard;
+  std::set<int> reached;
+  int aborted = 0;
+  for (const HostRound& placed : rounds) {
+    std::string where = "round at offset " + std::to_string(placed.offset) + ": ";
+    for (const gsk::Commit& commit : test.dedup->commits()) {
+      if (commit.id != placed.taken) continue;
+      env.check.expect(commit.queue.moved && commit.queue.anchor == placed.failed_end,
+                       where + "the model placed the takeover at cycle " +
+                           std::to_string(commit.queue.earliest));
+    }
+    auto taken = board.sent_orders.find(placed.taken);
+    uint64_t segment = payload_start(env, placed.session, placed.payload);
+    if (taken == board.sent_orders.end() || segment == 0) {
+      env.check.fail(where + "the takeover or the host segment has no frame on the wire");
+      continue;
+    }
+    env.check.expect(taken->second.session == placed.session,
+                     where + "the takeover left on session " + std::to_string(taken->second.session));
+    reached.insert(static_cast<int>(static_cast<int64_t>(placed.accepted) -
+                                    static_cast<int64_t>(placed.failed_end)));
+    bool segment_first = segment < taken->second.start_cycle;
+    bool ahead = placed.accepted <= placed.failed_end + gsk::kTakeoverAhead;
+    bool behind = placed.accepted >= placed.failed_end + gsk::kTakeoverBehind;
+
+    // the failed order aborted on the wire, or cancelled before its start
+    int failed_port = env.config.sessions[placed.failed_session].port;
+    bool on_wire = false;
+    for (const AbortSeen& seen : board.aborts_seen) {
+      on_wire |= seen.port == failed_port && (seen.session == placed.failed_session || seen.session < 0) &&
+                 seen.start_cycle + 200 > placed.failed_end && seen.start_cycle < placed.failed_end;
+    }
+    aborted += on_wire;
+    std::printf("offset %d: failed frame ends at %llu, record's last word at %llu, host segment at %llu, "
+                "takeover at %llu, %s first, failed order %s\n",
+                placed.offset, static_cast<unsigned long long>(placed.failed_end),
+                static_cast<unsigned long long>(placed.accepted), static_cast<unsigned long long>(segment),
+                static_cast<unsigned long long>(taken->second.start_cycle),
+                segment_first ? "host segment" : "takeover", on_wire ? "aborted" : "cancelled");
+    if (!ahead && !behind) continue;
+    env.check.expect(segment_first == ahead,
+                     where + "the host segment started at cycle " + std::to_string(segment) +
+                         " and the takeover at " + std::to_string(taken->second.start_cycle) +
+                         ", the record's last word was accepted " + std::to_string(placed.offset) +
+                         " cycles from the failed frame's end at " + std::to_string(placed.failed_end) +
+                         ", so the " + (ahead ? "host segment" : "takeover") + " must lead");
+  }
+
+  // every offset reached, and some failed orders on the wire
+  for (int offset = -first; offset <= last; offset++) {
+    env.check.expect(reached.count(offset) != 0,
+                     "no round with the record's last word " + std::to_string(offset) +
+                         " cycles from the failed frame's end");
+  }
+  std::printf("rounds %zu, failed orders aborted on the wire %d\n", rounds.size(), aborted);
+  env.check.expect(aborted > 0, "no failed order of the sweep was aborted on the wire");
+  return ok && env.check.failures.empty();
+}
+
 const bool registered = [] {
   auto& tests = added_tests();
   tests["tc_spec_abort_fcs"] = tc_spec_abort_fcs;
@@ -1837,6 +2020,7 @@ const bool registered = [] {
   tests["tc_takeover_same_after_busy"] = tc_takeover_same_after_busy;
   tests["tc_takeover_other_window"] = tc_takeover_other_window;
   tests["tc_takeover_return_sweep"] = tc_takeover_return_sweep;
+  tests["tc_takeover_hseg_sweep"] = tc_takeover_hseg_sweep;
   return true;
 }();
 
