@@ -622,8 +622,70 @@ bool tc_model_abort_ack(Env& env) {
   return ok && env.check.failures.empty();
 }
 
-// both feeds at line rate with random skews, faults, repeats and generation closes
-bool tc_spec_random(Env& env) {
+namespace {
+
+// Trigger X fails its FCS on feed A in the longest frame a trigger may have,
+// naming session S1, and its short feed B copy takes over for S2. Trigger Y of
+// S2 follows with its feed B byte 11 5 to 14 cycles after the end of X's feed
+// A frame, and its feed A copy after that frame.
+void send_overtake_pair(TopTest& test, SpecCheck& wanted) {
+  Env& env = test.env;
+  int session = test.sessions[env.random() % test.sessions.size()];
+  int failed_session = session;
+  while (failed_session == session) failed_session = test.sessions[env.random() % test.sessions.size()];
+  uint64_t base = test.feeds_free();
+
+  gsk::Trigger taken = test.random_trigger(session, 2);
+  taken.patch_count = 0;
+  taken.trail.clear();
+  gsk::Trigger failed = taken;
+  failed.session_byte = static_cast<uint8_t>(failed_session);
+  failed.patch_count = gsk::kNumSlots;
+  failed.trail.assign(gsk::kMaxTrailBytes, 0);
+  for (uint8_t& byte : failed.trail) byte = static_cast<uint8_t>(env.random());
+  LineFault line_a;
+  Bytes frame_a = apply_fault(test.trigger_frame(0, failed), Fault::kFcs, line_a);
+  int index_a = test.send_one(0, frame_a, base, line_a);
+  int index_b = test.send_one(1, test.trigger_frame(1, taken), base + 1);
+  wanted.note({index_a, index_b}, Fault::kFcs, Fault::kNone);
+  gsk::FeedCopy copy_a;
+  copy_a.frame = env.sent_copies[index_a].frame.bytes;
+  copy_a.start_cycle = env.sent_copies[index_a].frame.start_cycle;
+  copy_a.end_cycle = env.sent_copies[index_a].frame.end_cycle;
+  uint64_t failed_end = gsk::frame_end_cycle(copy_a);
+
+  const int templates[] = {0, 1, 4};
+  gsk::Trigger later = test.random_trigger(session, templates[env.random() % 3]);
+  Bytes frame_b = test.trigger_frame(1, later);
+  uint64_t lead = (kPreambleBytes + gsk::parse_frame(frame_b).l4_offset + 8 + 11) / 4;
+  test.send_one(1, frame_b, failed_end + pick(env.random, 5, 14) - lead);
+  test.send_one(0, test.trigger_frame(0, later), failed_end + 1);
+}
+
+// pairs of a takeover for another session and a later trigger of its new
+// session, both sent, with the trigger's byte 11 inside the takeover's window
+size_t later_inside_windows(const gsk::DedupModel& model) {
+  size_t inside = 0;
+  for (const gsk::Commit& moved : model.commits()) {
+    if (!moved.queue.moved || moved.outcome != gsk::Outcome::kSent) continue;
+    for (const gsk::Commit& other : model.commits()) {
+      if (other.queue.moved || other.session != moved.session || other.outcome != gsk::Outcome::kSent) {
+        continue;
+      }
+      inside += gsk::may_overtake(other.queue, moved.queue) && gsk::may_overtake(moved.queue, other.queue);
+    }
+  }
+  return inside;
+}
+
+}  // namespace
+
+// Both feeds at line rate with random skews, faults, repeats and generation
+// closes. A share of overtake_percent of the slots carries a takeover for
+// another session followed by a later trigger of the new session whose byte
+// 11 falls near the takeover's window, and with need_overtakes the run fails
+// when no such trigger lands inside a window.
+bool spec_random(Env& env, uint64_t overtake_percent, bool need_overtakes) {
   TopTest test(env);
   speculation_config(test, 12);
   if (!test.bring_up()) return false;
@@ -676,7 +738,14 @@ bool tc_spec_random(Env& env) {
   const uint64_t triggers = env.plusarg_count("triggers", 2400);
   env.watchdog_cycles = 200000 + 150 * triggers;
   size_t repeats = 0;
+  size_t overtake_pairs = 0;
   for (uint64_t i = 0; i < triggers; i++) {
+    if (overtake_percent > 0 && env.random() % 100 < overtake_percent) {
+      send_overtake_pair(test, wanted);
+      overtake_pairs++;
+      if (i % 8 == 7) follow_tag(test.feeds_free() > 300 ? test.feeds_free() - 300 : 0);
+      continue;
+    }
     uint64_t slot = test.feeds_free();
     gsk::Trigger trigger;
     bool repeat = false;
@@ -767,7 +836,21 @@ bool tc_spec_random(Env& env) {
   for (const gsk::Commit& commit : test.dedup->commits()) moved += commit.queue.moved;
   std::printf("ids sent %zu, takeovers for another session %zu, overtakes in their windows %llu\n", sent,
               moved, static_cast<unsigned long long>(test.scoreboard->overtakes));
+
+  // later triggers of a takeover's new session with byte 11 inside its window
+  size_t inside = later_inside_windows(*test.dedup);
+  std::printf("takeover pairs placed %zu, later triggers inside a takeover's window %zu\n", overtake_pairs,
+              inside);
+  if (need_overtakes) {
+    env.check.expect(inside > 0, "no later trigger of a takeover's session arrived inside its window");
+  }
   return ok && env.check.failures.empty();
+}
+
+bool tc_spec_random(Env& env) { return spec_random(env, 0, false); }
+
+bool tc_spec_random_overtake(Env& env) {
+  return spec_random(env, env.plusarg_count("overtake_percent", 10), true);
 }
 
 // an ID repeated inside its dedup window gives no order, after the window it is new
@@ -2002,6 +2085,7 @@ const bool registered = [] {
   tests["tc_model_same_cycle_copies"] = tc_model_same_cycle_copies;
   tests["tc_model_abort_ack"] = tc_model_abort_ack;
   tests["tc_spec_random"] = tc_spec_random;
+  tests["tc_spec_random_overtake"] = tc_spec_random_overtake;
   tests["tc_spec_window"] = tc_spec_window;
   tests["tc_model_swap_exact_lookup"] = tc_model_swap_exact_lookup;
   tests["tc_spec_swap_insert_count"] = tc_spec_swap_insert_count;
