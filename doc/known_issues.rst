@@ -270,8 +270,13 @@ Weaknesses
      - The specification gives the place of a takeover copy among the
        triggers of its new session, but not among host payload records of
        that session that join near the takeover decision. The reference
-       model places such a record at its last accepted word, and no test
-       places one near a takeover.
+       model takes the cycle of the record's last accepted word as it takes
+       byte 11 of a trigger, so the record goes first up to 6 cycles after
+       the failed frame's end and after the takeover from 13 cycles on, and
+       either order is accepted in between. ``tc_takeover_hseg_sweep``
+       moves a 20-byte record from 6 cycles before to 20 cycles after that
+       end on idle ports, and the block switches at 7 cycles. Busy ports,
+       longer records and records with idle cycles inside are not tried.
    * - Backlog retirements under load
      - The reference model does not predict ``OUT_BACKLOG``. The loaded
        throughput tests take the block's backlog report as the outcome of a
@@ -367,9 +372,12 @@ Weaknesses
        the cycle of its own frame's end by a timing search, 3 to 8 times per
        seed.
    * - Overtakes in the random test
-     - In 30 seeds ``tc_spec_random`` reached no later trigger inside a
-       takeover's window, so that window is tested by
-       ``tc_takeover_other_window`` alone.
+     - ``tc_spec_random`` reaches no later trigger inside a takeover's
+       window. ``tc_spec_random_overtake`` (seeds 1 to 3) adds takeovers
+       followed by a later trigger of the new session on feed B, reaches
+       136 to 155 such triggers per seed and fails on none. Its count comes
+       from the reference model's windows, and a later trigger that arrives
+       first on feed A inside a window is not generated.
    * - Reuse of a freed first block
      - A segment's first block can be committed again for the same session
        while the walk of that segment goes on. The unit case
