@@ -102,11 +102,13 @@ coverage:
 
 FORMAL_PROOFS := retx_ring tcp_tx_state tcp_rx_table dedup_commit sched_queues
 FORMAL_LIMIT ?= 1800
+# one or more proofs by name (PROOF or PROOF:TASK), run without the count of FORMAL_PROOFS
+FORMAL_ONLY ?=
 
 .PHONY: formal
 
 formal:
-	$(PYTHON) dv/scripts/run_formal.py -j $(JOBS) --build $(BUILD)/formal --limit $(FORMAL_LIMIT) --expect $(FORMAL_PROOFS)
+	$(PYTHON) dv/scripts/run_formal.py -j $(JOBS) --build $(BUILD)/formal --limit $(FORMAL_LIMIT) $(if $(strip $(FORMAL_ONLY)),--only $(FORMAL_ONLY),--expect $(FORMAL_PROOFS))
 
 # elaboration in synthesis
 

@@ -16,6 +16,11 @@ or errored task fails it, and so does a proof named in the Makefile
 (``FORMAL_PROOFS``) whose ``.sby`` file is missing. The target passes only
 when every proof passes.
 
+``make formal FORMAL_ONLY=sched_drain`` runs the named proofs alone, and a
+name of the form ``sched_drain:cover`` runs one task of a proof. The other
+proofs and the list in ``FORMAL_PROOFS`` are then not checked, and a named
+proof or task that does not exist fails the target.
+
 The proofs read the RTL with ``read_slang``, the slang front end of Yosys,
 which takes immediate assertions and clocked ``assert property`` statements
 of a single expression only. Every property proved here is therefore written

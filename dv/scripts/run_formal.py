@@ -104,6 +104,8 @@ def main():
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("--limit", type=float, default=1800.0, help="seconds per task")
     parser.add_argument("--expect", nargs="*", default=[], help="proofs that must be present")
+    parser.add_argument("--only", nargs="*", default=[], metavar="PROOF[:TASK]",
+                        help="run these proofs or tasks alone, without the check of --expect")
     parser.add_argument("-j", "--jobs", type=int, default=2, help="sby tasks run at once")
     options = parser.parse_args()
 
@@ -119,14 +121,28 @@ def main():
         sby_file = os.path.join(folder, f"{name}.sby")
         proofs[name] = sby_file if os.path.isfile(sby_file) else None
 
+    # a proof named alone runs all its tasks, PROOF:TASK runs one of them
+    wanted = {}
+    for item in options.only:
+        name, _, task = item.partition(":")
+        wanted.setdefault(name, set())
+        if task:
+            wanted[name].add(task)
+    names = sorted(wanted) if wanted else sorted(set(options.expect) | set(proofs))
+
     rows = []
     jobs = []
-    for name in sorted(set(options.expect) | set(proofs)):
+    for name in names:
         sby_file = proofs.get(name)
         if sby_file is None:
             rows.append((name, "MISSING", 0.0, f"formal/{name}/{name}.sby"))
             continue
-        for task in read_tasks(sby_file) or [None]:
+        tasks = read_tasks(sby_file) or [None]
+        if wanted.get(name):
+            tasks = [task for task in tasks if task in wanted[name]]
+            for task in sorted(wanted[name] - set(tasks)):
+                rows.append((f"{name}:{task}", "MISSING", 0.0, f"task {task} of {sby_file}"))
+        for task in tasks:
             # a proof whose assertions the front end dropped would pass with nothing to prove
             if assertion_count(sby_file, task) is None:
                 label = f"{name}:{task}" if task else name
