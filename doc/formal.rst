@@ -32,10 +32,11 @@ The script of every task stops when fewer assertions are left after
 elaboration than it names (``select -assert-min`` on the ``$check`` cells of
 flavor assert), so a property that the front end drops cannot pass
 unnoticed. The counts are 35 for ``retx_ring``, 7 for ``tcp_tx_state``, 1 for
-``tcp_rx_table``, 185 for ``sched_queues``, and 14 at two entries and 21 at
-three for ``dedup_commit``. ``make formal`` fails a task whose script has no
-such count. ``retx_ring``, ``tcp_tx_state`` and ``dedup_commit`` have a cover
-task, which checks that the states the properties speak about are reached.
+``tcp_rx_table``, 185 for ``sched_queues``, 246 for ``sched_drain``, and 14
+at two entries and 21 at three for ``dedup_commit``. ``make formal`` fails a
+task whose script has no such count. ``retx_ring``, ``tcp_tx_state``,
+``dedup_commit`` and ``sched_drain`` have a cover task, which checks that the
+states the properties speak about are reached.
 
 .. list-table::
    :header-rows: 1
@@ -88,12 +89,22 @@ task, which checks that the states the properties speak about are reached.
      - smtbmc (Bitwuzla), k-induction
      - unbounded, induction depth 2
      - PASS
+   * - ``sched_drain``
+     - The drain count of a removed session equals the nodes counted at the
+       remove that are still queued or in flight for it, so the drain ends in
+       the cycle in which the last of them leaves. See section "Drain proof".
+     - 2 sessions, 2 ports, 2 frames per session, 4 entries and 2 host
+       segments
+     - smtbmc (Bitwuzla), k-induction, and smtbmc (Yices) for cover
+     - unbounded, induction depth 2
+     - PASS, and every cover point reached by cycle 4
 
 In a clean-clone run of ``.ci/run`` on 8 cores shared with layout runs,
 ``make formal`` passed all five proofs. Its longest tasks were the
 bounded check of ``tcp_tx_state`` (530 s), the cover task of ``retx_ring``
 (136 s), the queue proof (131 s) and the induction of ``retx_ring``
-(116 s).
+(116 s). ``sched_drain`` was added after that run. See section "Drain
+proof" for its times.
 
 Ring proof
 ----------
@@ -198,3 +209,91 @@ segment's free job taken from its reservation instead of its blocks taken
 (``gsk_retx_list``, ``job_in.count``), the prove task ends UNKNOWN and
 ``make formal`` fails, and a bounded run of 12 cycles on the same copy finds
 a trace from reset in which ``block_in_one_place`` fails at cycle 10.
+
+Drain proof
+-----------
+
+``formal/sched_drain`` proves the session table ``gsk_sched_session`` of the
+scheduler against a reference count. The environment,
+``gsk_sched_drain_env.sv``, keeps the session queues in issue order, the
+backlog, the frames of each session at its port oldest first, and failed
+frames for the cycle before they are put back. From free inputs it drives
+what the scheduler does in a cycle, within the rules of
+``gsk_trigger_sched``:
+
+- one append a cycle, of a node in no queue or of an entry that a takeover
+  moves from any place of a session queue or from a frame at a port
+- at most one pick per session and cycle, from the head, never while the
+  session is draining, while its frame fails, or on a queue that a takeover,
+  a requeue or a head action touches in that cycle
+- frames that end oldest first, where a failed frame comes back with the
+  frame of its session behind it, and in the next cycle only the nodes still
+  recorded on that session go back to its front, the others are dropped
+- head actions of any kind, only on a session with no frame in flight or
+  coming back, and never together with a takeover
+- session commands, closes, halts and releases at any time
+
+A node whose frame is at a port waits at any head. The environment keeps the
+late marks (``late_r``) and forms ``i_take_late`` as the scheduler does. An
+entry changes its active copy once, so a takeover never leads back to the
+session of the entry's own frame at a port.
+
+The reference count is kept in ``gsk_sched_drain_inv.sv``. A remove marks
+every node that its session then holds in its queue or as a frame at a port.
+The mark follows the node from the queue to the port and back to the front,
+and it is cleared when the node leaves the session: by a head action, a
+takeover of a queued node, the commit of its frame, or a return on which the
+node is not put back. A node that joins the queue later is never marked. The
+module asserts ``drain_is_exact``: the drain count of every session equals
+its marked nodes. The drain therefore never ends while a marked node is left,
+and ends in the cycle in which the last one leaves.
+
+The unit testbench of the scheduler binds the same module to
+``gsk_trigger_sched`` for all 72 nodes and 64 sessions, driven by the
+scheduler's own appends, picks, head actions, commits and returns, so
+``drain_is_exact`` runs as a concurrent assertion in every ``sched_*`` test.
+There the late marks and the takeover signals are the scheduler's own, which
+the proof takes from the environment.
+
+The environment has 4 entries and 2 host-segment nodes, with the sizes of
+``GSK_FORMAL_SIZES`` (2 sessions) and the scheduler's 2 ports and 2 issue
+slots. The proof is unbounded, by k-induction of depth 2. It is made
+inductive by assertions in the environment: every node is held once, the
+reference follows the model, and while a session's drain count is not zero
+every frame of the session is marked, the marked nodes of its queue lead the
+unmarked ones, and the late mark of each entry in its queue is set exactly
+when the entry is not marked. On a first version of the harness with 3
+entries, 1 host segment and no such assertions, ``abc pdr`` did not end
+within 10 minutes and ``abc bmc3`` took more than 4 minutes for cycle 6,
+because the count is a sum over nodes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Task of ``sched_drain``
+     - Result and time in ``make formal`` with 2 jobs
+   * - ``prove``
+     - PASS, induction succeeds at depth 2, 104 s
+   * - ``cover``
+     - PASS, every cover point reached by cycle 4 of 14, 9 s
+
+The times were taken beside a unit test and layout runs, with a load average
+above 10. With 1 job, also beside the unit tests,
+``make formal FORMAL_ONLY=sched_drain`` took 85 s for the prove task.
+The cover points are a remove with nodes both queued and in flight, a requeue
+while the drain counts, a drain that ends on a dropped return, one that ends
+on the commit of a frame whose entry was taken over, a head action after the
+drain ended while the removal is still in progress, and a takeover of a late
+entry while the drain counts.
+
+Four planted faults, each one line in a copy of ``gsk_sched_session``, show
+that the proof can fail. A take counted even when the entry is late, a drop
+not counted, the frames in flight left out of the count at the remove, and a
+take counted while the entry's frame is still at a port each make the prove
+task end UNKNOWN, so ``make formal`` fails. A bounded run of 10 cycles on
+each copy finds a trace from reset in which ``drain_is_exact`` fails, at
+cycle 4 or 5. With the first fault ``sched_remove_late_take`` also fails on
+``drain_is_exact``, and it does so as well on a copy of
+``gsk_trigger_sched`` that never sets a late mark, which the proof itself
+cannot see because its late marks are the environment's.

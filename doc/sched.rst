@@ -119,7 +119,9 @@ remove or after it. An entry that joins the queue while the removal is in
 progress is marked in ``late_r`` and not counted, and a remove clears the
 marks of the entries in its queue. The assertion ``drain_within_session``
 checks that the count never exceeds the queue length plus the frames in
-flight.
+flight. ``formal/sched_drain`` proves that the count always equals the
+entries counted at the remove that have not yet left, and the unit tests
+check the same with ``drain_is_exact`` (see :doc:`formal`).
 
 Head evaluation
 ---------------

@@ -159,6 +159,37 @@ module tb_gsk_trigger_sched;
       .o_stat            (stat)
   );
 
+  // the drain proof's reference count, checked against the scheduler's drain
+  bind gsk_trigger_sched gsk_sched_drain_inv #(
+      .SESSION_COUNT(gsk_pkg::NUM_SESSIONS),
+      .NODE_COUNT   (gsk_sched_pkg::NUM_NODES),
+      .PORT_COUNT   (gsk_pkg::NUM_PORTS),
+      .QUEUE_W      (gsk_sched_pkg::QUEUE_W),
+      .COUNT_W      (gsk_sched_pkg::QLEN_W)
+  ) u_drain_inv (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_remove_valid  (i_sess_cmd_valid && i_sess_cmd.op == gsk_pkg::SCMD_REMOVE),
+      .i_remove_session(i_sess_cmd.session),
+      .i_append_valid  (append_valid),
+      .i_append_node   (append_node),
+      .i_append_queue  (append_backlog ? gsk_sched_pkg::queue_t'(gsk_sched_pkg::BACKLOG_QUEUE)
+                                       : gsk_sched_pkg::queue_t'(append_session)),
+      .i_pick_valid    (pick_fire),
+      .i_pick_session  (pick_session),
+      .i_pick_node     (pick_node),
+      .i_action_valid  (action_fire),
+      .i_action_node   (action_r.node),
+      .i_commit_valid  (end_commit),
+      .i_commit_node   (end_node),
+      .i_return_valid  (return_valid_r),
+      .i_return_session(return_session_r),
+      .i_return_first  (return_first_r),
+      .i_return_pair   (return_pair_r),
+      .i_return_second (return_second_r),
+      .i_drain         (u_session.drain_r)
+  );
+
   // knobs set by each test
   int grant_pct;
   int abort_pct;
