@@ -359,11 +359,15 @@ Weaknesses
        a takeover for the append to 6 cycles (``TAKE_WAIT_MAX``). It held in
        every test run and is not proved.
    * - Drain count of a removed session
-     - ``sched_remove_after_take`` and ``sched_remove_late_take`` drive
-       takeovers before and after a removal and entries that join during
-       it. The assertion ``drain_within_session`` bounds the count from
-       above only, so a drain that ends early is caught by the second test
-       alone, and the count has no proof.
+     - ``formal/sched_drain`` proves by induction, at 2 sessions, 2 ports
+       and 4 entries, that the drain count of ``gsk_sched_session`` equals
+       the nodes of the removed session still queued or in flight, and its
+       reference module checks the same in every scheduler unit test at
+       the product's sizes. In the proof the take and late signals come
+       from an environment that copies the rules of
+       ``gsk_trigger_sched``, each session has a port of its own, and a
+       takeover is assumed never to move an entry back to the session of
+       its own frame at a port.
    * - Takeover beside a return
      - ``tc_takeover_return_sweep`` moves a takeover's frame end over a
        window around the return of another frame to the same queue, but the
