@@ -46,11 +46,36 @@ std::string segment_name(const ExpectedSegment& segment) {
 
 }  // namespace
 
+const gsk::SessionConfig& Scoreboard::install_config(int session) const {
+  auto found = reinstalls.find(session);
+  if (found != reinstalls.end() && !found->second.entered) return found->second.before;
+  return config_.sessions[session];
+}
+
+// segments that joined before the reinstall stay with the old track, which
+// must have sent them all by then
+void Scoreboard::enter_reinstalls(uint64_t cycle) {
+  for (auto& [session, reinstall] : reinstalls) {
+    if (reinstall.entered || cycle < reinstall.cycle) continue;
+    SessionTrack& old = track(session);
+    std::deque<ExpectedSegment> later;
+    std::deque<ExpectedSegment> earlier;
+    for (const ExpectedSegment& segment : old.queue) {
+      (segment.queue.earliest >= reinstall.cycle ? later : earlier).push_back(segment);
+    }
+    old.queue = earlier;
+    retired.push_back({session, old});
+    tracks.erase(session);
+    reinstall.entered = true;
+    track(session).queue = later;
+  }
+}
+
 SessionTrack& Scoreboard::track(int session) {
   auto found = tracks.find(session);
   if (found != tracks.end()) return found->second;
   SessionTrack& state = tracks[session];
-  const gsk::SessionConfig& config = config_.sessions[session];
+  const gsk::SessionConfig& config = install_config(session);
   state.model = gsk::SessionModel(config);
   state.stream_end = config.snd_nxt;
   state.previous_end = config.snd_nxt;
@@ -392,7 +417,9 @@ void Scoreboard::peer_frame(int port, const ScheduledFrame& frame) {
   }
   int session = addressed && parsed.is_tcp ? gsk::find_session(config_, port, packet) : -1;
   auto removed = removed_at.find(session);
-  if (removed != removed_at.end() && frame.start_cycle > removed->second) session = -1;
+  auto again = reinstalls.find(session);
+  bool installed_again = again != reinstalls.end() && frame.start_cycle >= again->second.cycle;
+  if (removed != removed_at.end() && frame.start_cycle > removed->second && !installed_again) session = -1;
   if (session < 0) {
     raw_to_host[port].push_back(frame.bytes);
     (parsed.is_tcp ? counts.unknown : counts.not_tcp)++;
@@ -459,6 +486,7 @@ void Scoreboard::check_port(int port, const std::vector<ReceivedFrame>& block,
   while (b < block.size() || p < peer.size()) {
     bool take_peer = p < peer.size() &&
                      (b >= block.size() || peer[p].end_cycle < block[b].start_cycle);
+    enter_reinstalls(take_peer ? peer[p].start_cycle : block[b].start_cycle);
     if (take_peer) {
       peer_frame(port, peer[p++]);
     } else {
@@ -472,6 +500,12 @@ void Scoreboard::check_port(int port, const std::vector<ReceivedFrame>& block,
 }
 
 void Scoreboard::finish() {
+  enter_reinstalls(UINT64_MAX);
+  for (const auto& [session, state] : retired) {
+    check_.expect(state.queue.empty(), "session " + std::to_string(session) + ": " +
+                                           std::to_string(state.queue.size()) +
+                                           " committed segments of the install before the last never left");
+  }
   for (auto& [session, state] : tracks) {
     check_.expect(state.queue.empty(),
                   "session " + std::to_string(session) + ": " +

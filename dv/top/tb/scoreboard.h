@@ -50,6 +50,15 @@ struct SentOrder {
   uint64_t start_cycle = 0;
 };
 
+// a session index installed again after a removal, with the settings of the
+// install before it. Headers are built from the last settings, so a reinstall
+// must keep the addresses, ports and windows.
+struct Reinstall {
+  uint64_t cycle = 0;
+  gsk::SessionConfig before;
+  bool entered = false;
+};
+
 struct SessionTrack {
   gsk::SessionModel model;
   std::deque<ExpectedSegment> queue;
@@ -126,6 +135,10 @@ class Scoreboard {
   std::map<uint64_t, std::vector<SentOrder>> orders_by_id;
   // frames of a removed session after this cycle go to no session
   std::map<int, uint64_t> removed_at;
+  // frames and segments from this cycle on belong to the new install
+  std::map<int, Reinstall> reinstalls;
+  // tracks of installs that a reinstall ended
+  std::vector<std::pair<int, SessionTrack>> retired;
   // start cycles of peer frames that the receive buffer refuses
   std::set<uint64_t> refused_starts[gsk::kNumPorts];
   PortRxCounts rx_counts[gsk::kNumPorts];
@@ -155,6 +168,8 @@ class Scoreboard {
 
  private:
   SessionTrack& track(int session);
+  const gsk::SessionConfig& install_config(int session) const;
+  void enter_reinstalls(uint64_t cycle);
   void block_frame(int port, const ReceivedFrame& frame);
   void peer_frame(int port, const ScheduledFrame& frame);
   void abort_frame(int port, const ReceivedFrame& frame);

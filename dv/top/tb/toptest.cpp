@@ -592,6 +592,7 @@ bool TopTest::finish() {
   scoreboard->check_abort_frames = check_abort_frames;
   scoreboard->check_due_acks = check_due_acks;
   scoreboard->removed_at = removed_at;
+  scoreboard->reinstalls = reinstalls;
   for (int p = 0; p < gsk::kNumPorts; p++) scoreboard->refused_starts[p] = refused_starts[p];
   expect_session_queues();
   for (int p = 0; p < gsk::kNumPorts; p++) {

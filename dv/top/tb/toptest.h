@@ -92,6 +92,7 @@ class TopTest {
   // unacknowledged data handed to the host, in stream order
   std::vector<gsk::HostRecord> unacked_records;
   std::map<int, uint64_t> removed_at;
+  std::map<int, Reinstall> reinstalls;
   std::map<int, gsk::Removal> removals;
   // peer frames the receive buffer refuses, by port and start cycle
   std::set<uint64_t> refused_starts[gsk::kNumPorts];
