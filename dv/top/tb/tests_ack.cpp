@@ -89,6 +89,25 @@ Bytes random_bytes(Env& env, size_t size) {
   return data;
 }
 
+// a well-formed 1,500-byte frame of a local EtherType, so the packet checks
+// can read it
+Bytes long_raw_frame(const gsk::PortConfig& port) {
+  Bytes raw;
+  for (int i = 5; i >= 0; i--) raw.push_back(static_cast<uint8_t>(gsk::mac_to_u64(port.next_hop_mac) >> (8 * i)));
+  for (int i = 5; i >= 0; i--) raw.push_back(static_cast<uint8_t>(gsk::mac_to_u64(port.local_mac) >> (8 * i)));
+  raw.push_back(0x88);
+  raw.push_back(0xB5);
+  while (raw.size() < 1500) raw.push_back(static_cast<uint8_t>(raw.size()));
+  return raw;
+}
+
+Bytes with_fcs(const Bytes& frame) {
+  Bytes wire = frame;
+  uint32_t crc = gsk::crc32(wire);
+  for (int i = 0; i < 4; i++) wire.push_back(static_cast<uint8_t>(crc >> (8 * i)));
+  return wire;
+}
+
 }  // namespace
 
 void expect_acks_after_aborts(TopTest& test, size_t& due, size_t& not_due) {
@@ -571,16 +590,8 @@ bool tc_halt_granted_order(Env& env) {
   ExchangePeer& peer = *env.peers[0];
   const gsk::PortConfig& port = env.config.ports[0];
 
-  // a well-formed frame of a local EtherType, so the packet checks can read it
-  Bytes raw;
-  for (int i = 5; i >= 0; i--) raw.push_back(static_cast<uint8_t>(gsk::mac_to_u64(port.next_hop_mac) >> (8 * i)));
-  for (int i = 5; i >= 0; i--) raw.push_back(static_cast<uint8_t>(gsk::mac_to_u64(port.local_mac) >> (8 * i)));
-  raw.push_back(0x88);
-  raw.push_back(0xB5);
-  while (raw.size() < 1500) raw.push_back(static_cast<uint8_t>(raw.size()));
-  Bytes raw_wire = raw;
-  uint32_t crc = gsk::crc32(raw_wire);
-  for (int i = 0; i < 4; i++) raw_wire.push_back(static_cast<uint8_t>(crc >> (8 * i)));
+  Bytes raw = long_raw_frame(port);
+  Bytes raw_wire = with_fcs(raw);
 
   struct Case {
     int session;
@@ -725,6 +736,304 @@ bool tc_halt_granted_order(Env& env) {
     unacked_total += gsk::decode_record(record.bytes).type == static_cast<int>(gsk::RecordType::kUnacked);
   }
   std::printf("REC_UNACKED records by the end of the run: %zu\n", unacked_total);
+  return ok && check.failures.empty();
+}
+
+// The race of tc_halt_granted_order on port 0, played four ways in one run: a
+// SYN instead of the RST, the retry limit of a session whose peer stops
+// acknowledging, a host segment instead of an order, and an RST whose session
+// is installed again as soon as its SEV_REMOVED arrives. The new segment is
+// granted behind a 1,500-byte host raw frame and the halt comes before that
+// frame ends, so the segment starts after the halt record.
+bool tc_halt_granted_variants(Env& env) {
+  enum class Kind { kSyn, kRetry, kHostSegment, kReinstall };
+  struct Case {
+    int session = 0;
+    Kind kind = Kind::kSyn;
+    // cycles from the raw frame's start to the halt
+    uint64_t offset = 0;
+    gsk::SessionConfig install;
+    uint64_t raw_start = 0;
+    uint64_t segment_cycle = 0;
+    uint32_t final_una = 0;
+    uint32_t final_nxt = 0;
+    Bytes delivered;
+    uint64_t reinstall_cycle = 0;
+    gsk::SessionConfig reinstall;
+  };
+  const std::pair<Kind, uint64_t> plan[] = {{Kind::kSyn, 100},        {Kind::kRetry, 160},
+                                            {Kind::kHostSegment, 140}, {Kind::kReinstall, 100},
+                                            {Kind::kRetry, 240},      {Kind::kSyn, 200}};
+  const char* names[] = {"SYN", "retry limit", "host segment", "reinstall"};
+
+  TopTest test(env);
+  test.default_config(12);
+  env.watchdog_cycles = 3000000;
+  std::vector<Case> cases;
+  for (int session : test.sessions) {
+    if (env.config.sessions[session].port != 0 || cases.size() == std::size(plan)) continue;
+    Case item;
+    item.session = session;
+    item.kind = plan[cases.size()].first;
+    item.offset = plan[cases.size()].second;
+    if (item.kind == Kind::kRetry) {
+      gsk::SessionConfig& config = env.config.sessions[session];
+      config.rto_init = 1;
+      config.rto_max = 1;
+      config.retry_limit = 2;
+    }
+    cases.push_back(item);
+  }
+  if (!test.bring_up()) return false;
+  env.host_rx->ready_probability = 1.0;
+  env.host_tx->valid_probability = 1.0;
+  test.allowed_flags = {"tcp.analysis.retransmission", "tcp.analysis.lost_segment",
+                        "tcp.analysis.ack_lost_segment"};
+  test.allowed_peer_flags = {"tcp.analysis.reused_ports"};
+  Checker& check = env.check;
+  ExchangePeer& peer = *env.peers[0];
+  Bytes raw = long_raw_frame(env.config.ports[0]);
+  Bytes raw_wire = with_fcs(raw);
+
+  auto data_frames = [&](int session) {
+    std::vector<WireFrame> list;
+    for (const WireFrame& frame : wire_frames(env, 0)) {
+      if (frame.session == session && frame.payload != 0) list.push_back(frame);
+    }
+    return list;
+  };
+  // cycles from the raw record's first word to the frame's start character
+  uint64_t staging = 400;
+  auto start_raw = [&](Case& item) {
+    uint64_t sent = env.cycle;
+    env.host_tx->send(gsk::encode_record(gsk::RecordType::kRawPort, 0, raw));
+    test.raw_from_host[0].push_back(raw_wire);
+    env.run_until([&] { return env.port_tx[0]->in_frame(); }, 20000, "raw frame start");
+    item.raw_start = env.cycle;
+    staging = env.cycle - sent;
+  };
+  auto control = [&](int session, uint8_t flags, uint64_t at) {
+    PeerSession& state = peer.sessions[session];
+    gsk::TcpFields tcp;
+    tcp.seq = state.snd_nxt;
+    tcp.ack = state.rcv_nxt;
+    tcp.window = state.window_raw;
+    tcp.flags = flags;
+    peer.send_segment(session, tcp, {}, at);
+  };
+
+  for (Case& item : cases) {
+    int session = item.session;
+    std::string where = "session " + text(session) + " (" + names[static_cast<int>(item.kind)] + ")";
+    item.install = env.config.sessions[session];
+    peer.sessions[session].withhold_acks = true;
+    gsk::SessionEvent halt = item.kind == Kind::kSyn     ? gsk::SessionEvent::kSyn
+                             : item.kind == Kind::kRetry ? gsk::SessionEvent::kRtoHalt
+                                                         : gsk::SessionEvent::kRst;
+
+    // the retry limit: one order, two resends one tick apart, then the halt
+    if (item.kind == Kind::kRetry) {
+      test.send_pair(test.random_trigger(session, 1), 0, {}, {}, true, true, env.cycle);
+      env.run_until([&] { return data_frames(session).size() >= 3; }, 20000, "two resends of " + where);
+      std::vector<WireFrame> frames = data_frames(session);
+      uint64_t interval = frames[2].start - frames[1].start;
+      uint64_t predicted = frames[2].start + interval;
+      uint64_t send_at = predicted - item.offset - staging;
+      check.expect(send_at > env.cycle, where + ": no time to place the raw frame before the halt");
+      if (send_at > env.cycle) env.run(send_at - env.cycle);
+      std::printf("%s: resends at cycles %llu and %llu, halt expected near %llu\n", where.c_str(),
+                  static_cast<unsigned long long>(frames[1].start),
+                  static_cast<unsigned long long>(frames[2].start), static_cast<unsigned long long>(predicted));
+    }
+
+    // the new segment once the long raw frame is on the wire
+    start_raw(item);
+    if (item.kind == Kind::kHostSegment) {
+      Bytes payload = random_bytes(env, 200);
+      size_t accepted = env.host_tx->accept_cycles.size();
+      env.host_tx->send(gsk::encode_record(gsk::RecordType::kPayload, session, payload));
+      env.run_until([&] { return env.host_tx->accept_cycles.size() > accepted; }, 2000, "host segment");
+      test.host_segments.push_back({session, payload, env.host_tx->accept_cycles.back()});
+    } else {
+      test.send_pair(test.random_trigger(session, 1), 0, {}, {}, true, true, env.cycle);
+    }
+    item.segment_cycle = env.cycle;
+
+    // SYN or RST in window, well inside the raw frame
+    if (item.kind == Kind::kSyn) {
+      control(session, gsk::kTcpSyn | gsk::kTcpAck, item.raw_start + item.offset);
+    } else if (item.kind != Kind::kRetry) {
+      control(session, gsk::kTcpRst | gsk::kTcpAck, item.raw_start + item.offset);
+    }
+    test.expected_events[session].push_back({static_cast<int>(halt), 0});
+
+    // the host takes the session back at once
+    env.run_until([&] { return event_cycle(env, session, halt) != 0; }, 20000, "halt of " + where);
+    check.expect(test.driver.session_command(session, 1) == reg::kOkay, "remove of " + where + " refused");
+    test.expected_events[session].push_back({static_cast<int>(gsk::SessionEvent::kRemoved), 0});
+    env.run_until([&] { return event_cycle(env, session, gsk::SessionEvent::kRemoved) != 0; }, 40000,
+                  "SEV_REMOVED of " + where);
+    test.removed_at[session] = event_cycle(env, session, gsk::SessionEvent::kRemoved);
+    item.final_una = env.read(reg::session_word(session, 1));
+    item.final_nxt = env.read(reg::session_word(session, 2));
+    item.delivered = peer.sessions[session].delivered;
+    peer.sessions.erase(session);
+
+    // the same index again with new sequence numbers, and one order on it
+    if (item.kind == Kind::kReinstall) {
+      item.reinstall_cycle = env.cycle;
+      // the new numbers lie ahead of the old ones, so the packet check sees the
+      // 4-tuple jump forward once and flags it as lost segments
+      gsk::SessionConfig fresh = test.session_defaults(session, 0);
+      fresh.snd_una = item.final_nxt + 0x10000 + static_cast<uint32_t>(env.random() % 0x10000);
+      fresh.snd_nxt = fresh.snd_una;
+      fresh.rcv_nxt = item.install.rcv_nxt + 0x10000 + static_cast<uint32_t>(env.random() % 0x10000);
+      env.config.sessions[session] = fresh;
+      item.reinstall = fresh;
+      test.reinstalls[session] = {item.reinstall_cycle, item.install, false};
+      check.expect(test.driver.install_session(session), "reinstall of " + where + " refused");
+      check.expect(env.read(reg::session_word(session, 1)) == item.reinstall.snd_una &&
+                       env.read(reg::session_word(session, 2)) == item.reinstall.snd_nxt,
+                   where + ": R_SND_UNA or R_SND_NXT after the reinstall is not the new install's");
+      size_t before = data_frames(session).size();
+      test.send_pair(test.random_trigger(session, 2), 0, {}, {}, true, true, env.cycle);
+      env.run_until([&] { return data_frames(session).size() > before; }, 20000, "order after the reinstall");
+    }
+    env.run(1500);
+  }
+  env.run(3000);
+
+  std::vector<gsk::HostRecord> decoded;
+  for (const StreamRecord& record : env.host_rx->records) decoded.push_back(gsk::decode_record(record.bytes));
+  size_t late = 0;
+  size_t orders = 0;
+  for (const Case& item : cases) {
+    int session = item.session;
+    const gsk::SessionConfig& config = item.install;
+    std::string where = "session " + text(session) + " (" + names[static_cast<int>(item.kind)] + ")";
+    gsk::SessionEvent halt_event = item.kind == Kind::kSyn     ? gsk::SessionEvent::kSyn
+                                   : item.kind == Kind::kRetry ? gsk::SessionEvent::kRtoHalt
+                                                               : gsk::SessionEvent::kRst;
+    uint64_t halt = event_cycle(env, session, halt_event);
+    uint64_t removed = event_cycle(env, session, gsk::SessionEvent::kRemoved);
+    if (halt == 0 || removed == 0) {
+      check.fail(where + ": halt record at cycle " + text(halt) + ", SEV_REMOVED at cycle " + text(removed));
+      continue;
+    }
+    uint64_t epoch_end = item.reinstall_cycle ? item.reinstall_cycle : UINT64_MAX;
+
+    // new data in sequence with no gap or repeat, resends only before the halt record
+    Bytes sent;
+    std::map<uint32_t, Bytes> segments;
+    uint64_t last_start = 0;
+    uint64_t last_end = 0;
+    for (const ReceivedFrame& frame : env.block_frames[0]) {
+      gsk::ParsedFrame parsed = gsk::parse_frame(frame.bytes);
+      if (frame.error_char || !parsed.is_tcp || parsed.packet.tcp.source_port != config.local_port) continue;
+      if (frame.start_cycle >= epoch_end) continue;
+      check.expect(frame.start_cycle <= removed, where + ": frame starts at cycle " + text(frame.start_cycle) +
+                                                     " after SEV_REMOVED at cycle " + text(removed));
+      const Bytes& payload = parsed.packet.payload;
+      if (payload.empty()) continue;
+      uint32_t seq = parsed.packet.tcp.seq;
+      uint32_t point = config.snd_nxt + static_cast<uint32_t>(sent.size());
+      if (seq == point) {
+        segments[seq] = payload;
+        sent.insert(sent.end(), payload.begin(), payload.end());
+        last_start = frame.start_cycle;
+        last_end = frame.end_cycle;
+        orders += item.kind != Kind::kHostSegment;
+      } else if (segments.count(seq) && segments[seq] == payload) {
+        check.expect(frame.start_cycle <= halt, where + ": resend at cycle " + text(frame.start_cycle) +
+                                                    " after the halt record at cycle " + text(halt));
+      } else {
+        check.fail(where + ": data at sequence " + text(seq) + " at cycle " + text(frame.start_cycle) +
+                   ", send point " + text(point));
+      }
+    }
+    check.expect(last_end != 0 && last_end < removed, where + ": last segment ends at cycle " + text(last_end) +
+                                                          ", SEV_REMOVED at cycle " + text(removed));
+    late += last_start > halt;
+    check.expect(last_start > halt, where + ": the new segment started at cycle " + text(last_start) +
+                                        ", not after the halt record at cycle " + text(halt) +
+                                        ", so the race was not played");
+    std::printf("%s: raw frame from cycle %llu, segment given at %llu, halt record at %llu, segment %llu to "
+                "%llu, SEV_REMOVED at %llu\n",
+                where.c_str(), static_cast<unsigned long long>(item.raw_start),
+                static_cast<unsigned long long>(item.segment_cycle), static_cast<unsigned long long>(halt),
+                static_cast<unsigned long long>(last_start), static_cast<unsigned long long>(last_end),
+                static_cast<unsigned long long>(removed));
+
+    // the peer acknowledged nothing, so every committed byte comes back
+    uint32_t final_nxt = config.snd_nxt + static_cast<uint32_t>(sent.size());
+    Bytes handed;
+    bool removed_seen = false;
+    for (const gsk::HostRecord& record : decoded) {
+      if (record.source != session || !record.error.empty()) continue;
+      bool event = record.type == static_cast<int>(gsk::RecordType::kSessionEvent);
+      if (event && (record.word(0) & 7) == static_cast<uint32_t>(gsk::SessionEvent::kRemoved)) {
+        removed_seen = true;
+        check.expect(record.word(1) == config.snd_una && record.word(2) == final_nxt,
+                     where + ": SEV_REMOVED carries snd_una " + text(record.word(1)) + " and snd_nxt " +
+                         text(record.word(2)) + ", expected " + text(config.snd_una) + " and " + text(final_nxt));
+      }
+      if (event && item.kind == Kind::kRetry && (record.word(0) & 7) == static_cast<uint32_t>(halt_event)) {
+        check.expect(record.word(1) == config.snd_una,
+                     where + ": SEV_RTO_HALT carries snd_una " + text(record.word(1)));
+      }
+      if (record.type != static_cast<int>(gsk::RecordType::kUnacked)) continue;
+      check.expect(!removed_seen, where + ": REC_UNACKED after SEV_REMOVED");
+      check.expect(record.word(0) == config.snd_una + static_cast<uint32_t>(handed.size()),
+                   where + ": REC_UNACKED sequence " + text(record.word(0)) + ", expected " +
+                       text(config.snd_una + static_cast<uint32_t>(handed.size())));
+      if (record.body.size() > 4) handed.insert(handed.end(), record.body.begin() + 4, record.body.end());
+    }
+    check.expect(handed == sent, where + ": " + text(sent.size()) + " bytes committed on the wire, " +
+                                     text(handed.size()) + " handed back in REC_UNACKED, or the bytes differ");
+    check.expect(item.final_una == config.snd_una && item.final_nxt == final_nxt,
+                 where + ": R_SND_UNA " + text(item.final_una) + " and R_SND_NXT " + text(item.final_nxt) +
+                     " after SEV_REMOVED, expected " + text(config.snd_una) + " and " + text(final_nxt));
+    check.expect(item.delivered == sent, where + ": peer reassembled " + text(item.delivered.size()) +
+                                             " bytes, committed stream has " + text(sent.size()));
+    if (item.kind != Kind::kReinstall) continue;
+
+    // the new install sends from its own sequence numbers only
+    const gsk::SessionConfig& fresh = item.reinstall;
+    size_t after = 0;
+    for (const WireFrame& frame : wire_frames(env, 0)) {
+      if (frame.session != session || frame.start < item.reinstall_cycle) continue;
+      if (frame.payload != 0 && after++ == 0) {
+        check.expect(frame.seq == fresh.snd_nxt && frame.ack == fresh.rcv_nxt,
+                     where + ": first order after the reinstall has sequence " + text(frame.seq) +
+                         " and acknowledgment " + text(frame.ack) + ", new install " + text(fresh.snd_nxt) +
+                         " and " + text(fresh.rcv_nxt));
+      }
+      check.expect(frame.seq == fresh.snd_nxt || (frame.payload == 0 && seq_le(fresh.snd_nxt, frame.seq)),
+                   where + ": frame at cycle " + text(frame.start) + " after the reinstall has sequence " +
+                       text(frame.seq) + ", new install starts at " + text(fresh.snd_nxt));
+    }
+    check.expect(after == 1, where + ": " + text(after) + " data frames after the reinstall, expected 1");
+  }
+  for (const gsk::HostRecord& record : decoded) {
+    if (record.type != static_cast<int>(gsk::RecordType::kTriggerFull)) continue;
+    uint64_t id = (static_cast<uint64_t>(record.word(0)) << 32) | record.word(1);
+    if ((record.word(2) & 0xF) == static_cast<uint32_t>(gsk::Outcome::kClosing)) {
+      test.outcome_override[id] = gsk::Outcome::kClosing;
+    }
+  }
+  std::printf("segments that started after their session's halt record: %zu of %zu\n", late, cases.size());
+
+  // the reinstalled session's order is acknowledged like any other
+  for (const Case& item : cases) {
+    if (item.kind != Kind::kReinstall) continue;
+    uint32_t una = env.read(reg::session_word(item.session, 1));
+    uint32_t nxt = env.read(reg::session_word(item.session, 2));
+    check.expect(una == nxt && nxt != item.reinstall.snd_nxt,
+                 "session " + text(item.session) + " after the reinstall: R_SND_UNA " + text(una) +
+                     " and R_SND_NXT " + text(nxt) + ", install at " + text(item.reinstall.snd_nxt));
+  }
+  test.min_orders = orders;
+  bool ok = test.finish();
   return ok && check.failures.empty();
 }
 
@@ -1034,6 +1343,7 @@ const bool registered = [] {
   tests["tc_ack_withdrawn"] = tc_ack_withdrawn;
   tests["tc_halt_no_frames"] = tc_halt_no_frames;
   tests["tc_halt_granted_order"] = tc_halt_granted_order;
+  tests["tc_halt_granted_variants"] = tc_halt_granted_variants;
   tests["tc_window_update_overtaken"] = tc_window_update_overtaken;
   return true;
 }();
