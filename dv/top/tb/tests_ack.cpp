@@ -760,6 +760,7 @@ bool tc_halt_granted_variants(Env& env) {
     Bytes delivered;
     uint64_t reinstall_cycle = 0;
     gsk::SessionConfig reinstall;
+    uint32_t reinstall_bytes = 0;
   };
   const std::pair<Kind, uint64_t> plan[] = {{Kind::kSyn, 100},        {Kind::kRetry, 160},
                                             {Kind::kHostSegment, 140}, {Kind::kReinstall, 100},
@@ -907,7 +908,7 @@ bool tc_halt_granted_variants(Env& env) {
   for (const StreamRecord& record : env.host_rx->records) decoded.push_back(gsk::decode_record(record.bytes));
   size_t late = 0;
   size_t orders = 0;
-  for (const Case& item : cases) {
+  for (Case& item : cases) {
     int session = item.session;
     const gsk::SessionConfig& config = item.install;
     std::string where = "session " + text(session) + " (" + names[static_cast<int>(item.kind)] + ")";
@@ -1002,6 +1003,7 @@ bool tc_halt_granted_variants(Env& env) {
     size_t after = 0;
     for (const WireFrame& frame : wire_frames(env, 0)) {
       if (frame.session != session || frame.start < item.reinstall_cycle) continue;
+      item.reinstall_bytes += static_cast<uint32_t>(frame.payload);
       if (frame.payload != 0 && after++ == 0) {
         check.expect(frame.seq == fresh.snd_nxt && frame.ack == fresh.rcv_nxt,
                      where + ": first order after the reinstall has sequence " + text(frame.seq) +
@@ -1028,7 +1030,7 @@ bool tc_halt_granted_variants(Env& env) {
     if (item.kind != Kind::kReinstall) continue;
     uint32_t una = env.read(reg::session_word(item.session, 1));
     uint32_t nxt = env.read(reg::session_word(item.session, 2));
-    check.expect(una == nxt && nxt != item.reinstall.snd_nxt,
+    check.expect(una == nxt && nxt == item.reinstall.snd_nxt + item.reinstall_bytes && item.reinstall_bytes != 0,
                  "session " + text(item.session) + " after the reinstall: R_SND_UNA " + text(una) +
                      " and R_SND_NXT " + text(nxt) + ", install at " + text(item.reinstall.snd_nxt));
   }
