@@ -192,9 +192,13 @@ Weaknesses
        the session's halt record has reached the host, because the scheduler
        does not cancel a granted new segment when its session halts. Its
        bytes reach the host as ``REC_UNACKED`` when the session is removed
-       (``tc_halt_granted_order``), which covers a reset session only. A
-       halt by SYN or the retry limit and a granted host segment take the
-       same path in the retransmit manager but have no test of their own.
+       (``tc_halt_granted_order``, and ``tc_halt_granted_variants`` for a
+       SYN, the retry limit, a granted host segment and a reinstall of the
+       session index after the removal). A reinstall after a SYN or
+       retry-limit halt and a granted order aborted on the wire are not
+       played. The grant cannot be seen at the pins, so these tests infer it
+       from the trigger's outcome, and for the host segment from timing
+       alone.
    * - Cost of a void frame
      - A pure ACK or retransmit that is void at its start is cancelled, not
        taken back at its grant, so the port stays idle while the MAC drains
