@@ -386,6 +386,13 @@ Weaknesses
        136 to 155 such triggers per seed and fails on none. Its count comes
        from the reference model's windows, and a later trigger that arrives
        first on feed A inside a window is not generated.
+   * - Reinstall in the test harness
+     - ``tc_halt_granted_variants`` installs a session index again right
+       after its removal, with the same addresses and windows, because the
+       scoreboard builds the headers of the new track from the last
+       settings. tshark takes the new sequence numbers on the same 4-tuple
+       for a jump, so that test accepts lost-segment flags on port 0 and
+       leaves gaps to the scoreboard and the peer model.
    * - Reuse of a freed first block
      - A segment's first block can be committed again for the same session
        while the walk of that segment goes on. The unit case
