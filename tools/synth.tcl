@@ -49,13 +49,31 @@ foreach cell [get_cells -hierarchical -filter "is_macro == true"] {
 # Layout buffers every net that reaches many data pins. Counting those trees
 # here keeps write data fanned out to tiled macros from showing as a miss.
 set_layout_estimate -figures {pin_trees 8}
+# Synthesis sizes against its own estimate of the layout and gives spare time
+# back for area, but the reports time the netlist with ideal clocks and wires
+# by fan-out, which can be some 200 ps slower on paths through wide nets. The
+# setup margin is held during the build alone, so the reports time the
+# constraints as read.
+set margin $::env(SYNTH_MARGIN)
+if {$margin > 0} {
+  set_clock_uncertainty -setup $margin [all_clocks]
+}
+
 # inner stages guide the equivalence check
 synthesize -stages $out/stages
 write_netlist $out/$top.v
 
+if {$margin > 0} {
+  unset_clock_uncertainty -setup [all_clocks]
+}
+
 # reports
 section results
 report_results
+
+# the paths behind the estimate that synthesis sized against
+section estimate
+report_estimate -path_count 4
 
 section area
 report_design_area
