@@ -160,7 +160,7 @@ synth-units: $(foreach unit,$(SYNTH_UNITS),synth-$(call unit_name,$(unit)))
 ifneq ($(wildcard rtl/gsk_toe.f),)
 synth:
 	@echo "synthesis of gsk_toe"
-	@$(SYNTH_ENV) $(SYNTH_RUN) gsk_toe $(BUILD)/synth/gsk_toe $(SYNTH_BASE) rtl/gsk_toe.f
+	@$(SYNTH_ENV) SYNTH_MARGIN=$(SYNTH_FULL_MARGIN) $(SYNTH_RUN) gsk_toe $(BUILD)/synth/gsk_toe $(SYNTH_BASE) rtl/gsk_toe.f
 else
 synth: synth-units
 	@echo "rtl/gsk_toe.f not found: synthesized the units only"

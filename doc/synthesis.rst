@@ -138,6 +138,8 @@ File                   Contents
 ``logic_outputs.txt``  Outputs whose worst path passes a gate other than an
                        inverter or buffer after its register (``logic``),
                        or starts at an input (``input``)
+``estimate.rpt``       Latest paths of the estimate that synthesis sized
+                       against, four of each kind
 ``summary.txt``        Figures, the three worst paths, one for each pair
                        of start and end registers, and the outputs of
                        ``logic_outputs.txt``
@@ -164,6 +166,18 @@ Slack is computed on estimated wires and ideal clocks, with buffer trees
 counted on nets that reach eight or more data pins, as placement builds
 them. Synthesis gives spare time back for area, so a small positive slack
 on a unit that meets the clock does not by itself mark a critical path.
+
+Synthesis sizes the netlist against its own estimate of the layout, with a
+clock tree, wires of a rough placement and the buffers that it expects
+layout to place, and not against the report. The two differ most on paths
+through wide nets that a single gate drives. On the RTL before the stale bit
+of an entry was formed in one stage, the estimate met the clock with 4 ps to
+spare, while the report missed it by 179.9 ps through nets of fan-out 24 to
+103 in the scheduler. The full design is therefore built with a setup margin
+of 320 ps, a tenth of the period (``SYNTH_FULL_MARGIN`` in
+``syn/synth.mk``), which the build must keep by its estimate. The margin is
+removed before the reports, so every figure is timed against the
+constraints as read. The units are built without a margin.
 When ``linked.rpt`` lists more macros than ``cells.rpt``, the summary names
 the macros that were removed, which happens when nothing reads a memory.
 
@@ -174,22 +188,29 @@ Every figure below was taken before placement, slack in ps and area in um2.
 Each unit has a target of at least +320 ps alone, and the full design the
 same, a tenth of the period.
 
-``make synth`` on the full design gives 850,430 cells (345,409 um2) and
-misses the clock at the slow corner, with a worst setup slack of -179.9 ps
-and -5,775.1 ps in all. Every failing path runs in the scheduler from the
-registered template lookup through the head's length and block count into
-the ready bits (depth 31), through nets with a fan-out of 24 to 103 that
-synthesis left unbuffered. A run on the RTL before the drain count of a
-removed session was made exact gave 845,876 cells and +24.6 ps, worst from
-the queues' pending node-queue write into the second-node registers. The
-slack of a path can move by about 200 ps between two runs that differ only
-in logic elsewhere in the design.
+``make synth`` on the full design, with the setup margin, gives 857,749
+cells (345,478 um2) and meets the clock at the slow corner with a worst
+setup slack of +358.4 ps, from the queues' link registers into the
+next-node registers (depth 27). Without the margin the same RTL gave
+846,850 cells (345,029 um2) and +90.5 ps, worst from the same link
+registers into the second-node registers (depth 31).
 
-``make synth-check`` on the netlist of ``make synth`` gives a worst hold
-slack of +11.4 ps at the fast corner. Into the macro write data the worst
-hold slack is -1.5 ps, from registers of the dedup front and feed receive
-with no gate between them and the write data of the dedup field-store
-macros. These paths are left to layout as described above.
+Earlier runs without the margin show how far the figure moves. The RTL
+before the stale bit of an entry was formed in one stage gave 850,430 cells
+and -179.9 ps (-5,775.1 ps in all), every failing path running in the
+scheduler from the registered template lookup through the head's length and
+block count into the ready bits (depth 31). The RTL before the drain count
+of a removed session was made exact gave 845,876 cells and +24.6 ps. On the
+first of these, building every buffer tree for timing gave -187.0 ps on the
+same path, and a fan-out limit of 20 on the design gave -15.3 ps with
+37,417 more cells. Neither is kept. The margin gave +338.5 ps on that RTL,
+with 850,496 cells (345,408 um2), and +357.2 ps on the template lookup path.
+
+``make synth-check`` on the netlist of ``make synth`` with the margin gives
+a worst hold slack of +11.9 ps at the fast corner. Into the macro write data
+the worst hold slack is -1.8 ps, from registers of the dedup front with no
+gate between them and the write data of the dedup field-store macros. These
+paths are left to layout as described above.
 
 The units synthesized alone with the unit budgets give the figures below.
 

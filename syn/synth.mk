@@ -35,7 +35,14 @@ SYNTH_RESET := i_rst_n
 SYNTH_PATHS ?= 2000
 SYNTH_THREADS ?= 3
 
+# Setup margin in ps held while the netlist is built, and taken off for the
+# reports. The full design takes a tenth of the period, because its worst
+# slack in the reports moved by about 200 ps between runs that differed only
+# in logic elsewhere, and one such run missed the clock by 180 ps.
+SYNTH_MARGIN ?= 0
+SYNTH_FULL_MARGIN := 320
+
 SYNTH_BASE := rtl/gsk_pkg.sv rtl/common.f
 SYNTH_ENV = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
   SYNTH_SDC=$(SYNTH_SDC) SYNTH_DEFINES='$(SYNTH_DEFINES)' SYNTH_RESET=$(SYNTH_RESET) \
-  SYNTH_PATHS=$(SYNTH_PATHS) SYNTH_THREADS=$(SYNTH_THREADS)
+  SYNTH_PATHS=$(SYNTH_PATHS) SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_MARGIN=$(SYNTH_MARGIN)
