@@ -296,7 +296,7 @@ The dedup front differs from the common settings in three ways:
   170 um up (``RTLMP_FENCE_LX`` to ``RTLMP_FENCE_UY``), so that the cells
   form one block below them, and lowers the placement density to 0.50 to
   leave room for hold buffers next to the input pins.
-- ``pnr/clock_pin.tcl`` (``IO_CONSTRAINTS``) places the clock pin at the
+- ``pnr/dedup_pins.tcl`` (``IO_CONSTRAINTS``) places the clock pin at the
   middle of the bottom edge, below the cells.
 
 To find what moves the latency, the clock tree of the first run was built

@@ -35,14 +35,7 @@ export RTLMP_FENCE_LY ?= 170
 export RTLMP_FENCE_UX ?= 300
 export RTLMP_FENCE_UY ?= 300
 export PLACE_DENSITY ?= 0.50
-export IO_CONSTRAINTS = $(PNR_HOME)/clock_pin.tcl
-endif
-
-# The retransmit manager's registered outputs must leave within the unit
-# budget after the insertion delay of a tree across a 602 um die, so its
-# clock also enters at the middle of the bottom edge.
-ifeq ($(PNR_UNIT),retx)
-export IO_CONSTRAINTS = $(PNR_HOME)/clock_pin.tcl
+export IO_CONSTRAINTS = $(PNR_HOME)/dedup_pins.tcl
 endif
 
 export CORE_UTILIZATION ?= 40

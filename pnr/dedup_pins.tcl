@@ -1,5 +1,5 @@
-# The clock enters at the middle of the bottom edge, so the trunk of the tree
-# is short. Every other pin is left to the pin placer.
+# The clock enters at the middle of the bottom edge, below the cells, so the
+# trunk of the tree is short. Every other pin is left to the pin placer.
 set block [ord::get_db_block]
 set die [$block getDieArea]
 set dbu [$block getDbUnitsPerMicron]
