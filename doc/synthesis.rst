@@ -170,14 +170,20 @@ on a unit that meets the clock does not by itself mark a critical path.
 Synthesis sizes the netlist against its own estimate of the layout, with a
 clock tree, wires of a rough placement and the buffers that it expects
 layout to place, and not against the report. The two differ most on paths
-through wide nets that a single gate drives. On the RTL before the stale bit
-of an entry was formed in one stage, the estimate met the clock with 4 ps to
-spare, while the report missed it by 179.9 ps through nets of fan-out 24 to
-103 in the scheduler. The full design is therefore built with a setup margin
-of 320 ps, a tenth of the period (``SYNTH_FULL_MARGIN`` in
-``syn/synth.mk``), which the build must keep by its estimate. The margin is
-removed before the reports, so every figure is timed against the
-constraints as read. The units are built without a margin.
+through wide nets that a single gate drives. Without a margin, a full-design
+run that met the clock by that estimate with 4 ps to spare missed it in the
+report by 179.9 ps (-5,775.1 ps in all), from the scheduler's registered
+template lookup through nets of fan-out 24 to 103 into the ready bits, and
+the worst slack of the full design moved by about 200 ps between RTL
+versions that differed only in logic elsewhere. The full design is
+therefore built with a setup margin of 320 ps, a tenth of the period
+(``SYNTH_FULL_MARGIN`` in ``syn/synth.mk``), which the build must keep by its
+estimate. On that RTL the margin gave +338.5 ps with 66 more cells. The
+margin is removed before the reports, so every figure is timed against the
+constraints as read. The units are built without a margin, and so is the
+synthesis inside ``make pnr-UNIT``. Building every buffer tree for timing
+(-187.0 ps) and a fan-out limit of 20 on the design (-15.3 ps, 37,417 more
+cells) did not close the same path.
 When ``linked.rpt`` lists more macros than ``cells.rpt``, the summary names
 the macros that were removed, which happens when nothing reads a memory.
 
@@ -186,36 +192,25 @@ Results
 
 Every figure below was taken before placement, slack in ps and area in um2.
 Each unit has a target of at least +320 ps alone, and the full design the
-same, a tenth of the period. The figures of the full design and of the
-scheduler were taken on an RTL that registers the age of every entry behind
-its stale bit (64 registers of 24 bits). The RTL that ships forms the stale
-bit in one stage and is otherwise the same.
+same, a tenth of the period.
 
-``make synth`` on the full design, with the setup margin, gives 857,749
-cells (345,478 um2) and meets the clock at the slow corner with a worst
-setup slack of +358.4 ps, from the queues' link registers into the
-next-node registers (depth 27). Without the margin the same RTL gave
-846,850 cells (345,029 um2) and +90.5 ps, worst from the same link
-registers into the second-node registers (depth 31).
+``make synth`` on the full design gives 848,640 cells (345,052 um2) and
+meets the clock at the slow corner with a worst setup slack of +297.4 ps,
+from the registered due flags of TCP transmit's ACK unit into the void flag
+of port 0's header pipeline (depth 48). The scheduler's template lookup has
++357.7 ps into the speculation flags of the session heads.
 
-Earlier runs without the margin show how far the figure moves. The RTL
-before the stale bit of an entry was formed in one stage gave 850,430 cells
-and -179.9 ps (-5,775.1 ps in all), every failing path running in the
-scheduler from the registered template lookup through the head's length and
-block count into the ready bits (depth 31). The RTL before the drain count
-of a removed session was made exact gave 845,876 cells and +24.6 ps. On the
-first of these, building every buffer tree for timing gave -187.0 ps on the
-same path, and a fan-out limit of 20 on the design gave -15.3 ps with
-37,417 more cells. Neither is kept. The margin gave +338.5 ps on that RTL,
-with 850,496 cells (345,408 um2), and +357.2 ps on the template lookup path.
-
-``make synth-check`` on the netlist of ``make synth`` with the margin gives
-a worst hold slack of +11.9 ps at the fast corner. Into the macro write data
-the worst hold slack is -1.8 ps, from registers of the dedup front with no
-gate between them and the write data of the dedup field-store macros. These
-paths are left to layout as described above.
+``make synth-check`` on the same netlist gives a worst hold slack of
++9.7 ps at the fast corner. Into the macro write data the worst hold slack
+is -1.5 ps, from the field registers of feed receive with no gate between
+them and the write data of the dedup field-store macros. These paths are
+left to layout as described above.
 
 The units synthesized alone with the unit budgets give the figures below.
+The rows of the scheduler and the retransmit manager were taken from the
+synthesis step of ``make pnr-sched`` and ``make pnr-retx``, which runs as
+``make synth-UNIT`` does, on the RTL that ships. The other rows were taken
+on RTL whose unit sources have not changed since.
 
 =======================  =========================  ========  ============  ==========================
 Unit                     Make target                Cells     Worst slack   Worst path
@@ -224,13 +219,15 @@ feed receive             ``make synth-feed_rx``     12,478    +308          into
 dedup front              ``make synth-dedup``       110,330   +200          ``i_done`` to the report
                                                                             stage's ID register
 exact table              ``make synth-exact``       6,054     +492          into ``o_init_done``
-trigger scheduler        ``make synth-sched``       264,068   +293          ``i_ent_status`` to
-                                                                            ``o_arrival_entry``
+trigger scheduler        ``make synth-sched``       261,452   +189          ``i_ent_status`` to the
+                                                                            takeover's source
+                                                                            register
 order builder            ``make synth-build``       36,973    +310          into ``o_fld_rd_valid``
 TCP transmit             ``make synth-tcp_tx``      113,684   +229          ACK-due pick to a port's
                                                                             void flag
-retransmit manager       ``make synth-retx``        130,384   +412          data RAM read to the
-                                                                            reader's acknowledged bit
+retransmit manager       ``make synth-retx``        130,439   +533          walk pending bit to the
+                                                                            read enable of the segment
+                                                                            RAM
 TCP receive              ``make synth-tcp_rx``      78,706    +328          into ``o_pay_desc``
 MAC transmit             ``make synth-mac_tx``      3,795     +560          ``i_new_pay_valid`` to the
                                                                             payload readies
@@ -240,11 +237,10 @@ host interface           ``make synth-host_if``     85,116    +395          into
 The exact table, the retransmit manager, TCP receive, MAC transmit and the
 host interface reach the +320 ps target. Feed receive, the dedup front, the
 scheduler, the order builder and TCP transmit meet the clock short of the
-target. The scheduler's worst path is the split port ``o_arrival_entry``
-(constraints above). Its frame end reaches its queues one cycle later than
-the takeover's removal of a node (scheduler page), and in the variant without
-the exact drain count the worst path of that logic, from the registered
-return into the next-node links, had +570 ps. In TCP
+target. The scheduler's worst path runs from the entry status input
+through the takeover's entry pick into its source register (depth 37). Its
+frame end reaches its queues one cycle later than the takeover's removal of
+a node (scheduler page). In TCP
 transmit the worst path runs from the registered due flags of the ACK unit
 through the round-robin pick at a grant into the void flag of the port's
 header pipeline (depth 54). The same path had +393 ps in a run in which only
@@ -265,8 +261,8 @@ leaves without a register. The narrow heads are those of the RTL that
 ships. ``make synth-sched`` gave 340,924 cells with the wide heads and
 246,332 with the narrow heads and ``o_done`` registered. Linking a takeover
 copy into its new queue at the takeover brought it to 259,288, and the
-registered age behind the stale bit, the requeue one cycle after the frame
-end and the exact drain count to the 264,068 of the unit table above.
+requeue one cycle after the frame end and the exact drain count to the
+261,452 of the unit table above.
 
 ===============================  ==========  ==========
 Module                           Wide heads  Narrow
@@ -304,13 +300,13 @@ arrival per entry) and the template hold, and the window, ``issue_nxt``,
 usable window and token credit of every session, which the ready bits need
 in every cycle.
 
-With the split of the two scheduler port pairs, ``make synth-sched`` gives
-+293 ps into ``o_arrival_entry`` (unit table above). The RTL that ships,
-taken without its requeue one cycle after the frame end and its exact drain
-count, gave +316 ps (depth 14) from ``i_ent_status`` to ``o_arrival_entry`` and +286 ps
-from ``i_enq_valid`` to ``o_hseg_ready``. Under the unit budget, against a
-required time of 800 ps, these paths had -469.6 ps (depth 10) and -83.2 ps in
-another variant, which gave +329 ps (depth 12) and +268 ps with the split.
+With the split of the two scheduler port pairs, a scheduler RTL without
+the requeue one cycle after the frame end and the exact drain count gave
++316 ps (depth 14) from ``i_ent_status`` to ``o_arrival_entry`` and +286 ps
+from ``i_enq_valid`` to ``o_hseg_ready`` in ``make synth-sched``. Under the
+unit budget, against a required time of 800 ps, these paths miss (-469.6 ps
+at depth 10 and -83.2 ps on one scheduler RTL), which is why they are
+split.
 On the receiving side the worst path of ``make synth-dedup`` from
 ``i_arrival_entry`` has +638 ps, into the read register of the
 arrival-cycle array. In ``make synth-host_if`` the worst path from
