@@ -71,31 +71,27 @@ Timing
        the layout flow, which repairs hold at the fast corner. The exception
        is not in ``syn/gsk_toe.sdc``.
    * - Full-design setup
-     - ``make synth`` on the full design (850,430 cells) misses the clock at
-       the slow corner before placement, with a worst setup slack of
-       -179.9 ps and -5,775.1 ps in all, from the scheduler's registered
-       template lookup (``u_head.lookup_tpl_r``) through the head's length
-       and block count into the ready bits (depth 31). In the same netlist
-       nets of that path with a fan-out of 24 to 103 are driven by single
-       gates without buffers. ``make synth-sched`` gives +293 ps on the same
-       RTL, and ``make synth`` on the RTL before the drain count of a removed
-       session was made exact gave +24.6 ps with another worst path, so the
-       full-design figure moves by about 200 ps between runs. The path has
-       not been restructured, because a register on it would add a cycle to
-       the latency of a trigger.
+     - ``make synth`` meets the clock before placement with +297.4 ps
+       (848,640 cells), short of the +320 ps target of the synthesis page,
+       on TCP transmit's ACK-due pick (row below). It builds with a setup
+       margin of 320 ps that it removes before the reports, because without
+       one synthesis sized against its own layout estimate and left nets of
+       fan-out 24 to 103 in the scheduler's template lookup unbuffered, and
+       one RTL missed by -179.9 ps. The margin does not make synthesis buffer
+       those nets, so layout times them differently, and the units and the
+       synthesis inside ``make pnr-UNIT`` are built without it.
    * - Unit ports
      - Under the unit budgets (a unit output leaves within 800 ps of the
        clock edge and a unit input arrives at 800 ps), with the split port
        pairs of the synthesis page, ``make synth-UNIT`` gives these worst
        setup slacks at the slow corner: exact table +492, MAC transmit +560,
-       retransmit manager +412, host interface +395, TCP receive +328, order
+       retransmit manager +533, host interface +395, TCP receive +328, order
        builder +310, feed receive +308, dedup front +200, TCP transmit +229
-       and trigger scheduler +293 (on ``o_arrival_entry``, whose split is in
-       the row "Scheduler outputs from inputs"). The figures of the
-       scheduler, the retransmit manager, the dedup front and the host
-       interface are of the RTL that ships. The others were measured before
-       the retransmit manager's handoff output was registered, which changes
-       none of their sources. Layout results are on the layout page.
+       and trigger scheduler +189 (from ``i_ent_status`` through the
+       takeover's entry pick). The figures of the scheduler and the
+       retransmit manager come from the synthesis step of their layout runs
+       on the RTL that ships, and the others from RTL whose unit sources are
+       unchanged. Layout results are on the layout page.
    * - TCP transmit ACK-due pick
      - The worst path of ``make synth-tcp_tx`` runs from the registered due
        flags of the ACK unit through the round-robin pick at a grant into the
