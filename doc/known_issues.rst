@@ -99,8 +99,8 @@ Timing
        timing report most of the path is a chain of AND gates, which
        synthesis builds to save area while the clock is met, and it had
        +393 ps in a run in which only the readback mask differed. In
-       ``make synth`` on the full design the same path has +348.5 ps, and
-       slack has moved by about 200 ps between runs of successive versions.
+       ``make synth`` on the full design the same path is the worst, with
+       +297.4 ps (depth 48).
        The event pipeline's worst path, into the window announcement
        register, has +870 ps, and its outputs leave from registers or through one gate
        (``o_ack_evt_ready`` +582, ``o_rd_state`` +458).
