@@ -38,6 +38,16 @@ export PLACE_DENSITY ?= 0.50
 export IO_CONSTRAINTS = $(PNR_HOME)/dedup_pins.tcl
 endif
 
+# The scheduler's clock tree reaches its registers about 375 ps after the
+# clock pin, so every path from a unit input takes hundreds of ps of hold
+# buffers, which the slow corner pays out of the logic behind the inputs.
+# Hold is repaired to zero slack instead of a margin, and the lower density
+# gives the router room around the entry registers.
+ifeq ($(PNR_UNIT),sched)
+export PLACE_DENSITY ?= 0.50
+export HOLD_SLACK_MARGIN ?= 0
+endif
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
