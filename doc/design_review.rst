@@ -126,15 +126,11 @@ described in :doc:`models`).
      - timing miss
      - Registered usable window and speculation test per session head. The
        pick is an arbiter over registered ready bits.
-     - ``make synth`` at the slow corner before placement. The pick from
-       the ready bits is not among the failing paths of the full
-       design, whose worst slack (-179.9 ps) lies in the path from the
-       template lookup into the ready bits (see :doc:`known_issues`,
-       Timing).
-       ``make pnr-sched`` met the clock at both corners at the product's
-       sizes on an RTL that forms the stale bit in one stage, as the RTL
-       that ships does, without its requeue one cycle after the frame end
-       and its exact drain count (see :doc:`layout`).
+     - ``make synth`` at the slow corner before placement meets the clock
+       (+297.4 ps), with the template lookup into the ready bits at
+       +357.7 ps. ``make pnr-sched`` meets the clock at both corners at
+       the product's sizes (+23.6 ps setup at the slow corner, see
+       :doc:`layout`).
    * - DR-12
      - A retransmission is selected, an ACK frees its segment's blocks before
        the ring read, and a new speculative segment reuses them. The
@@ -213,7 +209,21 @@ described in :doc:`models`).
        advances without a window update.
      - tx_session, tx_session_rfc_window. tcp_tx_seed1 and tcp_tx_seed2
        (overtaken update, kept edge). tc_window_reorder at the top level
-       (reordered old segment with a larger window).
+       (reordered old segment with a larger window) and
+       tc_window_update_overtaken (overtaken pure window update, and a real
+       shrink with an equal update).
+   * - DR-20
+     - An order granted behind a long frame commits after its session was
+       reset and removed. The handoff of the unacknowledged data has already
+       walked the session's list, so the late segment is freed without a
+       ``REC_UNACKED`` record while ``snd_nxt`` counts its bytes.
+     - lost data towards the host
+     - The handoff waits until the removal has settled and no new frame of
+       the session is offered, or granted and not yet in its list. The
+       retransmit manager asserts that no segment is granted or committed
+       for a session once its handoff has begun.
+     - tc_halt_granted_order (failed before the fix), and
+       tc_halt_granted_variants (SYN, retry limit, host segment, reinstall).
    * - LB-1
      - A trigger without a patch is granted in cycle 9. A MAC that starts a
        frame only once its header beat and its first payload beat are valid
