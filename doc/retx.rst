@@ -383,6 +383,14 @@ case with ``+test=<case>``.
        session queued behind another session's offer. Exactly the offer up
        is resent, the queued resend and the rest of the round are not, and
        a later resend on the port is intact.
+   * - ``halt_granted``
+     - a new segment granted before its session halts, by RST or by the
+       retry limit, ends committed or aborted one to eight cycles after the
+       remove command (one to four after a retry limit halt), with zero to
+       two older segments in the list. No handoff beat comes while the
+       granted frame is open, a late commit reaches the host behind the
+       older segments and an aborted one does not, ``SEV_REMOVED`` follows
+       the last of them, and every block returns.
    * - ``offer``
      - a frame offered before a remove, or one, two or three cycles after
        the command cycle, is granted after the remove. No release while it

@@ -38,6 +38,9 @@ module tb_gsk_retx;
     // fixed delays from the grant for directed frames, random when zero
     int        done_delay;
     int        psum_delay;
+    // the end waits for a remove of the session, then remove_gap cycles
+    bit        end_on_remove;
+    int        remove_gap;
     bit        pay_done;
     byte       data[];
   } frame_t;
@@ -751,8 +754,19 @@ module tb_gsk_retx;
       pay_valid[port] <= 1'b0;
     end
 
+    // A frame held for a remove ends remove_gap cycles after the cycle that
+    // carries the command, so the unit sees the end one cycle later still.
+    for (int k = 0; k < frames[port].size(); k++) begin
+      if (frames[port][k].end_on_remove && sess_cmd_valid && sess_cmd.op == SCMD_REMOVE
+          && int'(sess_cmd.session) == frames[port][k].session) begin
+        frames[port][k].end_on_remove = 0;
+        frames[port][k].done_after = cycle + longint'(frames[port][k].remove_gap);
+      end
+    end
+
     // frame end, in grant order
-    if (frames[port].size() > 0 && cycle >= frames[port][0].done_after
+    if (frames[port].size() > 0 && !frames[port][0].end_on_remove
+        && cycle >= frames[port][0].done_after
         && (frames[port][0].class_id == CLS_RETX ? frames[port][0].pay_done
             : (!frames[port][0].is_new || frames[port][0].fate != FATE_COMMIT
                || frames[port][0].pay_done))) begin
@@ -776,6 +790,8 @@ module tb_gsk_retx;
           segment.data = frame.data;
           seg_list[session].push_back(segment);
           archive[session][segment.seq] = segment;
+          // a removed, halted session owes the host even a late commit
+          if (removed[session] && halted[session]) hoff_expected[session].push_back(segment);
           snd_nxt[session] = frame.seq + seq_t'(frame.len);
           upd_session.push_back(session);
           commits++;
@@ -922,7 +938,8 @@ module tb_gsk_retx;
             || !(int'(sess_evt.session) inside {removed_expected})) begin
           fail($sformatf(
                "unexpected session event %0d for session %0d", sess_evt.kind, sess_evt.session));
-        end else if (int'(sess_evt.session) inside {host_words}) begin
+        end else if (int'(sess_evt.session) inside {host_words}
+                     || hoff_expected[sess_evt.session].size() != 0) begin
           fail($sformatf(
                "removed event of session %0d ahead of its unacknowledged records", sess_evt.session
                ));
@@ -989,7 +1006,13 @@ module tb_gsk_retx;
         segment_t expected;
         int first;
         int session;
+        int port;
         session = int'(hoff.session);
+        port = port_of(session);
+        for (int k = 0; k < frames[port].size(); k++) begin
+          if (frames[port][k].is_new && frames[port][k].session == session)
+            fail($sformatf("handoff of session %0d with a granted segment not ended", session));
+        end
         if (hoff_expected[session].size() == 0) begin
           fail($sformatf("handoff of session %0d at %h not expected", session, hoff.seq));
         end
@@ -2066,6 +2089,106 @@ module tb_gsk_retx;
     checkpoint(1);
   endtask
 
+  // One round on one session. A new segment is granted with its frame end
+  // held, the session halts by RST or by its retry limit and is removed, and
+  // the frame ends gap + 1 cycles after the command cycle.
+  task automatic halt_granted_round(int session, bit by_limit, fate_e fate, int gap, int older);
+    int lens[3] = '{300, 1460, 45};
+    int older_lens[$];
+    frame_t frame;
+    int port;
+    int resent_before;
+    int halts_before;
+    int handed_before;
+    int released_before;
+    seq_t una;
+
+    port = port_of(session);
+    una  = gap % 2 ? 32'hffff_ffff - seq_t'($urandom_range(3_000, 0)) : seq_t'($urandom);
+    if (by_limit) install_timed(session, una, NUM_BLOCKS, 1, 1, 1);
+    else install(session, una, NUM_BLOCKS);
+    while (cmd_queue.size() > 0) @(posedge clk);
+    wait_cycles(2);
+    resent_before = count_resent(session);
+    halts_before = halt_cycles[session].size();
+    handed_before = hoff_segments;
+    released_before = released.size();
+    for (int k = 0; k < older; k++) older_lens.push_back(lens[(gap+k)%3]);
+    if (older > 0) send_segments(session, older_lens);
+
+    // the retry limit of 1 allows one resend round, and the halt follows a tick later
+    if (by_limit) begin
+      `WAIT_UNTIL(count_resent(session) == resent_before + older, 3 * 1024, "the resend round")
+      `WAIT_UNTIL(rtx_wire[port].size() + frames[port].size() == 0, 1024, "the resent frames")
+      if (halt_cycles[session].size() != halts_before) fail("session halted before the grant");
+    end
+
+    // granted segment, payload written, end held
+    frame = new_segment(session, 20 + 97 * gap, fate);
+    frame.end_on_remove = 1;
+    frame.remove_gap = gap;
+    directed[port].push_back(frame);
+    `WAIT_UNTIL(directed[port].size() == 0 && payloads[port].size() == 0, 2000,
+                "the payload of the held segment")
+
+    if (by_limit) begin
+      `WAIT_UNTIL(halt_cycles[session].size() != halts_before, 3 * 1024, "the retry limit")
+    end else begin
+      rst_queue.push_back(session);
+      while (rst_queue.size() > 0) @(posedge clk);
+    end
+    wait_cycles(3);
+    if (frames[port].size() != 1) fail("held segment ended before the remove");
+
+    hoff_expected[session] = seg_list[session];
+    remove(session);
+    `WAIT_UNTIL(removed_expected.size() == 0, 20_000, "the removal")
+    if (frames[port].size() != 0) fail("removal completed with the held segment open");
+    if (hoff_expected[session].size() != 0) fail("removal completed ahead of the handoff");
+    if (hoff_segments - handed_before != older + int'(fate == FATE_COMMIT)) begin
+      fail($sformatf(
+           "session %0d handed off %0d segments, expected %0d",
+           session,
+           hoff_segments - handed_before,
+           older + int'(fate == FATE_COMMIT)
+           ));
+    end
+    if (released.size() != released_before + 1 || released[$] != session)
+      fail($sformatf("session %0d not released once", session));
+    if (count_resent(session) != resent_before + (by_limit ? older : 0))
+      fail($sformatf("session %0d resent after its halt", session));
+    if (sess_blocks[session] != '0) fail($sformatf("session %0d keeps blocks", session));
+    checks++;
+    checkpoint(0);
+  endtask
+
+  // A new segment granted before its session halts commits or aborts only
+  // after the remove. The handoff must wait for it, so a late commit reaches
+  // the host behind the older segments and an abort does not.
+  task automatic test_halt_granted();
+    int rounds;
+    rtx_allowed = 1;
+    hoff_stall_pct = 30;
+    rounds = 0;
+    for (int by_limit = 0; by_limit < 2; by_limit++) begin
+      for (int aborted = 0; aborted < 2; aborted++) begin
+        for (int gap = 0; gap < (by_limit ? 4 : 8); gap++) begin
+          int session;
+          int older;
+          session = rounds % 2 ? 9 : 12;
+          older   = by_limit ? 1 + gap % 2 : gap % 3;
+          halt_granted_round(session, 1'(by_limit), aborted ? FATE_ABORT : FATE_COMMIT, gap, older);
+          rounds++;
+        end
+      end
+    end
+    if (halt_events != 8) fail($sformatf("%0d halt events, expected 8", halt_events));
+    $display("halt granted: %0d rounds, %0d segments handed off", rounds, hoff_segments);
+    install(9, 32'h0, NUM_BLOCKS);
+    install(12, 32'h0, NUM_BLOCKS);
+    checkpoint(1);
+  endtask
+
   // resends among random traffic, acknowledgments and frees in any order
   task automatic test_mixed();
     rtx_allowed   = 1;
@@ -2139,6 +2262,7 @@ module tb_gsk_retx;
       "pin": test_pin();
       "mixed": test_mixed();
       "halt": test_halt();
+      "halt_granted": test_halt_granted();
       "offer": test_offer();
       "held_link": test_held_link();
       "records_full": test_records_full();
