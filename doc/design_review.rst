@@ -222,8 +222,9 @@ described in :doc:`models`).
        the session is offered, or granted and not yet in its list. The
        retransmit manager asserts that no segment is granted or committed
        for a session once its handoff has begun.
-     - tc_halt_granted_order (failed before the fix), and
-       tc_halt_granted_variants (SYN, retry limit, host segment, reinstall).
+     - retx_halt_granted and tc_halt_granted_order (both failed before the
+       fix), and tc_halt_granted_variants (SYN, retry limit, host segment,
+       reinstall).
    * - LB-1
      - A trigger without a patch is granted in cycle 9. A MAC that starts a
        frame only once its header beat and its first payload beat are valid
