@@ -48,9 +48,15 @@ export PLACE_DENSITY ?= 0.50
 export HOLD_SLACK_MARGIN ?= 0
 endif
 
+# The retransmit manager's 160 macros leave narrow channels, and the macro
+# placer finds more wires than tracks between them, so they keep a wider halo.
+ifeq ($(PNR_UNIT),retx)
+export MACRO_PLACE_HALO = 6 6
+endif
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 
 # each macro is moved a few nanometres after placement so that access vias
 # on its M4 pins stay clear of its own M4 rails
