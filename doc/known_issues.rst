@@ -35,17 +35,21 @@ Not built or not run
        and the floorplan settings of the dedup front have not been run at
        them.
    * - Scheduler layout
-     - At the product's sizes (``make pnr-sched``, 264,068 cells) the
-       scheduler of the RTL that ships meets setup (+37.8 ps) and hold after
-       global routing, but detailed routing stops with 9,190 violations,
-       in a crowded band near the lower edge of the die. The RTL that forms
-       the stale bit in one stage (row "Stale bit stage"), 1,536 registers
-       smaller, passed layout with no router violation (+16.6 ps setup at
-       the slow corner). No run with a lower placement density for this
-       unit has been made.
+     - ``make pnr-sched`` passes at the product's sizes (261,452 cells) with
+       +23.6 ps of setup at the slow corner and +18.9 ps of hold at the fast
+       corner, with a placement density of 0.50 and hold repaired to zero
+       slack. The scheduler is the one unit with a hold margin of zero.
+       With a hold margin of 20 ps the same placement missed setup by
+       16.8 ps on unit inputs behind chains of hold buffers, and at a density
+       of 0.60 the stale compare of an entry missed by 303.3 ps after global
+       routing. The pass has little margin. The passing run took the
+       placement of the run before it instead of placing again (layout
+       page), and ``make equiv-sched`` proves its routed netlist equal to
+       the sources.
    * - Gate-level netlist
      - ``make gate-test`` and ``make gate-xstart`` pass on the netlist of
-       ``make synth`` of the RTL that ships. No routed netlist runs in the
+       ``make synth`` of the RTL that ships (300 orders compared in
+       ``tc_basic_sf_sim``). No routed netlist runs in the
        simulator, because the full design is laid out unit by unit only.
    * - Dedup unit testbench
      - The dedup front's unit testbench checks against a transaction-level
@@ -62,11 +66,11 @@ Timing
    * - Path
      - State
    * - Full-design hold before layout
-     - ``make synth-check`` gives a worst hold slack of +11.4 ps at the fast
+     - ``make synth-check`` gives a worst hold slack of +9.7 ps at the fast
        corner with hold into the write data pins of the RAM macros taken out
        by a false path in ``syn/hold.tcl``. Into those pins the worst hold
-       slack is -1.5 ps, from registers of the dedup front and feed receive
-       with no gate between them and the dedup field-store macros. The
+       slack is -1.5 ps, from the field registers of feed receive with no
+       gate between them and the dedup field-store macros. The
        macro hold time is a flat 50 ps of the typical Liberty. Synthesis places no hold buffer, so these paths are left to
        the layout flow, which repairs hold at the fast corner. The exception
        is not in ``syn/gsk_toe.sdc``.
@@ -145,15 +149,17 @@ Timing
        then run by hand with ``pnr/check.py``. The unit's floorplan settings
        have not been run at the layout sizes.
    * - Retransmit manager layout
-     - At the product's sizes (``make pnr-retx``, 130,384 cells, 160
-       macros) the retransmit manager routes with no violation, meets hold
-       at both corners and is proved equal to its sources, but fails setup
-       at the slow corner by -95.0 ps on the reader's registered outputs
-       (``o_rtx_pay_valid``, ``o_rtx_req``). Its clock tree reaches the
-       registers 284 ps to 676 ps after the clock pin, and the unit budget
-       gives a registered output 800 ps from the ideal edge. The best of
-       four runs, before the walker's tail mark, gave -74.5 ps on inputs
-       behind hold buffer chains (layout page).
+     - At the product's sizes (``make pnr-retx``, 130,439 cells, 160
+       macros) the retransmit manager routes with no violation and meets
+       hold at both corners, but misses setup at the slow corner by 61.0 ps
+       on registered outputs (``o_rtx_pay_valid``, ``o_sess_evt``,
+       ``o_init_done``, ``o_rtx_pay``, ``o_rtx_req``). Its clock tree reaches
+       the registers 405 ps to 713 ps after the clock pin, and the unit
+       budget gives a registered output 800 ps from the ideal edge, so the
+       budget does not count the clock latency that the receiving unit has
+       too. Of seven runs at the product's sizes, two of the RTL that ships
+       did not route, and this is the best figure. ``make equiv-retx``
+       proves its routed netlist equal to the sources.
    * - Host interface hold repair
      - ``make pnr-host_if`` passes (+30.6 ps setup and +64.4 ps hold at the
        slow corner, +391.2 ps and +9.1 ps at the fast corner), but the clock

@@ -10,8 +10,9 @@ the synthesis tool and their versions are given in ``tools/README.rst``.
 
 The settings are in ``pnr/config.mk``, which the flow reads as its design
 configuration, and the constraints are ``syn/gsk_toe.sdc``. Both are the same
-for every unit, apart from the floorplan of the dedup front (see the dedup
-front at the product's sizes below). The Makefile passes the unit's name,
+for every unit, apart from the floorplan of the dedup front, the density
+and hold margin of the scheduler and the macro halo of the retransmit
+manager (see the sections on these units below). The Makefile passes the unit's name,
 top module and netlist.
 
 =========================  ==================================================
@@ -23,14 +24,16 @@ Corners                    ``WC`` (SS, 0.63 V, 100 C) for every step, ``WC``
 Macros                     the fakeram and fakeregfile shapes that the
                            netlist instantiates (``ADDITIONAL_LEFS``,
                            ``ADDITIONAL_LIBS``), placed by the flow's macro
-                           placer with a 2 um halo, then moved onto the via
+                           placer with a 2 um halo (6 um for the
+                           retransmit manager), then moved onto the via
                            grid of their pins (``pnr/macro_pins.tcl``)
 Core utilization           40 %, placement density 0.60 (0.50 for the dedup
-                           front)
+                           front and the scheduler)
 Pins                       every track of M4 and M6 (horizontal) and of M5
                            and M7 (vertical), because the units carry wide
                            buses between them
-Hold margin                20 ps (``HOLD_SLACK_MARGIN``)
+Hold margin                20 ps (``HOLD_SLACK_MARGIN``), 0 ps for the
+                           scheduler
 Threads                    3 (``PNR_THREADS``)
 =========================  ==================================================
 
@@ -165,7 +168,7 @@ from ``make pnr`` with the unit in ``PNR_UNITS``, at the product's sizes,
 slack in ps after extraction, as ``make pnr-table`` prints it. Feed receive
 and MAC transmit are laid out once each, as the instance of feed A
 (``FEED`` 0) and of port 0 (``PORT`` 0). The time is the wall time of
-synthesis and layout on the shared 8-core machine with 2 to 4 threads,
+synthesis and layout on the shared 8-core machine with 2 to 5 threads,
 while other jobs ran on it, so it varies by a factor of two or more from run
 to run. The flow is deterministic: repeated runs of feed receive, the
 exact table, MAC transmit, TCP transmit, the order builder and TCP receive
@@ -179,10 +182,10 @@ Unit                   Size   Cells    Setup WC  Hold WC  Setup BC  Hold BC  DRC
 feed receive (feed A)  whole  12,478   +433.2    +48.2    +608.0    +19.2    0      proved       pass    10
 dedup front            whole  110,330  +9.9      +46.0    +374.5    +20.7    0      proved       pass    71
 exact table            whole  6,054    +99.2     +85.2    +394.9    +25.3    0      proved       pass    20
-trigger scheduler      whole  264,068  --        --       --        --       9,190  not run      fail    99
+trigger scheduler      whole  261,452  +23.6     +55.2    +463.2    +18.9    0      proved       pass    60
 order builder          whole  37,033   +230.7    +68.5    +505.3    +10.8    0      proved       pass    7
 TCP transmit           whole  113,684  +140.5    +71.4    +432.7    +21.1    0      proved       pass    101
-retransmit manager     whole  130,384  -95.0     +49.6    +310.4    +19.2    0      proved       fail    24
+retransmit manager     whole  130,439  -61.0     +61.4    +303.0    +22.8    0      proved       fail    13
 TCP receive            whole  78,706   +119.4    +65.7    +441.5    +16.7    0      proved       pass    10
 MAC transmit (port 0)  whole  3,795    +578.1    +35.9    +689.3    +31.1    0      proved       pass    14
 host interface         whole  85,116   +30.6     +64.4    +391.2    +9.1     0      proved       pass    71
@@ -193,23 +196,21 @@ Sizes). Every unit routes with no router violation, with each RAM macro
 moved onto the via grid of its pins (see the macro pins below), and every
 routed netlist that was checked is proved equal to its sources.
 
-The trigger scheduler's row is the run of the RTL that ships. After global
-routing it met setup (+37.8 ps at the slow corner) and hold, but detailed
-routing stopped after 11 rounds with 9,190 violations, because the count
-fell too slowly. Global routing had found 6 % of the die asking for more
-tracks than detailed routing can fill, up to 145 % near the lower edge
-(242, 33 um). The scheduler section below describes the earlier runs,
-among them a pass of the RTL that forms the stale bit in one stage.
+The trigger scheduler's row is its run of the RTL that ships with a
+placement density of 0.50 and hold repaired to zero slack (scheduler
+section below). That run took the synthesis and placement of the run before
+it, whose settings are the same up to placement, and ran the flow from the
+clock tree on, so its time is the sum of both parts.
 
-The retransmit manager was laid out four times at the product's sizes
+The retransmit manager was laid out seven times at the product's sizes
 (2,048 blocks per port and 64 sessions, 160 RAM macros on a die of 602 um
-square), and every run routed with no violation and met hold at both
-corners. Its clock tree reaches the registers 284 ps to 676 ps after the
-clock pin (skew 392 ps in the run of the table), while every unit port is
-timed against the ideal clock edge. Hold repair after the clock tree
-stopped at its buffer limit (42,162 buffers for 12,092 endpoints), and the
-buffers that it places on paths from the unit inputs take setup time at the
-slow corner.
+square). The macros leave about 210,000 um2 of rows for 19,400 um2 of cells,
+so the registers are spread over the whole die, and its clock tree reached
+them 284 ps to 676 ps after the clock pin in run 4 and up to 1,112 ps in
+run 6, while every unit port is timed against the ideal clock edge. Hold
+repair after the clock tree stopped at its buffer limit (42,162 buffers for
+12,092 endpoints in run 4), and the buffers that it places on paths from
+the unit inputs take setup time at the slow corner.
 
 ===  ==============================================  =======  ========  ===========
 Run  Handoff output and walker                       Cells    Setup WC  Worst paths
@@ -218,6 +219,13 @@ Run  Handoff output and walker                       Cells    Setup WC  Worst pa
 2    two-entry FIFO after the select                 128,592  -237.1    ``o_hoff``
 3    output register with a skid register behind it  128,680  -74.5     inputs ``i_rst_n``, ``i_wnd_upd_valid``, ``i_sess_cmd``, ``i_tx_req``
 4    as run 3, walk ended on a tail mark             130,384  -95.0     outputs ``o_rtx_pay_valid``, ``o_rtx_req_valid``, ``o_rtx_req``
+5    RTL that ships, clock pin at the middle of the  130,439  --        clock tree 411 ps to 871 ps, 708 violations and
+     bottom edge                                                        unrouted nets after detailed routing
+6    RTL that ships, common settings                 130,439  --        clock tree 640 ps to 1,112 ps, -641.1 ps after
+                                                                        global routing, 2,314 violations and unrouted
+                                                                        nets after detailed routing
+7    RTL that ships, macro halo of 6 um              130,439  -61.0     outputs ``o_rtx_pay_valid``, ``o_sess_evt``,
+                                                                        ``o_init_done``, ``o_rtx_pay``, ``o_rtx_req``
 ===  ==============================================  =======  ========  ===========
 
 The first two runs missed on ``o_hoff``: 453 ps of clock latency, 86 ps
@@ -228,10 +236,20 @@ registers, behind chains of hold buffers, and run 4, of the RTL that ships,
 failed on the reader's registered outputs (``u_rd.out_valid_r``,
 ``offer_r``), which leave the die more than 800 ps after the clock edge.
 Both runs 3 and 4 were proved equal to their sources by ``make equiv-retx``.
-No RTL change closes these paths, because they already start or end at a
-register next to the port. The ideal-edge unit budget does not count the
-clock latency that the driving or receiving unit has too, and the unit is
-listed as failing.
+The RTL that ships adds the handoff wait for granted segments (retransmit
+page), a few hundred cells, and with it the macro placer put the macros
+differently. Run 5 moved the clock pin to the middle of the bottom edge,
+which shortened the dedup front's tree, and run 6 kept the common settings.
+Neither routed. In run 6 the macro placer found more wires than tracks
+between its macros. Run 7 keeps a halo of 6 um around every macro of this
+unit (``pnr/config.mk``), which left 178,000 um2 of rows. It routed with no
+violation, its clock tree reached the registers 405 ps to 713 ps after the
+clock pin, and it met hold (+61.4 ps at the slow corner, +22.8 ps at the
+fast corner), but missed setup at the slow corner by 61.0 ps on registered
+outputs. It is the row of the results table. No RTL change closes the timing paths of runs
+3 and 4, because they already start or end at a register next to the port.
+The ideal-edge unit budget does not count the clock latency that the
+driving or receiving unit has too, and the unit is listed as failing.
 
 The clock tree of the host interface reaches its flip-flops up to 600 ps
 after the clock pin and its 70 RAM macros about 220 ps after it, so a path
@@ -406,15 +424,38 @@ against the minimum input delay of 50 ps, and the registers that take
 The second run, with ``o_done`` registered and the takeover join, passed
 (259,288 cells, 77 minutes with 4 threads, setup +16.6 ps and hold +60.4 ps
 at the slow corner, +317.1 ps and +26.3 ps at the fast corner, no router
-violation). Its RTL formed the stale bit of an entry in one stage, and its
-equivalence check was stopped before it decided. The third run, of the RTL
-that ships (264,068 cells), adds the registered age behind the stale bit
-(64 registers of 24 bits), the requeue one cycle after the frame end and
-the exact drain count. Its clock tree has an insertion delay of 369.6 ps to
-382.8 ps, and after global routing setup was met with +37.8 ps and hold
-with +5.2 ps, after 14,496 hold buffers. Detailed routing ended with 9,190
-violations (results above), so the run has no timing after routing and no
-equivalence check.
+violation). The RTL that ships adds the requeue one cycle after the frame
+end and the exact drain count, and forms the stale bit in one stage as that
+run did. A third run, of an RTL that registered the age of every entry
+behind its stale bit (264,068 cells), met setup (+37.8 ps) and hold after
+global routing, but detailed routing stopped with 9,190 violations, in a
+band near the lower edge where global routing had asked for up to 145 % of
+the tracks that detailed routing can fill.
+
+The RTL that ships (261,452 cells) was then laid out three times.
+
+===  ==========================================  ==================================================
+Run  Settings                                    End
+===  ==========================================  ==================================================
+4    common settings, density 0.60               after global routing -303.3 ps, on the stale
+                                                 compare of an entry, through a ripple of 24
+                                                 full adders; detailed routing killed by the
+                                                 operating system for memory after its fifth
+                                                 round, with 185 violations left
+5    density 0.50                                no router violation, hold met, setup -16.8 ps at
+                                                 the slow corner from ``i_tx_done_valid`` and
+                                                 -12.1 ps from ``i_ent_status``
+6    density 0.50, hold repaired to zero slack   pass (results above)
+===  ==========================================  ==================================================
+
+The clock tree of runs 5 and 6 reaches the registers 371 ps to 381 ps after
+the clock pin, which sits at the middle of the left edge. Every unit input
+is timed against a minimum input delay of 50 ps from the ideal edge, so each
+path from an input into a register takes about 330 ps of hold buffers at
+the fast corner. In run 5 the path from ``i_tx_done_valid`` carried about
+750 ps of them at the slow corner before its logic. Run 6 repairs hold to
+zero slack instead of 20 ps, and its hold slack after extraction is
++55.2 ps at the slow corner and +18.9 ps at the fast corner.
 
 Routing at the macro pins
 -------------------------
