@@ -28,10 +28,11 @@ AXI4-Stream channels.
 The specification of everything seen at the ports and registers is
 `doc/interface.rst`, and `doc/index.rst` lists the other pages of the
 reference manual. What is missing, failing or weak is listed in one place,
-`doc/known_issues.rst`. The `VERSION` register reads 0x00010000. Full-design
-synthesis misses the clock by -179.9 ps in the scheduler's template lookup
-path before placement, and the layout figures of the scheduler and the
-retransmit manager are given with the results below.
+`doc/known_issues.rst`. The `VERSION` register reads 0x00010000. The
+results below give every target of the requirements beside its measured
+figure. Every target is met except the clock after layout of the
+retransmit manager, which misses setup at the slow corner by 61.0 ps on
+registered outputs (layout results below).
 
 ## Features
 
@@ -130,23 +131,20 @@ which `.ci/run` installs.
 
 ### CI time
 
-A clean clone of this version passed `.ci/run` with an empty HOME on an
-8-core machine that was running a layout on five threads at the same time:
-lint, 297 tests, elaboration, coverage, the five proofs and the 44 planted
-faults took 29 minutes of wall time and 164 minutes of CPU time. A 2-core
-machine would need at least 82 minutes, the CPU time spread over two
-cores, which is inside CI's two-hour limit with little to spare. No run on
-a 2-core machine has been made.
+A clean clone passed `.ci/run` with an empty HOME on an 8-core machine that
+was running three layouts and a synthesis at the same time: lint, 309 tests,
+elaboration, coverage, the six proofs and the 44 planted faults took
+41 minutes of wall time. The same check limited to two cores of that machine
+(`taskset`), with an empty HOME and no compiler cache, passed in 73 minutes
+of wall time and 136 minutes of CPU time, inside CI's two-hour limit. Other
+jobs shared those two cores during its first 50 minutes.
 
 ## Results
 
 Every figure comes from a fixed seed, in the run of the make target named
 beside it. The top-level tests compare every order byte with the reference
 model in `dv/top/model/`, check every port capture with tshark and rebuild
-every frame with scapy. The idle-port latency was measured on the RTL that
-ships. The other figures of `make ci`, synthesis and the gate-level runs
-were taken on an RTL that registers the age of every entry behind its stale
-bit, one stage more than the RTL that ships (see "Runs not made").
+every frame with scapy. Every figure was taken on the RTL that ships.
 
 | Target | Measured | Test | Make target |
 | --- | --- | --- | --- |
@@ -154,21 +152,21 @@ bit, one stage more than the RTL that ships (see "Runs not made").
 | With more orders requested than a port can carry, each order port sustains at least 98 % of line rate over 200,000 cycles | 100 % on port 0 and on port 1 | `tm_throughput` | `make test` |
 | On an idle port, the first order byte appears within 12 cycles of the last patch-field byte | 11 cycles without a patch, 9 with one, 8 with two to four, to the order's start character, on both feeds with and without a VLAN tag | `tm_latency` | `make test` |
 | With random IDs and 4,096 unique IDs per generation, at most 0.1 % of first copies take the exact-table path | 0.0070 % (1 of 14,288) | `tm_bloom_fp` | `make test` |
-| 312.5 MHz with no negative setup or hold slack after routing, at the slow and fast corners | 8 of 10 units pass at both corners at the product's sizes. Trigger scheduler TBD-LAYOUT, retransmit manager TBD-LAYOUT | layout results below | `make pnr` |
+| 312.5 MHz with no negative setup or hold slack after routing, at the slow and fast corners | 9 of 10 units pass at both corners at the product's sizes. The retransmit manager routes and meets hold with a worst setup slack of -61.0 ps at the slow corner on registered outputs, whose clock arrives up to 713 ps after the clock pin | layout results below | `make pnr` |
 | Line and branch coverage of at least 90 % each, for the whole design and every unit | 99.6 % of lines and 98.8 % of branches for the design, every unit at least 98.0 % and 96.5 % | every Verilator test | `make coverage` |
-| Every cover point of the coverage page hit | 143 of 143, and `cp_abort_late` excluded with its reason | `doc/coverage.rst` | `make coverage` |
-| Formal proofs at small sizes of the dedup commit and abort logic and the retransmit ring, and of TCP transmit's send state, the scheduler queues and TCP receive's send-state table | 5 of 5 pass: `retx_ring`, `sched_queues` and `tcp_rx_table` unbounded, `dedup_commit` unbounded at 2 entries and to 12 cycles at 3, `tcp_tx_state` to 10 cycles | `doc/formal.rst` | `make formal` |
+| Every cover point of the coverage page hit | 144 of 144, and `cp_abort_late` excluded with its reason | `doc/coverage.rst` | `make coverage` |
+| Formal proofs at small sizes of the dedup commit and abort logic and the retransmit ring, and of TCP transmit's send state, the scheduler queues and drain count and TCP receive's send-state table | 6 of 6 pass: `retx_ring`, `sched_queues`, `sched_drain` and `tcp_rx_table` unbounded, `dedup_commit` unbounded at 2 entries and to 12 cycles at 3, `tcp_tx_state` to 10 cycles | `doc/formal.rst` | `make formal` |
 | Planted faults killed or proved equivalent, at most two waived | 44 rows: 40 killed, 2 proved equivalent, 2 waived | `doc/mutants.rst` | `make mutants` |
 
 Further figures:
 
 | Figure | Measured | Make target |
 | --- | --- | --- |
-| Same load with 1 % of the data segments lost on both ports (`tm_throughput_loss`) | 100 % on both ports, 99.0 % and 98.4 % of it new segments | `make test` |
+| Same load with 1 % of the data segments lost on both ports (`tm_throughput_loss`) | 100 % on both ports, 99.0 % and 99.1 % of it new segments | `make test` |
 | Same load with every 97th new segment of a session lost (`tm_throughput_retx`) | 100 % on both ports, 99.0 % and 99.0 % of it new segments | `make test` |
-| Tests of `dv/tests.list` | 297 passed, 0 failed, no known failure | `make test` |
-| Worst setup slack of the full design at the slow corner before placement (850,430 cells) | -179.9 ps, in the scheduler's template lookup path (`doc/known_issues.rst`) | `make synth` |
-| Worst hold slack of the full design at the fast corner before placement, with hold into the RAM macros' write data (-1.5 ps) left to layout | +11.4 ps | `make synth-check` |
+| Tests of `dv/tests.list` | 309 passed, 0 failed, no known failure | `make test` |
+| Worst setup slack of the full design at the slow corner before placement (848,640 cells), built with a 320 ps setup margin that is removed before the report | +297.4 ps, in TCP transmit's ACK-due pick (`doc/synthesis.rst`) | `make synth` |
+| Worst hold slack of the full design at the fast corner before placement, with hold into the RAM macros' write data (-1.5 ps) left to layout | +9.7 ps | `make synth-check` |
 | `tc_basic_sf_sim` on that netlist | pass, 300 orders compared | `make gate-test` |
 | Control outputs known after reset, same netlist started from X | all known for 256 cycles | `make gate-xstart` |
 
@@ -193,31 +191,36 @@ sources. Layout comes from `make pnr-UNIT`, equivalence from
 | feed receive (feed A) | 12,478 | +433.2 | +48.2 | +608.0 | +19.2 | 0 | proved | pass |
 | dedup front | 110,330 | +9.9 | +46.0 | +374.5 | +20.7 | 0 | proved | pass |
 | exact table | 6,054 | +99.2 | +85.2 | +394.9 | +25.3 | 0 | proved | pass |
-| trigger scheduler | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT |
+| trigger scheduler | 261,452 | +23.6 | +55.2 | +463.2 | +18.9 | 0 | proved | pass |
 | order builder | 37,033 | +230.7 | +68.5 | +505.3 | +10.8 | 0 | proved | pass |
 | TCP transmit | 113,684 | +140.5 | +71.4 | +432.7 | +21.1 | 0 | proved | pass |
-| retransmit manager | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT | TBD-LAYOUT |
+| retransmit manager | 130,439 | -61.0 | +61.4 | +303.0 | +22.8 | 0 | proved | fail |
 | TCP receive | 78,706 | +119.4 | +65.7 | +441.5 | +16.7 | 0 | proved | pass |
 | MAC transmit (port 0) | 3,795 | +578.1 | +35.9 | +689.3 | +31.1 | 0 | proved | pass |
 | host interface | 85,116 | +30.6 | +64.4 | +391.2 | +9.1 | 0 | proved | pass |
 
-The rows of the scheduler and the retransmit manager are those of their
-runs on the RTL that ships. The layout page, `doc/layout.rst`, gives every
-run of each unit.
+The scheduler is placed at a density of 0.50 and its hold is repaired to
+zero slack, and the retransmit manager's macros keep a halo of 6 um
+(`pnr/config.mk`). The unit budget times every unit port against the ideal
+clock edge, and the retransmit manager's registered outputs leave more than
+800 ps after it, behind a clock tree across a die of 602 um. Of its seven
+layout runs this is the best figure, and it is listed in
+`doc/known_issues.rst`. The layout page,
+`doc/layout.rst`, gives every run of each unit.
 
 ## Runs not made
 
-- `.ci/run` (lint, every test, elaboration, coverage, the proofs and the
-  planted faults), `make synth`, `make synth-check`, `make gate-test`,
-  `make gate-xstart` and `make synth-sched` have not been run on the RTL
-  that ships, whose scheduler forms the stale bit of an entry in one stage.
-  Their figures above come from the RTL that registers the age of every
-  entry behind the stale bit. Of the tests, only `tm_latency` has been run
-  on the RTL that ships.
 - The full design is not laid out as one block, and no routed netlist is
   simulated.
 - No test or proof runs at the reduced layout sizes of `make pnr-quick`.
-- `.ci/run` has not been timed on a 2-core machine.
+- `make pnr` has not been run as one command on a clean clone. Every unit
+  was laid out by its own `make pnr-UNIT` and checked by `make equiv-UNIT`,
+  and the scheduler's passing run took the synthesis and placement of the
+  run before it, whose settings are the same up to placement.
+- The rows of the eight units other than the scheduler and the retransmit
+  manager come from their runs on the layout page. They were not laid out
+  again on the tree of this release, whose RTL changes since those runs are in the scheduler
+  and the retransmit manager.
 
 ## Tools
 
