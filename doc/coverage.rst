@@ -68,7 +68,7 @@ Results
 -------
 
 Figures of ``make coverage`` over the Verilator tests of ``dv/tests.list``
-(193 coverage files), with the exclusions above, in the run of ``.ci/run``
+(241 coverage files), with the exclusions above, in the run of ``.ci/run``
 that the README reports.
 
 .. list-table::
@@ -85,9 +85,9 @@ that the README reports.
      - 161 of 162
      - 99.4
    * - dedup
-     - 704 of 707
+     - 731 of 734
      - 99.6
-     - 239 of 241
+     - 249 of 251
      - 99.2
    * - exact
      - 188 of 188
@@ -95,10 +95,10 @@ that the README reports.
      - 45 of 45
      - 100.0
    * - sched
-     - 1,107 of 1,115
-     - 99.3
-     - 338 of 345
-     - 98.0
+     - 1,262 of 1,270
+     - 99.4
+     - 391 of 398
+     - 98.2
    * - build
      - 397 of 405
      - 98.0
@@ -110,9 +110,9 @@ that the README reports.
      - 260 of 260
      - 100.0
    * - retx
-     - 818 of 818
+     - 871 of 871
      - 100.0
-     - 364 of 364
+     - 384 of 384
      - 100.0
    * - tcp_rx
      - 423 of 424
@@ -125,14 +125,14 @@ that the README reports.
      - 161 of 163
      - 98.8
    * - host_if
-     - 760 of 760
+     - 789 of 789
      - 100.0
-     - 315 of 319
-     - 98.7
+     - 327 of 331
+     - 98.8
    * - common
-     - 226 of 226
+     - 233 of 233
      - 100.0
-     - 81 of 81
+     - 83 of 83
      - 100.0
    * - top
      - 5 of 5
@@ -140,9 +140,9 @@ that the README reports.
      - 2 of 2
      - 100.0
    * - whole design
-     - 6,094 of 6,117
+     - 6,365 of 6,388
      - 99.6
-     - 2,299 of 2,327
+     - 2,396 of 2,424
      - 98.8
 
 All 12 units and the whole design meet the target. Every cover point was

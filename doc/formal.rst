@@ -99,12 +99,10 @@ states the properties speak about are reached.
      - unbounded, induction depth 2
      - PASS, and every cover point reached by cycle 4
 
-In a clean-clone run of ``.ci/run`` on 8 cores shared with layout runs,
-``make formal`` passed all five proofs. Its longest tasks were the
-bounded check of ``tcp_tx_state`` (530 s), the cover task of ``retx_ring``
-(136 s), the queue proof (131 s) and the induction of ``retx_ring``
-(116 s). ``sched_drain`` was added after that run. See section "Drain
-proof" for its times.
+In a clean-clone run of ``.ci/run`` on 8 cores with no other load,
+``make formal`` passed all six proofs. Its longest tasks were the bounded
+check of ``tcp_tx_state`` (287 s), the cover task of ``retx_ring`` (51 s),
+the induction of ``sched_drain`` (46 s) and the queue proof (45 s).
 
 Ring proof
 ----------

@@ -131,13 +131,14 @@ which `.ci/run` installs.
 
 ### CI time
 
-A clean clone passed `.ci/run` with an empty HOME on an 8-core machine that
-was running three layouts and a synthesis at the same time: lint, 309 tests,
-elaboration, coverage, the six proofs and the 44 planted faults took
-41 minutes of wall time. The same check limited to two cores of that machine
-(`taskset`), with an empty HOME and no compiler cache, passed in 73 minutes
-of wall time and 136 minutes of CPU time, inside CI's two-hour limit. Other
-jobs shared those two cores during its first 50 minutes.
+A clean clone passed `.ci/run` with an empty HOME on an 8-core machine with
+no other load: lint, 312 tests, elaboration, coverage, the six proofs and the
+44 planted faults took 24 minutes of wall time and 148 minutes of CPU time.
+A clean clone limited to two cores of the same machine (`taskset`), with an
+empty HOME and no compiler cache, passed in 73 minutes of wall time and
+136 minutes of CPU time, inside CI's two-hour limit. That run had 309 tests,
+before the three `retx_halt_granted` lines were added, and other jobs shared
+its two cores during its first 50 minutes.
 
 ## Results
 
@@ -164,7 +165,7 @@ Further figures:
 | --- | --- | --- |
 | Same load with 1 % of the data segments lost on both ports (`tm_throughput_loss`) | 100 % on both ports, 99.0 % and 99.1 % of it new segments | `make test` |
 | Same load with every 97th new segment of a session lost (`tm_throughput_retx`) | 100 % on both ports, 99.0 % and 99.0 % of it new segments | `make test` |
-| Tests of `dv/tests.list` | 309 passed, 0 failed, no known failure | `make test` |
+| Tests of `dv/tests.list` | 312 passed, 0 failed, no known failure | `make test` |
 | Worst setup slack of the full design at the slow corner before placement (848,640 cells), built with a 320 ps setup margin that is removed before the report | +297.4 ps, in TCP transmit's ACK-due pick (`doc/synthesis.rst`) | `make synth` |
 | Worst hold slack of the full design at the fast corner before placement, with hold into the RAM macros' write data (-1.5 ps) left to layout | +9.7 ps | `make synth-check` |
 | `tc_basic_sf_sim` on that netlist | pass, 300 orders compared | `make gate-test` |
