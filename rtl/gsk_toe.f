@@ -38,6 +38,8 @@ rtl/build/gsk_build_stream.sv
 rtl/build/gsk_build_cfg.sv
 rtl/build/gsk_order_build.sv
 rtl/tcp_tx/gsk_tcp_tx_pkg.sv
+rtl/tcp_tx/gsk_tcp_tx_select.sv
+rtl/tcp_tx/gsk_tcp_tx_announce.sv
 rtl/tcp_tx/gsk_tcp_tx_event.sv
 rtl/tcp_tx/gsk_tcp_tx_hdr.sv
 rtl/tcp_tx/gsk_tcp_tx_ack.sv

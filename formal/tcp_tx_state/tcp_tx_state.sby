@@ -13,7 +13,7 @@ bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-read_slang gsk_pkg.sv gsk_ram_1r1w.sv gsk_fifo.sv gsk_tcp_tx_pkg.sv gsk_tcp_tx_event.sv gsk_tcp_tx_state_check.sv --top gsk_tcp_tx_state_check
+read_slang gsk_pkg.sv gsk_ram_1r1w.sv gsk_fifo.sv gsk_tcp_tx_pkg.sv gsk_tcp_tx_select.sv gsk_tcp_tx_announce.sv gsk_tcp_tx_event.sv gsk_tcp_tx_state_check.sv --top gsk_tcp_tx_state_check
 prep -top gsk_tcp_tx_state_check
 select -assert-min 7 t:$check r:FLAVOR=assert %i
 
@@ -22,5 +22,7 @@ select -assert-min 7 t:$check r:FLAVOR=assert %i
 ../../rtl/common/gsk_ram_1r1w.sv
 ../../rtl/common/gsk_fifo.sv
 ../../rtl/tcp_tx/gsk_tcp_tx_pkg.sv
+../../rtl/tcp_tx/gsk_tcp_tx_select.sv
+../../rtl/tcp_tx/gsk_tcp_tx_announce.sv
 ../../rtl/tcp_tx/gsk_tcp_tx_event.sv
 gsk_tcp_tx_state_check.sv

@@ -57,17 +57,6 @@ module gsk_tcp_tx_event
     EV_REMOVE  = 2'd3
   } event_kind_e;
 
-  typedef struct packed {
-    sess_t       session;
-    logic        port;
-    tuple_t      tuple;
-    seq_t        snd_una;
-    seq_t        snd_nxt;
-    logic [15:0] snd_wnd_raw;
-    logic [3:0]  snd_wscale;
-    seq_t        rcv_nxt;
-  } cmd_t;
-
   // fields are shared between kinds, see the s0 mux
   typedef struct packed {
     event_kind_e kind;
@@ -87,62 +76,27 @@ module gsk_tcp_tx_event
     seq_t       rcv_nxt;
   } install_fields_t;
 
-  // readback copy, written together with snd_nxt
-  typedef struct packed {
-    seq_t una;
-    seq_t wnd;
-    seq_t wl1;
-    seq_t wl2;
-    seq_t nxt;
-  } readback_t;
-
   localparam int ADDR_W = $clog2(SESSIONS);
-  localparam int CMD_W = $bits(cmd_t);
   localparam int STATE_W = $bits(snd_state_t);
-  localparam int READBACK_W = $bits(readback_t);
-  localparam int SEV_W = $bits(sess_evt_t);
-  localparam int SEV_COUNT_W = $clog2(SEV_DEPTH + 1);
 
   // per-session flops
   logic            [   SESSIONS-1:0]      installed_r;
-  logic            [   SESSIONS-1:0]      written_r;
   logic            [   SESSIONS-1:0]      back_r;
   logic            [   SESSIONS-1:0]      port_r;
   logic            [   SESSIONS-1:0][3:0] wscale_r;
   seq_t            [   SESSIONS-1:0]      snd_nxt_r;
-  seq_t            [   SESSIONS-1:0]      snd_una_r;
   tuple_t          [   SESSIONS-1:0]      tuple_r;
   base_sums_t      [   SESSIONS-1:0]      base_r;
 
-  // input holding
-  cmd_t                                   cmd_in;
-  cmd_t                                   cmd_head;
-  logic                                   cmd_in_ready;
-  logic                                   cmd_valid;
-  logic                                   cmd_pop;
-  logic            [            1:0]      cmd_count;
-  logic                                   release_in_ready;
-  logic                                   release_valid;
-  sess_t                                  release_head;
-  logic            [            2:0]      release_count;
-  logic                                   ack_valid_r;
-  logic                                   ack_valid_nxt;
-  ack_evt_t                               ack_r;
-  logic            [  NUM_PORTS-1:0]      commit_valid_r;
-  logic            [  NUM_PORTS-1:0]      commit_valid_nxt;
-  logic            [  NUM_PORTS-1:0]      commit_young_r;
-  logic            [  NUM_PORTS-1:0]      commit_young_nxt;
-  logic                                   ack_blocked_r;
-  logic                                   sev_room_r;
-  commit_t         [  NUM_PORTS-1:0]      commit_r;
-
   // s0 select
-  logic            [  NUM_PORTS-1:0]      commit_ready;
   logic            [  NUM_PORTS-1:0]      select_commit;
   logic                                   select_ack;
   logic                                   select_cmd;
   logic                                   select_release;
-  logic                                   sev_room;
+  commit_t         [  NUM_PORTS-1:0]      commit_held;
+  ack_evt_t                               ack_held;
+  install_cmd_t                           cmd_head;
+  sess_t                                  release_head;
   logic                                   s0_valid;
   event_t                                 s0_event;
   install_fields_t                        s0_install;
@@ -204,159 +158,34 @@ module gsk_tcp_tx_event
   logic                                   nxt_write;
   logic                                   unused_s2_bits;
 
-  // s3 announce
-  logic                                   s3_changed_r;
-  logic                                   s3_dup_ack_r;
-  logic                                   s3_record_r;
-  sess_t                                  s3_session_r;
-  snd_state_t                             s3_state_r;
-  seq_t                                   s3_snd_nxt_r;
-  logic                                   s3_una_moved_r;
-  seq_t                                   s3_wnd;
-  readback_t                              s3_readback;
-
-  // window events
-  logic                                   sev_push_ready;
+  // window event queue fill
   logic            [SEV_COUNT_W-1:0]      sev_count;
   logic            [SEV_COUNT_W-1:0]      sev_count_nxt;
-  sess_evt_t                              sev_in;
-  logic                                   sev_head_valid;
-  sess_evt_t                              sev_head;
-  logic                                   sev_pop;
 
-  // readback
-  seq_t                                   rd_ack_sent_r;
-  logic                                   rd_installed_r;
-  logic                                   rd_written_r;
-  logic                                   rd_written_copy_r;
-  readback_t                              rd_ram;
-
-  // input holding
-
-  always_comb begin
-    cmd_in.session = i_sess_cmd.session;
-    cmd_in.port = i_sess_cmd.cfg.port;
-    cmd_in.tuple = '{
-        local_port: i_sess_cmd.cfg.local_port,
-        remote_ip: i_sess_cmd.cfg.remote_ip,
-        remote_port: i_sess_cmd.cfg.remote_port
-    };
-    cmd_in.snd_una = i_sess_cmd.cfg.snd_una;
-    cmd_in.snd_nxt = i_sess_cmd.cfg.snd_nxt;
-    cmd_in.snd_wnd_raw = i_sess_cmd.cfg.snd_wnd_raw;
-    cmd_in.snd_wscale = i_sess_cmd.cfg.snd_wscale;
-    cmd_in.rcv_nxt = i_sess_cmd.cfg.rcv_nxt;
-  end
-
-  // A remove leaves the session installed until the release, so only
-  // installs enter the pipeline as commands.
-  gsk_fifo #(
-      .WIDTH(CMD_W),
-      .DEPTH(2)
-  ) u_cmd_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_sess_cmd_valid && i_sess_cmd.op == SCMD_INSTALL),
-      .o_ready(cmd_in_ready),
-      .i_data (cmd_in),
-      .o_valid(cmd_valid),
-      .i_ready(cmd_pop),
-      .o_data (cmd_head),
-      .o_count(cmd_count)
+  // input holding and selection
+  gsk_tcp_tx_select u_select (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_sess_cmd_valid(i_sess_cmd_valid),
+      .i_sess_cmd      (i_sess_cmd),
+      .i_release_valid (i_release_valid),
+      .i_release       (i_release),
+      .i_commit_valid  (i_commit_valid),
+      .i_commit        (i_commit),
+      .i_ack_evt_valid (i_ack_evt_valid),
+      .o_ack_evt_ready (o_ack_evt_ready),
+      .i_ack_evt       (i_ack_evt),
+      .i_sev_count     (sev_count),
+      .i_sev_count_nxt (sev_count_nxt),
+      .o_select_commit (select_commit),
+      .o_select_ack    (select_ack),
+      .o_select_cmd    (select_cmd),
+      .o_select_release(select_release),
+      .o_commit        (commit_held),
+      .o_ack           (ack_held),
+      .o_cmd           (cmd_head),
+      .o_release       (release_head)
   );
-
-  gsk_fifo #(
-      .WIDTH($bits(sess_t)),
-      .DEPTH(4)
-  ) u_release_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_release_valid),
-      .o_ready(release_in_ready),
-      .i_data (i_release),
-      .o_valid(release_valid),
-      .i_ready(select_release),
-      .o_data (release_head),
-      .o_count(release_count)
-  );
-
-  // An ACK event that waits in ack_r is older than any commit queued after
-  // it, so such a commit is held back until the ACK has gone.
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      commit_ready[p] = commit_valid_r[p] && !(commit_young_r[p] && ack_valid_r);
-    end
-    select_commit[0] = commit_ready[0];
-    select_commit[1] = commit_ready[1] && !commit_ready[0];
-    select_ack = ack_valid_r && !(|commit_ready);
-    select_cmd = cmd_valid && !ack_valid_r && !(|commit_ready);
-    select_release = release_valid && !cmd_valid && !ack_valid_r && !(|commit_ready);
-  end
-
-  // an accepted ACK event must find room for its window event, so the
-  // events still in the pipeline are counted against the queue
-  assign sev_room = 32'(sev_count) <= SEV_DEPTH - SEV_IN_FLIGHT;
-
-  // The ready leaves the unit, so its terms are registered: ack_blocked_r is
-  // a waiting ACK event behind an older commit, and sev_room_r the room of
-  // the window event queue, both formed from the next state.
-  assign cmd_pop = select_cmd;
-  assign o_ack_evt_ready = !ack_blocked_r && !cmd_valid && !release_valid && sev_room_r;
-
-  always_comb begin
-    ack_valid_nxt = ack_valid_r;
-    commit_valid_nxt = commit_valid_r;
-    commit_young_nxt = commit_young_r;
-    // the waiting ACK event can leave while a new one is refused
-    if (o_ack_evt_ready) begin
-      ack_valid_nxt = i_ack_evt_valid;
-    end else if (select_ack) begin
-      ack_valid_nxt = 1'b0;
-    end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (i_commit_valid[p]) begin
-        commit_valid_nxt[p] = 1'b1;
-        commit_young_nxt[p] = ack_valid_r && !select_ack;
-      end else begin
-        if (select_commit[p]) begin
-          commit_valid_nxt[p] = 1'b0;
-        end
-        if (select_ack) begin
-          commit_young_nxt[p] = 1'b0;
-        end
-      end
-    end
-  end
-
-  assign sev_count_nxt = sev_count + SEV_COUNT_W'(s2_shrink && sev_push_ready) -
-      SEV_COUNT_W'(sev_pop);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ack_valid_r <= 1'b0;
-      commit_valid_r <= '0;
-      commit_young_r <= '0;
-      ack_blocked_r <= 1'b0;
-      sev_room_r <= 1'b1;
-    end else begin
-      ack_valid_r <= ack_valid_nxt;
-      commit_valid_r <= commit_valid_nxt;
-      commit_young_r <= commit_young_nxt;
-      ack_blocked_r <= ack_valid_nxt && |(commit_valid_nxt & ~commit_young_nxt);
-      sev_room_r <= 32'(sev_count_nxt) <= SEV_DEPTH - SEV_IN_FLIGHT;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (o_ack_evt_ready && i_ack_evt_valid) begin
-      ack_r <= i_ack_evt;
-    end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (i_commit_valid[p]) begin
-        commit_r[p] <= i_commit[p];
-      end
-    end
-  end
 
   // s0: pick one event, read its state
 
@@ -364,9 +193,9 @@ module gsk_tcp_tx_event
 
   // installs and removes in s1 and s2 have not reached the flops yet
   always_comb begin
-    s0_installed = installed_r[ack_r.session];
-    s0_wscale = wscale_r[ack_r.session];
-    if (s2_valid && s2_event.session == ack_r.session) begin
+    s0_installed = installed_r[ack_held.session];
+    s0_wscale = wscale_r[ack_held.session];
+    if (s2_valid && s2_event.session == ack_held.session) begin
       if (s2_event.kind == EV_INSTALL) begin
         s0_installed = 1'b1;
         s0_wscale = s2_install.wscale;
@@ -374,7 +203,7 @@ module gsk_tcp_tx_event
         s0_installed = 1'b0;
       end
     end
-    if (s1_valid && s1_event.session == ack_r.session) begin
+    if (s1_valid && s1_event.session == ack_held.session) begin
       if (s1_event.kind == EV_INSTALL) begin
         s0_installed = 1'b1;
         s0_wscale = s1_install.wscale;
@@ -389,17 +218,17 @@ module gsk_tcp_tx_event
     s0_install = '0;
     if (select_commit[0] || select_commit[1]) begin
       s0_event.kind = EV_COMMIT;
-      s0_event.session = select_commit[0] ? commit_r[0].session : commit_r[1].session;
-      s0_event.seq = select_commit[0] ? commit_r[0].seq : commit_r[1].seq;
-      s0_event.ack = select_commit[0] ? commit_r[0].seq_end : commit_r[1].seq_end;
+      s0_event.session = select_commit[0] ? commit_held[0].session : commit_held[1].session;
+      s0_event.seq = select_commit[0] ? commit_held[0].seq : commit_held[1].seq;
+      s0_event.ack = select_commit[0] ? commit_held[0].seq_end : commit_held[1].seq_end;
     end else if (select_ack) begin
       s0_event.kind = EV_ACK;
-      s0_event.session = ack_r.session;
+      s0_event.session = ack_held.session;
       s0_event.installed = s0_installed;
-      s0_event.bare = ack_r.len == '0 && !ack_r.flags[TCP_SYN] && !ack_r.flags[TCP_FIN];
-      s0_event.seq = ack_r.seq;
-      s0_event.ack = ack_r.ack;
-      s0_event.wnd = scale_window(ack_r.wnd_raw, s0_wscale);
+      s0_event.bare = ack_held.len == '0 && !ack_held.flags[TCP_SYN] && !ack_held.flags[TCP_FIN];
+      s0_event.seq = ack_held.seq;
+      s0_event.ack = ack_held.ack;
+      s0_event.wnd = scale_window(ack_held.wnd_raw, s0_wscale);
     end else if (select_release) begin
       s0_event.kind = EV_REMOVE;
       s0_event.session = release_head;
@@ -635,10 +464,6 @@ module gsk_tcp_tx_event
     if (nxt_write) begin
       snd_nxt_r[s2_event.session] <= snd_nxt_new;
     end
-    // snd_una for the probes moves with the window announcement
-    if (s3_record_r) begin
-      snd_una_r[s3_session_r] <= s3_state_r.una;
-    end
     if (s2_valid && s2_event.kind == EV_INSTALL) begin
       port_r[s2_event.session]   <= s2_install.port;
       wscale_r[s2_event.session] <= s2_install.wscale;
@@ -651,7 +476,6 @@ module gsk_tcp_tx_event
   assign o_port = port_r;
   assign o_tuple = tuple_r;
   assign o_base = base_r;
-  assign o_snd_una = snd_una_r;
 
   assign o_install_valid = s2_valid && s2_event.kind == EV_INSTALL;
   assign o_install = '{
@@ -660,51 +484,47 @@ module gsk_tcp_tx_event
           rcv_nxt: s2_install.rcv_nxt
       };
 
-  // s3: the state of s2 is registered before snd_wnd is formed for the
-  // window announcement and the readback copy, so the duplicate-ACK pulse is
-  // held back with it to keep the two in order
+  // s3 onwards, window events and readback
+  gsk_tcp_tx_announce #(
+      .SESSIONS(SESSIONS)
+  ) u_announce (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_changed       (changed),
+      .i_dup_ack       (s2_dup_ack),
+      .i_state_write   (state_write),
+      .i_nxt_write     (nxt_write),
+      .i_una_advance   (s2_una_advance),
+      .i_shrink        (s2_shrink),
+      .i_session       (s2_event.session),
+      .i_seq           (s2_event.seq),
+      .i_ack           (s2_event.ack),
+      .i_state         (state_new),
+      .i_snd_nxt       (snd_nxt_new),
+      .o_wnd_upd_valid (o_wnd_upd_valid),
+      .o_wnd_upd       (o_wnd_upd),
+      .o_dupack_valid  (o_dupack_valid),
+      .o_dupack        (o_dupack),
+      .o_sess_evt_valid(o_sess_evt_valid),
+      .i_sess_evt_ready(i_sess_evt_ready),
+      .o_sess_evt      (o_sess_evt),
+      .o_sev_count     (sev_count),
+      .o_sev_count_nxt (sev_count_nxt),
+      .o_snd_una       (o_snd_una),
+      .i_rd_valid      (i_rd_valid),
+      .i_rd_session    (i_rd_session),
+      .i_installed     (installed_r),
+      .i_ack_sent      (i_ack_sent),
+      .o_rd_state      (o_rd_state)
+  );
+
+  // outputs from s2, registered
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s3_changed_r <= 1'b0;
-      s3_dup_ack_r <= 1'b0;
-      s3_record_r  <= 1'b0;
-    end else begin
-      s3_changed_r <= changed;
-      s3_dup_ack_r <= s2_dup_ack;
-      s3_record_r  <= state_write || nxt_write;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (changed || s2_dup_ack || state_write || nxt_write) begin
-      s3_session_r   <= s2_event.session;
-      s3_state_r     <= state_new;
-      s3_snd_nxt_r   <= snd_nxt_new;
-      s3_una_moved_r <= s2_una_advance;
-    end
-  end
-
-  assign s3_wnd = prefix_add(s3_state_r.right, ~s3_state_r.una, 1'b1);
-  assign s3_readback = '{
-          una: s3_state_r.una,
-          wnd: s3_wnd,
-          wl1: s3_state_r.wl1,
-          wl2: s3_state_r.wl2,
-          nxt: s3_snd_nxt_r
-      };
-
-  // outputs, registered
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_wnd_upd_valid <= 1'b0;
-      o_dupack_valid <= 1'b0;
       o_force_valid <= 1'b0;
       o_stat <= '0;
     end else begin
-      o_wnd_upd_valid <= s3_changed_r;
-      o_dupack_valid <= s3_dup_ack_r;
       o_force_valid <= s2_ack_ahead;
       o_stat <= '0;
       o_stat[CST_ACK_EVT] <= s2_valid && s2_event.kind == EV_ACK;
@@ -717,191 +537,15 @@ module gsk_tcp_tx_event
   end
 
   always_ff @(posedge i_clk) begin
-    if (s3_changed_r) begin
-      o_wnd_upd <= '{
-          session: s3_session_r,
-          snd_una: s3_state_r.una,
-          snd_wnd: s3_wnd,
-          snd_nxt: s3_snd_nxt_r,
-          una_moved: s3_una_moved_r
-      };
-    end
-    if (s3_dup_ack_r) begin
-      o_dupack <= s3_session_r;
-    end
     if (s2_is_ack) begin
       o_force <= s2_event.session;
     end
   end
 
-  // window events to the host
-
-  assign sev_in = '{
-          session: s2_event.session,
-          kind: SEV_WND_BACK,
-          seq: s2_event.seq,
-          ack: s2_event.ack
-      };
-
-  gsk_fifo #(
-      .WIDTH(SEV_W),
-      .DEPTH(SEV_DEPTH)
-  ) u_sev_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(s2_shrink),
-      .o_ready(sev_push_ready),
-      .i_data (sev_in),
-      .o_valid(sev_head_valid),
-      .i_ready(sev_pop),
-      .o_data (sev_head),
-      .o_count(sev_count)
-  );
-
-  // output register behind the queue's read mux
-  assign sev_pop = sev_head_valid && (!o_sess_evt_valid || i_sess_evt_ready);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_sess_evt_valid <= 1'b0;
-    end else if (!o_sess_evt_valid || i_sess_evt_ready) begin
-      o_sess_evt_valid <= sev_head_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (sev_pop) begin
-      o_sess_evt <= sev_head;
-    end
-  end
-
-  // readback
-
-  gsk_ram_1r1w #(
-      .DEPTH(SESSIONS),
-      .WIDTH(READBACK_W)
-  ) u_readback_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (s3_record_r),
-      .i_wr_addr(ADDR_W'(s3_session_r)),
-      .i_wr_data(s3_readback),
-      .i_rd_en  (i_rd_valid),
-      .i_rd_addr(ADDR_W'(i_rd_session)),
-      .o_rd_data(rd_ram)
-  );
-
-  // a session reads as written once its install has reached the copy
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      written_r <= '0;
-    end else if (s3_record_r) begin
-      written_r[s3_session_r] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_installed_r <= 1'b0;
-      rd_written_r   <= 1'b0;
-    end else if (i_rd_valid) begin
-      rd_installed_r <= installed_r[i_rd_session];
-      rd_written_r   <= written_r[i_rd_session];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_rd_valid) begin
-      rd_ack_sent_r <= written_r[i_rd_session] ? i_ack_sent[i_rd_session] : '0;
-    end
-  end
-
-  // The copy is taken in every cycle, so it is not merged with rd_written_r
-  // and each drives half of the mask. o_rd_state is read only in the cycle
-  // after i_rd_valid, when the two agree.
-  always_ff @(posedge i_clk) begin
-    rd_written_copy_r <= written_r[i_rd_session];
-  end
-
-  // a session never installed reads as zero
-  always_comb begin
-    o_rd_state = '0;
-    o_rd_state.installed = rd_installed_r;
-    o_rd_state.ack_sent = rd_ack_sent_r;
-    if (rd_written_r) begin
-      o_rd_state.snd_una = rd_ram.una;
-      o_rd_state.snd_nxt = rd_ram.nxt;
-      o_rd_state.snd_wnd = rd_ram.wnd;
-    end
-    if (rd_written_copy_r) begin
-      o_rd_state.snd_wl1 = rd_ram.wl1;
-      o_rd_state.snd_wl2 = rd_ram.wl2;
-    end
-  end
-
 `ifndef SYNTHESIS
-  logic [2:0] selected_count;
-
-  assign selected_count = 3'(select_commit[0]) + 3'(select_commit[1]) + 3'(select_ack) +
-      3'(select_cmd) + 3'(select_release);
-
-  one_event_per_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) selected_count <= 3'd1);
-
-  cmd_never_dropped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_sess_cmd_valid && i_sess_cmd.op == SCMD_INSTALL |-> cmd_in_ready);
-
-  release_never_dropped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release_valid |-> release_in_ready);
-
-  release_count_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) release_valid == (release_count != '0));
-
-  sev_never_dropped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_shrink |-> sev_push_ready);
-
-  sev_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_sess_evt_valid && !i_sess_evt_ready |=> o_sess_evt_valid && $stable(
-      o_sess_evt
-  ));
-
-  written_copy_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rd_valid
-  ) |-> rd_written_copy_r == rd_written_r);
-
-  ack_ready_terms_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ack_evt_ready == ((!ack_valid_r || select_ack) && !cmd_valid && !release_valid && sev_room));
-
-  cmd_count_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_valid == (cmd_count != '0));
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_commit_check
-    commit_never_overwritten :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_commit_valid[p] |-> !commit_valid_r[p] || select_commit[p]);
-  end
-
-  ack_evt_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ack_valid_r && !select_ack |=> ack_valid_r && $stable(
-      ack_r
-  ));
-
-  ack_evt_applied_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    select_ack && !(o_ack_evt_ready && i_ack_evt_valid) |=> !ack_valid_r);
-
   commit_starts_at_snd_nxt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s1_valid && s1_event.kind == EV_COMMIT |-> s1_event.seq == snd_nxt);
-
-  una_not_above_nxt :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wnd_upd_valid |-> seq_le(
-      o_wnd_upd.snd_una, o_wnd_upd.snd_nxt
-  ));
 
   nxt_within_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

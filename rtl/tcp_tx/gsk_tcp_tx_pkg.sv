@@ -21,6 +21,7 @@ package gsk_tcp_tx_pkg;
   // make one once an ACK event is accepted
   localparam int SEV_DEPTH = 8;
   localparam int SEV_IN_FLIGHT = 4;
+  localparam int SEV_COUNT_W = $clog2(SEV_DEPTH + 1);
 
   localparam int FRAMES = 4;
   localparam int FRAME_W = 2;
@@ -61,6 +62,18 @@ package gsk_tcp_tx_pkg;
     seq_t  seq;
     seq_t  seq_end;
   } commit_t;
+
+  // install command as it waits for the event pipeline
+  typedef struct packed {
+    sess_t       session;
+    logic        port;
+    tuple_t      tuple;
+    seq_t        snd_una;
+    seq_t        snd_nxt;
+    logic [15:0] snd_wnd_raw;
+    logic [3:0]  snd_wscale;
+    seq_t        rcv_nxt;
+  } install_cmd_t;
 
   typedef struct packed {
     sess_t session;
