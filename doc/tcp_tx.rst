@@ -7,6 +7,36 @@ for a session. One event pipeline applies every change to the send state.
 Each port has its own header pipeline, and one ACK unit decides which
 sessions need a pure ACK.
 
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``gsk_tcp_tx``
+     - one header pipeline per port, the ACK unit, the pure-ACK count
+   * - ``gsk_tcp_tx_event``
+     - event pipeline s0 to s2: state RAM and forwarding, ACK and commit
+       rules, installs and removes, per-session flip-flops, base sums
+   * - ``gsk_tcp_tx_select``
+     - install and release queues, the held ACK event and commits, the
+       choice of one event a cycle, ``o_ack_evt_ready``
+   * - ``gsk_tcp_tx_announce``
+     - s3, window announcement and duplicate-ACK pulse, window event queue,
+       ``snd_una`` copy, readback copy and host readback
+   * - ``gsk_tcp_tx_hdr``
+     - header pipeline of one port
+   * - ``gsk_tcp_tx_ack``
+     - ACK-due state, ``ack_sent``, wire sequence, probe and stop flags,
+       pure-ACK pick per port
+   * - ``gsk_tcp_tx_pkg``
+     - unit-local types, comparator trees and prefix adders
+
+``gsk_tcp_tx_select`` and ``gsk_tcp_tx_announce`` are instantiated in
+``gsk_tcp_tx_event``.
+
 Session state
 -------------
 
