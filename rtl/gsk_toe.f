@@ -27,10 +27,16 @@ rtl/sched/gsk_sched_head.sv
 rtl/sched/gsk_sched_window.sv
 rtl/sched/gsk_sched_port.sv
 rtl/sched/gsk_sched_done_fifo.sv
+rtl/sched/gsk_sched_done.sv
 rtl/sched/gsk_sched_session.sv
 rtl/sched/gsk_sched_entries.sv
 rtl/sched/gsk_sched_action.sv
 rtl/sched/gsk_sched_hseg.sv
+rtl/sched/gsk_sched_pick.sv
+rtl/sched/gsk_sched_requeue.sv
+rtl/sched/gsk_sched_append.sv
+rtl/sched/gsk_sched_ready.sv
+rtl/sched/gsk_sched_stats.sv
 rtl/sched/gsk_trigger_sched.sv
 rtl/build/gsk_build_pkg.sv
 rtl/build/gsk_build_sum.sv

@@ -184,7 +184,7 @@ module tb_gsk_trigger_sched;
       .i_commit_node   (end_node),
       .i_return_valid  (return_valid_r),
       .i_return_session(return_session_r),
-      .i_return_first  (return_first_r),
+      .i_return_first  (u_requeue.return_first_r),
       .i_return_pair   (return_pair_r),
       .i_return_second (return_second_r),
       .i_drain         (u_session.drain_r)
