@@ -36,12 +36,27 @@ Structure
      - head-action arbiter, action register and its done event
    * - ``gsk_sched_hseg``
      - host-segment slots and their release on ``o_hseg_free``
+   * - ``gsk_sched_append``
+     - append choice among the enqueue, a takeover and a host segment, its
+       queue decode, takeover pick and register, late marks
+   * - ``gsk_sched_requeue``
+     - returned frames registered after their end, requeue or drop of each
+       node
+   * - ``gsk_sched_ready``
+     - session change events, failing and uncertain sessions, frames in
+       flight, ready and action bits
+   * - ``gsk_sched_pick``
+     - round-robin pick of one port over its ready bits, the picked head,
+       and that port's ``gsk_sched_port`` and done event
+   * - ``gsk_sched_done``
+     - ``o_commit_wait``, the two done FIFOs and the registered ``o_done``
    * - ``gsk_sched_done_fifo``
      - done events written in source order, one instance of eight for the
        ports' frame dones and one of four for the head actions' dones
+   * - ``gsk_sched_stats``
+     - statistics pulses, spread over later cycles
    * - ``gsk_trigger_sched``
-     - appends, takeovers, ready and action bits, per-port pick, frames in
-       flight, statistics
+     - queue pops, entries with a frame at a port, connections
 
 Queues
 ------
