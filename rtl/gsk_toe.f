@@ -48,6 +48,9 @@ rtl/retx/gsk_retx_list.sv
 rtl/retx/gsk_retx_rd.sv
 rtl/retx/gsk_retx_port.sv
 rtl/retx/gsk_retx_timer.sv
+rtl/retx/gsk_retx_request.sv
+rtl/retx/gsk_retx_handoff.sv
+rtl/retx/gsk_retx_drain.sv
 rtl/retx/gsk_retx.sv
 rtl/tcp_rx/gsk_tcp_rx_pkg.sv
 rtl/tcp_rx/gsk_tcp_rx_parse.sv

@@ -70,13 +70,13 @@ module gsk_retx
   logic        [NUM_SESSIONS-1:0]                   sess_port_r;
   seq_t        [NUM_SESSIONS-1:0]                   snd_una_r;
   logic        [NUM_SESSIONS-1:0]                   flush_r;
-  logic                                             hoff_idle_r;
   block_cnt_t  [NUM_SESSIONS-1:0]                   block_cap_r;
   block_cnt_t  [NUM_SESSIONS-1:0]                   sess_blocks_r;
 
   logic        [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] walk_set;
 
   logic        [   NUM_PORTS-1:0]                   grant_new;
+  sess_t       [   NUM_PORTS-1:0]                   offer_session;
   logic        [   NUM_PORTS-1:0]                   beat_valid;
   logic        [   NUM_PORTS-1:0][            31:0] beat_data;
   logic        [   NUM_PORTS-1:0]                   beat_last;
@@ -103,21 +103,16 @@ module gsk_retx
   logic        [NUM_SESSIONS-1:0]                   halted_r;
   seq_t        [NUM_SESSIONS-1:0]                   snd_nxt_r;
   seq_t        [NUM_SESSIONS-1:0]                   tail_end_r;
-  logic        [NUM_SESSIONS-1:0][             1:0] dupack_count_r;
-  logic        [NUM_SESSIONS-1:0]                   rto_pend_r;
-  logic        [NUM_SESSIONS-1:0]                   fast_pend_r;
-  logic        [NUM_SESSIONS-1:0]                   halt_evt_pend_r;
+  logic        [NUM_SESSIONS-1:0]                   rto_req;
+  logic        [NUM_SESSIONS-1:0]                   fast_req;
   logic        [NUM_SESSIONS-1:0]                   active;
   logic        [NUM_SESSIONS-1:0]                   halting;
   logic        [NUM_SESSIONS-1:0]                   sendable;
   logic        [NUM_SESSIONS-1:0]                   hoff_req;
+  logic        [NUM_SESSIONS-1:0]                   remove_pend;
   logic        [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_pending;
-  logic        [NUM_SESSIONS-1:0]                   new_held;
-  logic        [NUM_SESSIONS-1:0]                   new_held_r;
-  logic        [NUM_SESSIONS-1:0]                   new_held_d_r;
   logic        [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_sessions;
   logic        [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_busy;
-  logic        [NUM_SESSIONS-1:0]                   rtx_busy;
   logic        [   NUM_PORTS-1:0]                   commit_valid;
   sess_t       [   NUM_PORTS-1:0]                   commit_session;
   seq_t        [   NUM_PORTS-1:0]                   commit_seq_end;
@@ -131,16 +126,7 @@ module gsk_retx
   logic        [   NUM_PORTS-1:0]                   port_hoff_valid;
   logic        [   NUM_PORTS-1:0]                   port_hoff_ready;
   hoff_beat_t  [   NUM_PORTS-1:0]                   port_hoff;
-  logic                                             hoff_hold_r;
-  logic                                             hoff_port_r;
-  logic                                             hoff_port;
-  logic                                             hoff_sel_valid;
-  logic                                             hoff_sel_ready;
-  hoff_beat_t                                       hoff_sel;
-  logic                                             hoff_out_valid_r;
-  hoff_beat_t                                       hoff_out_r;
-  logic                                             hoff_skid_valid_r;
-  hoff_beat_t                                       hoff_skid_r;
+  logic                                             hoff_idle;
 
   logic                                             timer_init_done;
   logic                                             expire_valid;
@@ -148,31 +134,8 @@ module gsk_retx
   logic                                             halt_valid;
   sess_t                                            halt_session;
   logic                                             rx_halt;
-  logic                                             dupack_valid_r;
-  sess_t                                            dupack_r;
-  logic                                             dupack_live;
-
-  logic                                             halt_pick_valid;
-  logic        [NUM_SESSIONS-1:0]                   halt_pick;
-  sess_t                                            halt_pick_idx;
-  logic                                             halt_load;
-  logic                                             evt_move;
-  logic                                             pick_valid_r;
-  sess_t                                            pick_session_r;
-  logic                                             pick_halt_r;
-  logic                                             release_valid_r;
-  sess_t                                            release_r;
-
-  logic        [NUM_SESSIONS-1:0]                   remove_pend_r;
-  logic        [NUM_SESSIONS-1:0]                   remove_ready_r;
-  logic        [NUM_SESSIONS-1:0][             1:0] remove_settle_r;
-  logic        [NUM_SESSIONS-1:0]                   offered;
-  logic                                             removed_pick_valid;
-  logic        [NUM_SESSIONS-1:0]                   removed_pick;
-  logic        [      SESS_W-1:0]                   removed_pick_idx;
-  logic                                             removed_load;
-  logic                                             evt_valid_r;
-  sess_evt_t                                        evt_r;
+  logic                                             release_valid;
+  sess_t                                            release_session;
 
   logic        [   BST_COUNT-1:0][             1:0] stat_events;
   logic        [   BST_COUNT-1:0][ STAT_PEND_W-1:0] stat_pend_r;
@@ -185,8 +148,8 @@ module gsk_retx
       block_cap_r <= '0;
       installed_r <= '0;
     end else begin
-      if (release_valid_r) begin
-        installed_r[release_r] <= 1'b0;
+      if (release_valid) begin
+        installed_r[release_session] <= 1'b0;
       end
       if (i_sess_cmd_valid && i_sess_cmd.op == SCMD_INSTALL) begin
         sess_port_r[i_sess_cmd.session] <= i_sess_cmd.cfg.port;
@@ -236,35 +199,6 @@ module gsk_retx
   end
 
   assign sendable = active & ~halting;
-
-  // A new segment granted before the halt can still commit after it, behind
-  // a long frame on the MAC. The handoff therefore waits until the removal
-  // has settled and the session has no new frame offered or granted and not
-  // yet in its list, so that the walk meets every committed segment.
-  always_comb begin
-    new_held = offered;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      new_held = new_held | port_pending[port];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      new_held_r   <= '0;
-      new_held_d_r <= '0;
-    end else begin
-      new_held_r   <= new_held;
-      new_held_d_r <= new_held_r;
-    end
-  end
-
-  always_comb begin
-    for (int session = 0; session < NUM_SESSIONS; session++) begin
-      hoff_req[session] = installed_r[session] && halted_r[session] && remove_pend_r[session]
-          && !flush_r[session] && remove_settle_r[session][1]
-          && !new_held_r[session] && !new_held_d_r[session];
-    end
-  end
 
   // send state copies
   always_ff @(posedge i_clk) begin
@@ -326,69 +260,32 @@ module gsk_retx
   assign o_halt_valid = halt_valid;
   assign o_halt = halt_session;
 
-  // The duplicate ACK is registered before its count is looked up, to keep
-  // the lookup off the input. One that meets an advance or an install of its
-  // own session in the same cycle is dropped, because that clears the count.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dupack_valid_r <= 1'b0;
-    end else begin
-      dupack_valid_r <= i_dupack_valid
-          && !(i_wnd_upd_valid && i_wnd_upd.una_moved && i_wnd_upd.session == i_dupack)
-          && !(i_sess_cmd_valid && i_sess_cmd.op == SCMD_INSTALL && i_sess_cmd.session == i_dupack);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    dupack_r <= i_dupack;
-  end
-
   // resend requests and duplicate acknowledgments
-  assign dupack_live = dupack_valid_r && active[dupack_r];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rto_pend_r     <= '0;
-      fast_pend_r    <= '0;
-      dupack_count_r <= '0;
-    end else begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (job_take[port] && job_kind[port] != RD_HOFF) begin
-          fast_pend_r[job_session[port]] <= 1'b0;
-          if (job_kind[port] == RD_RTO) begin
-            rto_pend_r[job_session[port]] <= 1'b0;
-          end
-        end
-      end
-      if (expire_valid) begin
-        rto_pend_r[expire_session] <= 1'b1;
-      end
-      if (dupack_live && dupack_count_r[dupack_r] != 2'd3) begin
-        dupack_count_r[dupack_r] <= dupack_count_r[dupack_r] + 1'b1;
-        if (dupack_count_r[dupack_r] == 2'd2) begin
-          fast_pend_r[dupack_r] <= 1'b1;
-        end
-      end
-      if (i_wnd_upd_valid && i_wnd_upd.una_moved) begin
-        dupack_count_r[i_wnd_upd.session] <= '0;
-      end
-      for (int session = 0; session < NUM_SESSIONS; session++) begin
-        if (!active[session]) begin
-          rto_pend_r[session]  <= 1'b0;
-          fast_pend_r[session] <= 1'b0;
-        end
-      end
-      if (i_sess_cmd_valid && i_sess_cmd.op == SCMD_INSTALL) begin
-        dupack_count_r[i_sess_cmd.session] <= '0;
-      end
-    end
-  end
+  gsk_retx_request u_request (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_install_valid  (i_sess_cmd_valid && i_sess_cmd.op == SCMD_INSTALL),
+      .i_install_session(i_sess_cmd.session),
+      .i_una_valid      (i_wnd_upd_valid && i_wnd_upd.una_moved),
+      .i_una_session    (i_wnd_upd.session),
+      .i_dupack_valid   (i_dupack_valid),
+      .i_dupack         (i_dupack),
+      .i_expire_valid   (expire_valid),
+      .i_expire         (expire_session),
+      .i_active         (active),
+      .i_job_take       (job_take),
+      .i_job_session    (job_session),
+      .i_job_kind       (job_kind),
+      .o_rto_req        (rto_req),
+      .o_fast_req       (fast_req)
+  );
 
   // port rings
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     assign grant_new[port] = i_grant_valid[port] && i_grant[port].class_id == CLS_NEW;
     assign rtx_grant[port] = i_grant_valid[port] && i_grant[port].class_id == CLS_RETX;
-    assign rtx_done[port]  = i_tx_done_valid[port] && i_tx_done[port].class_id == CLS_RETX;
+    assign rtx_done[port] = i_tx_done_valid[port] && i_tx_done[port].class_id == CLS_RETX;
+    assign offer_session[port] = i_tx_req[port].session;
     for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_session
       assign port_sessions[port][session] = sess_port_r[session] == 1'(port);
     end
@@ -427,8 +324,8 @@ module gsk_retx
         .i_snd_una          (snd_una_r),
         .i_tail_end         (tail_end_r),
         .i_flush            (flush_r),
-        .i_rto_req          (rto_pend_r & port_sessions[port]),
-        .i_fast_req         (fast_pend_r & port_sessions[port]),
+        .i_rto_req          (rto_req & port_sessions[port]),
+        .i_fast_req         (fast_req & port_sessions[port]),
         .i_hoff_req         (hoff_req & port_sessions[port]),
         .i_sendable         (sendable),
         .i_rx_halt_valid    (rx_halt),
@@ -547,204 +444,51 @@ module gsk_retx
 
   assign o_stat = stat_r;
 
-  // handoff beats, one segment at a time from either port
-  assign hoff_port = hoff_hold_r ? hoff_port_r
-      : (port_hoff_valid[!hoff_port_r] ? !hoff_port_r : hoff_port_r);
-  assign hoff_sel_valid = port_hoff_valid[hoff_port];
-  assign hoff_sel = port_hoff[hoff_port];
-
-  always_comb begin
-    port_hoff_ready = '0;
-    port_hoff_ready[hoff_port] = hoff_sel_ready;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hoff_hold_r <= 1'b0;
-      hoff_port_r <= 1'b0;
-    end else begin
-      hoff_hold_r <= hoff_sel_valid && !(hoff_sel_ready && hoff_sel.beat.last);
-      hoff_port_r <= hoff_port;
-    end
-  end
-
-  // The handoff stream leaves straight from a register, with a skid
-  // register behind it, because the select between the ports sits behind
-  // half a cycle of clock tree on a die of this size.
-  assign hoff_sel_ready = !hoff_skid_valid_r;
-  assign o_hoff_valid = hoff_out_valid_r;
-  assign o_hoff = hoff_out_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hoff_out_valid_r  <= 1'b0;
-      hoff_skid_valid_r <= 1'b0;
-    end else if (!hoff_out_valid_r || i_hoff_ready) begin
-      hoff_out_valid_r  <= hoff_skid_valid_r || hoff_sel_valid;
-      hoff_skid_valid_r <= 1'b0;
-    end else if (hoff_sel_valid && hoff_sel_ready) begin
-      hoff_skid_valid_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!hoff_out_valid_r || i_hoff_ready) begin
-      hoff_out_r <= hoff_skid_valid_r ? hoff_skid_r : hoff_sel;
-    end
-    if (hoff_sel_valid && hoff_sel_ready) begin
-      hoff_skid_r <= hoff_sel;
-    end
-  end
-
-  // A removal completes once every block of the session is back and no
-  // resend of it is queued or on the wire. After a handoff it also waits
-  // until the host interface has framed every unacknowledged record,
-  // because SEV_REMOVED takes the priority path and would overtake them.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hoff_idle_r <= 1'b0;
-    end else begin
-      hoff_idle_r <= i_hoff_idle && !o_hoff_valid && !hoff_skid_valid_r && !hoff_sel_valid;
-    end
-  end
-
-  always_comb begin
-    rtx_busy = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      rtx_busy = rtx_busy | port_busy[port];
-    end
-  end
-
-  // An offer cannot be withdrawn, so a session with a new frame offered
-  // holds its removal until the grant reserves the frame's blocks. The
-  // scheduler can still put up an offer two cycles after the remove, so
-  // the offer check starts only once the remove has settled for two cycles.
-  always_comb begin
-    offered = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (i_tx_req_valid[port]) begin
-        offered[i_tx_req[port].session] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      remove_pend_r   <= '0;
-      remove_settle_r <= '0;
-      remove_ready_r  <= '0;
-    end else begin
-      for (int session = 0; session < NUM_SESSIONS; session++) begin
-        remove_settle_r[session] <= {remove_settle_r[session][0], remove_pend_r[session]};
-        remove_ready_r[session] <= remove_pend_r[session] && remove_settle_r[session][1]
-            && sess_blocks_r[session] == '0 && !offered[session]
-            && !rtx_busy[session] && !(removed_load && removed_pick[session])
-            && (hoff_idle_r || !flush_r[session]);
-      end
-      if (removed_load) begin
-        remove_pend_r[removed_pick_idx] <= 1'b0;
-      end
-      if (i_sess_cmd_valid) begin
-        remove_pend_r[i_sess_cmd.session] <= i_sess_cmd.op == SCMD_REMOVE;
-      end
-    end
-  end
-
-  gsk_rr_arb #(
-      .N(NUM_SESSIONS)
-  ) u_removed_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (remove_ready_r & remove_pend_r),
-      .i_accept   (removed_load),
-      .o_valid    (removed_pick_valid),
-      .o_grant    (removed_pick),
-      .o_grant_idx(removed_pick_idx)
+  // handoff stream to the host
+  gsk_retx_handoff u_handoff (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_port_valid(port_hoff_valid),
+      .o_port_ready(port_hoff_ready),
+      .i_port_beat (port_hoff),
+      .o_hoff_valid(o_hoff_valid),
+      .i_hoff_ready(i_hoff_ready),
+      .o_hoff      (o_hoff),
+      .i_hoff_idle (i_hoff_idle),
+      .o_idle      (hoff_idle)
   );
 
-  // halts are reported ahead of removals
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      halt_evt_pend_r <= '0;
-    end else begin
-      if (halt_load) begin
-        halt_evt_pend_r[halt_pick_idx] <= 1'b0;
-      end
-      if (halt_valid) begin
-        halt_evt_pend_r[halt_session] <= 1'b1;
-      end
-    end
-  end
-
-  gsk_rr_arb #(
-      .N(NUM_SESSIONS)
-  ) u_halt_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (halt_evt_pend_r),
-      .i_accept   (halt_load),
-      .o_valid    (halt_pick_valid),
-      .o_grant    (halt_pick),
-      .o_grant_idx(halt_pick_idx)
+  // removals and session events
+  gsk_retx_drain u_drain (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cmd_valid     (i_sess_cmd_valid),
+      .i_cmd_remove    (i_sess_cmd.op == SCMD_REMOVE),
+      .i_cmd_session   (i_sess_cmd.session),
+      .i_offer_valid   (i_tx_req_valid),
+      .i_offer_session (offer_session),
+      .i_pending       (port_pending),
+      .i_busy          (port_busy),
+      .i_installed     (installed_r),
+      .i_halted        (halted_r),
+      .i_flush         (flush_r),
+      .i_sess_blocks   (sess_blocks_r),
+      .i_hoff_idle     (hoff_idle),
+      .i_halt_valid    (halt_valid),
+      .i_halt          (halt_session),
+      .i_snd_una       (snd_una_r),
+      .i_snd_nxt       (snd_nxt_r),
+      .o_hoff_req      (hoff_req),
+      .o_remove_pend   (remove_pend),
+      .o_sess_evt_valid(o_sess_evt_valid),
+      .i_sess_evt_ready(i_sess_evt_ready),
+      .o_sess_evt      (o_sess_evt),
+      .o_release_valid (release_valid),
+      .o_release       (release_session)
   );
 
-  // The pick is registered before the send state is read, so the event
-  // leaves two cycles after its arbitration.
-  assign evt_move = pick_valid_r && (!evt_valid_r || i_sess_evt_ready);
-  assign halt_load = halt_pick_valid && (!pick_valid_r || evt_move);
-  assign removed_load = removed_pick_valid && !halt_pick_valid && (!pick_valid_r || evt_move);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pick_valid_r <= 1'b0;
-    end else if (halt_load || removed_load) begin
-      pick_valid_r <= 1'b1;
-    end else if (evt_move) begin
-      pick_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (halt_load || removed_load) begin
-      pick_session_r <= halt_load ? halt_pick_idx : removed_pick_idx;
-      pick_halt_r    <= halt_load;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      evt_valid_r <= 1'b0;
-      evt_r       <= '0;
-    end else if (evt_move) begin
-      evt_valid_r   <= 1'b1;
-      evt_r.session <= pick_session_r;
-      evt_r.kind    <= pick_halt_r ? SEV_RTO_HALT : SEV_REMOVED;
-      evt_r.seq     <= snd_una_r[pick_session_r];
-      evt_r.ack     <= snd_nxt_r[pick_session_r];
-    end else if (i_sess_evt_ready) begin
-      evt_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      release_valid_r <= 1'b0;
-    end else begin
-      release_valid_r <= removed_load;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (removed_load) begin
-      release_r <= removed_pick_idx;
-    end
-  end
-
-  assign o_release_valid = release_valid_r;
-  assign o_release = release_r;
-
-  assign o_sess_evt_valid = evt_valid_r;
-  assign o_sess_evt = evt_r;
+  assign o_release_valid = release_valid;
+  assign o_release = release_session;
 
   // verilator lint_off UNUSEDSIGNAL
   // fields of shared types that this unit does not use
@@ -753,7 +497,6 @@ module gsk_retx
     i_wnd_upd.snd_wnd,
     i_rx_evt.seq,
     i_rx_evt.ack,
-    halt_pick,
     i_tx_done[0].reason,
     i_tx_done[1].reason,
     i_tx_req[0].is_hseg,
@@ -778,35 +521,6 @@ module gsk_retx
 
 `ifndef SYNTHESIS
 
-  removed_event_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_sess_evt_valid && !i_sess_evt_ready |=> o_sess_evt_valid && $stable(
-      o_sess_evt
-  ));
-
-  hoff_beat_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_hoff_valid && !i_hoff_ready |=> o_hoff_valid && $stable(
-      o_hoff
-  ));
-
-  hoff_select_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hoff_sel_valid && !hoff_sel_ready |=> hoff_sel_valid && $stable(
-      hoff_sel
-  ));
-
-  hoff_skid_behind_out :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hoff_skid_valid_r |-> hoff_out_valid_r);
-
-  removed_only_when_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      removed_load |-> sess_blocks_r[removed_pick_idx] == '0);
-
-  removed_with_no_offer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      removed_load |-> !offered[removed_pick_idx]);
-
   logic [NUM_SESSIONS-1:0] handoff_begun_r;
 
   always_ff @(posedge i_clk) begin
@@ -820,9 +534,6 @@ module gsk_retx
     end
   end
 
-  cp_handoff_waits_for_new :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      |(installed_r & halted_r & remove_pend_r & ~flush_r & (new_held_r | new_held_d_r)));
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_check
     block_cnt_t port_blocks;
 
@@ -858,7 +569,7 @@ module gsk_retx
     handoff_only_when_halted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       job_take[port] && job_kind[port] == RD_HOFF |-> halted_r[job_session[port]]
-      && remove_pend_r[job_session[port]]);
+      && remove_pend[job_session[port]]);
   end
 
   stat_queue_bounded :
