@@ -205,6 +205,33 @@ then pulses ``o_release_valid`` and reports ``SEV_REMOVED`` with the final
 ``snd_una`` and ``snd_nxt``. The two ports share ``o_hoff`` a segment at a
 time.
 
+Modules
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Content
+   * - ``gsk_retx``
+     - session settings, send state copies, block counts and caps, counter
+       pulses, and the modules below
+   * - ``gsk_retx_port``
+     - one per port: the free-block ring, the data RAM, the write side
+       (``gsk_retx_wr``), the list walker (``gsk_retx_list``) and the reader
+       (``gsk_retx_rd``)
+   * - ``gsk_retx_timer``
+     - the timer wheel
+   * - ``gsk_retx_request``
+     - duplicate ACK counts and the pending RTO and fast retransmit requests
+   * - ``gsk_retx_drain``
+     - removals, the start of each handoff, ``SEV_RTO_HALT`` and
+       ``SEV_REMOVED`` events and the release
+   * - ``gsk_retx_handoff``
+     - the choice between the two ports' handoff streams and the output and
+       skid registers of ``o_hoff``
+
 Ports
 -----
 
