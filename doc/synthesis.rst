@@ -40,21 +40,24 @@ another unit.
 Constraint             Value
 =====================  ==================================================
 Clock ``core_clock``   3,200 ps on ``i_clk``
+Port delay reference   the ideal edge before the clock tree, the clock at
+                       a register of median insertion delay after it
 Block pin inputs       960 ps maximum, 100 ps minimum (``i_rst_n``,
                        XGMII receive, AXI4-Lite and AXI4-Stream inputs)
 Block pin outputs      960 ps maximum, 100 ps minimum (XGMII transmit,
                        AXI4-Lite and AXI4-Stream outputs, ``o_irq``)
-Unit inputs            800 ps maximum, 50 ps minimum
-Unit outputs           2,400 ps maximum, -50 ps minimum
-Arrival entry          1,400 ps maximum output delay on the scheduler's
-                       ``o_arrival_entry``, 1,800 ps maximum input delay
+Unit skew allowance    40 ps on every unit port path
+Unit inputs            840 ps maximum, 10 ps minimum
+Unit outputs           2,440 ps maximum, -90 ps minimum
+Arrival entry          1,440 ps maximum output delay on the scheduler's
+                       ``o_arrival_entry``, 1,840 ps maximum input delay
                        on the dedup front's ``i_arrival_entry``
-Host segment ready     1,800 ps maximum output delay on the scheduler's
-                       ``o_hseg_ready``, 1,400 ps maximum input delay on
+Host segment ready     1,840 ps maximum output delay on the scheduler's
+                       ``o_hseg_ready``, 1,440 ps maximum input delay on
                        the host interface's ``i_hseg_ready``
-Host segment data      2,000 ps maximum output delay on the host
+Host segment data      2,040 ps maximum output delay on the host
                        interface's ``o_hseg`` and ``o_hseg_rd_data``,
-                       1,200 ps maximum input delay on the scheduler's
+                       1,240 ps maximum input delay on the scheduler's
                        ``i_hseg`` and the order builder's
                        ``i_hseg_rd_data``
 Input drive            ``BUFx2_ASAP7_75t_R``
@@ -70,8 +73,8 @@ A path between two units is split at the port. The driving unit must bring
 its output from a register to the port within the first 800 ps of the
 cycle, which its output delay of 2,400 ps enforces, and the receiving unit
 gets the other 2,400 ps, which its input delay of 800 ps leaves to it. The
-output delay of the driver plus the input delay of the receiver is exactly
-one period on every path between units, so two units that meet their
+output delay of the driver plus the input delay of the receiver is one
+period on every path between units, so two units that meet their
 constraints alone also meet the clock together, apart from the wire between
 them. A quarter of the period is ample for a clock-to-output delay, an
 inverter and port buffering, and leaves room for a gate or two, while a
@@ -79,6 +82,28 @@ unit output that is driven through deeper logic fails in its own unit run.
 For hold, every unit output must hold its value for 50 ps after the edge
 (a minimum output delay of -50 ps), and every unit input counts on that
 (a minimum input delay of 50 ps).
+
+The split is counted from the clock at the registers, not from the clock
+pin. In the block, a balanced clock tree gives the registers of every unit
+the same insertion delay, so a driving unit's output starts that much after
+the edge at the root, and the receiving unit's registers capture that much
+after the next one. A unit laid out alone has only its own tree, so the
+layout flow stands in for the others with the unit's own clock. Once the
+unit's clock tree is built, it takes the register clock pin whose insertion
+delay at the slow corner is the median of the unit's registers and counts
+every port delay from the clock's arrival at that pin
+(``set_input_delay -reference_pin``). The latency is therefore the unit's
+own median insertion delay, at each corner, and it is written to the log of
+the clock tree step. A fixed latency on a virtual clock was not used,
+because it holds one value for both corners while a tree at the fast
+corner takes about half the time, so every output would need hold buffers
+there. Before the clock tree, in synthesis and placement, the clock is
+ideal and the reference is the edge itself. What a balanced tree leaves
+between the units is covered by a skew allowance of 40 ps, which every unit
+port path pays on top of the split: the maximum input and output delays are
+40 ps larger, and the minimum ones 40 ps smaller, so each side of a path
+between units is timed against the other side's clock arriving 40 ps at
+its worst.
 
 Two scheduler outputs are decoded from unit inputs in the same cycle, so
 they cannot leave within 800 ps of the edge. ``o_arrival_entry`` is the

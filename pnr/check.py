@@ -14,7 +14,8 @@ UNROUTED_LINE = re.compile(r"unrouted (\d+)$")
 XOR_TYPES_LINE = re.compile(r"xor types (\d+)$")
 THROUGH_LINE = re.compile(rf"through (\S+) (A|B) cells (\d+) (setup|hold) (WC|BC) ({NUMBER}|none)$")
 DEF_PIN = re.compile(r"^\s*- (\S+) \+ NET \S+.*?\+ DIRECTION (INPUT|OUTPUT|INOUT)(.*)$")
-SDC_DELAY = re.compile(r"^set_(input|output)_delay \S+ -clock .*?(?:(-min|-max) )?(?:-add_delay )?"
+SDC_DELAY = re.compile(r"^set_(input|output)_delay \S+ -clock \[get_clocks \{[^}]*\}\] (?:(-min|-max) )?"
+                       r"(?:-add_delay )?(?:-reference_pin \[get_pins \{([^}]*)\}\] )?"
                        r"\[get_ports \{([^}]*)\}\]$")
 SDC_CLOCK = re.compile(r"^create_clock .*\[get_ports \{([^}]*)\}\]$")
 SHOWN_PATHS = 10
@@ -115,7 +116,8 @@ def read_pins(design):
     return pins
 
 
-# every data port needs its own minimum and maximum delay
+# every data port needs its own minimum and maximum delay, counted from the
+# reference pin of the unit's clock
 def unbounded_ports(design, constraints):
     if not constraints.is_file():
         raise Failure(f"{constraints} not found")
@@ -125,8 +127,10 @@ def unbounded_ports(design, constraints):
         if match := SDC_CLOCK.match(line):
             clocks.update(match[1].split())
         elif match := SDC_DELAY.match(line):
+            if not match[3]:
+                continue
             kinds = {match[2]} if match[2] else {"-min", "-max"}
-            for port in match[3].split():
+            for port in match[4].split():
                 bounds.setdefault((match[1], port), set()).update(kinds)
     missing = []
     for pin, direction in sorted(read_pins(design).items()):
@@ -194,7 +198,7 @@ def check_unit(args):
     if untimed:
         problems.append(f"no timed path through {len(untimed)} XOR cell pins ({', '.join(untimed[:4])})")
     if unbounded:
-        problems.append(f"{len(unbounded)} ports without a minimum and a maximum delay "
+        problems.append(f"{len(unbounded)} ports without a minimum and a maximum delay from the reference pin "
                         f"({' '.join(unbounded[:5])})")
     problems += [f"negative {check} slack at {corner}"
                  for corner in CORNERS for check in CHECKS if slacks[check, corner] < 0]

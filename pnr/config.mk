@@ -5,6 +5,7 @@ export DESIGN_NAME = $(PNR_TOP)
 export DESIGN_NICKNAME = $(PNR_UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_SDC)
+export PNR_SDC
 
 # macros that the netlist instantiates
 PNR_MACROS := $(shell sed -n 's/^ *\(fake[a-z0-9_]*\) .*/\1/p' $(PNR_NETLIST) | sort -u)
@@ -38,14 +39,9 @@ export PLACE_DENSITY ?= 0.50
 export IO_CONSTRAINTS = $(PNR_HOME)/dedup_pins.tcl
 endif
 
-# The scheduler's clock tree reaches its registers about 375 ps after the
-# clock pin, so every path from a unit input takes hundreds of ps of hold
-# buffers, which the slow corner pays out of the logic behind the inputs.
-# Hold is repaired to zero slack instead of a margin, and the lower density
-# gives the router room around the entry registers.
+# the lower density gives the router room around the scheduler's entry registers
 ifeq ($(PNR_UNIT),sched)
 export PLACE_DENSITY ?= 0.50
-export HOLD_SLACK_MARGIN ?= 0
 endif
 
 # The retransmit manager's 160 macros leave narrow channels, and the macro
@@ -64,5 +60,11 @@ export POST_MACRO_PLACE_TCL = $(PNR_HOME)/macro_pins.tcl
 
 # hold is repaired at the fast corner with a small margin
 export HOLD_SLACK_MARGIN ?= 20
+
+# The port delays are counted from the unit's own clock once its tree is
+# built (syn/gsk_toe.sdc), so the repair after the clock tree runs in the
+# hook that sets them.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(PNR_HOME)/unit_clock.tcl
 
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)/signoff.tcl

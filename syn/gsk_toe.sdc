@@ -1,7 +1,18 @@
 set clock_port i_clk
 set clock_period 3200
 
-create_clock -name core_clock -period $clock_period [get_ports $clock_port]
+# Port delays count from the clock at the unit's registers, as a balanced
+# top-level tree gives every unit the same insertion delay. Before the clock
+# tree the clock is ideal, so that is the edge itself. After it the layout
+# flow sets unit_clock_reference to a register clock pin of median insertion
+# delay and reads this file again, and every port delay is then counted from
+# the clock's arrival at that pin, at each corner.
+if {[info exists unit_clock_reference]} {
+  set reference [list -reference_pin $unit_clock_reference]
+} else {
+  create_clock -name core_clock -period $clock_period [get_ports $clock_port]
+  set reference {}
+}
 
 # block pins
 set block_max [expr {0.3 * $clock_period}]
@@ -18,6 +29,11 @@ set unit_input_max $unit_launch
 set unit_output_max [expr {$clock_period - $unit_launch}]
 set unit_hold 50
 
+# Every unit port path also carries a skew allowance for what a balanced
+# top-level tree leaves between the units' insertion delays. It tightens
+# both sides of the split.
+set unit_skew 40
+
 # Every port faces another unit unless it is one of the block pins, which
 # keep their names in the unit that owns them (XGMII receive in feed receive
 # and TCP receive, XGMII transmit in MAC transmit, AXI and the interrupt in the
@@ -33,10 +49,14 @@ set block_outputs [get_ports -quiet {
 
 # A unit output must not change before unit_hold after the edge, and the
 # receiving unit counts on exactly that.
-set_input_delay -clock core_clock -max $unit_input_max [all_inputs -no_clocks]
-set_input_delay -clock core_clock -min $unit_hold [all_inputs -no_clocks]
-set_output_delay -clock core_clock -max $unit_output_max [all_outputs]
-set_output_delay -clock core_clock -min [expr {-$unit_hold}] [all_outputs]
+set_input_delay -clock core_clock {*}$reference -max [expr {$unit_input_max + $unit_skew}] \
+  [all_inputs -no_clocks]
+set_input_delay -clock core_clock {*}$reference -min [expr {$unit_hold - $unit_skew}] \
+  [all_inputs -no_clocks]
+set_output_delay -clock core_clock {*}$reference -max [expr {$unit_output_max + $unit_skew}] \
+  [all_outputs]
+set_output_delay -clock core_clock {*}$reference -min [expr {-$unit_hold - $unit_skew}] \
+  [all_outputs]
 
 # scheduler ports decoded within the cycle
 # The scheduler encodes the arrival entry from the dedup front's entry status
@@ -63,22 +83,23 @@ set split_ports [list \
 ]
 foreach {outputs inputs launch} $split_ports {
   if {[llength $outputs]} {
-    set_output_delay -clock core_clock -max [expr {$clock_period - $launch}] $outputs
+    set_output_delay -clock core_clock {*}$reference -max \
+      [expr {$clock_period - $launch + $unit_skew}] $outputs
   }
   if {[llength $inputs]} {
-    set_input_delay -clock core_clock -max $launch $inputs
+    set_input_delay -clock core_clock {*}$reference -max [expr {$launch + $unit_skew}] $inputs
   }
 }
 
 # Every reset in the design is synchronous, so i_rst_n is a data input with
 # the block pin budget and no exception. Its fan-out tree is built in layout.
 if {[llength $block_inputs]} {
-  set_input_delay -clock core_clock -max $block_max $block_inputs
-  set_input_delay -clock core_clock -min $block_input_min $block_inputs
+  set_input_delay -clock core_clock {*}$reference -max $block_max $block_inputs
+  set_input_delay -clock core_clock {*}$reference -min $block_input_min $block_inputs
 }
 if {[llength $block_outputs]} {
-  set_output_delay -clock core_clock -max $block_max $block_outputs
-  set_output_delay -clock core_clock -min $block_output_min $block_outputs
+  set_output_delay -clock core_clock {*}$reference -max $block_max $block_outputs
+  set_output_delay -clock core_clock {*}$reference -min $block_output_min $block_outputs
 }
 
 # port drive and load
