@@ -46,8 +46,12 @@ endif
 
 # The retransmit manager's 160 macros leave narrow channels, and the macro
 # placer finds more wires than tracks between them, so they keep a wider halo.
+# Its registers are clocked from 480 ps to 880 ps at the slow corner, and the
+# handoff output lost 22 ps of hold at the fast corner between the repair
+# and the extracted wires, so its hold is repaired with a wider margin.
 ifeq ($(PNR_UNIT),retx)
 export MACRO_PLACE_HALO = 6 6
+export HOLD_SLACK_MARGIN ?= 50
 endif
 
 export CORE_UTILIZATION ?= 40
