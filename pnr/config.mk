@@ -46,12 +46,8 @@ endif
 
 # The retransmit manager's 160 macros leave narrow channels, and the macro
 # placer finds more wires than tracks between them, so they keep a wider halo.
-# Its registers are clocked from 480 ps to 880 ps at the slow corner, and the
-# handoff output lost 22 ps of hold at the fast corner between the repair
-# and the extracted wires, so its hold is repaired with a wider margin.
 ifeq ($(PNR_UNIT),retx)
 export MACRO_PLACE_HALO = 6 6
-export HOLD_SLACK_MARGIN ?= 50
 endif
 
 export CORE_UTILIZATION ?= 40
@@ -62,8 +58,11 @@ export MACRO_PLACE_HALO ?= 2 2
 # on its M4 pins stay clear of its own M4 rails
 export POST_MACRO_PLACE_TCL = $(PNR_HOME)/macro_pins.tcl
 
-# hold is repaired at the fast corner with a small margin
-export HOLD_SLACK_MARGIN ?= 20
+# Hold is repaired at the fast corner with a margin. Every unit output holds
+# against the clock at the unit's reference pin, whose arrival moved by up
+# to 32 ps between the repair and the extracted wires, so the margin covers
+# that move.
+export HOLD_SLACK_MARGIN ?= 40
 
 # The port delays are counted from the unit's own clock once its tree is
 # built (syn/gsk_toe.sdc), so the repair after the clock tree runs in the

@@ -29,10 +29,10 @@ set unit_input_max $unit_launch
 set unit_output_max [expr {$clock_period - $unit_launch}]
 set unit_hold 50
 
-# Every unit port path also carries a skew allowance for what a balanced
-# top-level tree leaves between the units' insertion delays. It tightens
-# both sides of the split.
-set unit_skew 40
+# A balanced top-level tree leaves up to 40 ps between the insertion delays
+# of two units. Each side of a path between units takes half of it, so the
+# split is tightened by 20 ps at the output and 20 ps at the input.
+set unit_skew 20
 
 # Every port faces another unit unless it is one of the block pins, which
 # keep their names in the unit that owns them (XGMII receive in feed receive
