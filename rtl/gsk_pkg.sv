@@ -17,7 +17,10 @@ package gsk_pkg;
   localparam int NUM_SESSIONS = 64;
   localparam int SESS_W = 6;
 `endif
-`ifdef GSK_LAYOUT_SIZES
+`ifdef GSK_FORMAL_SIZES
+  localparam int NUM_ENTRIES = 4;
+  localparam int ENTRY_W = 2;
+`elsif GSK_LAYOUT_SIZES
   localparam int NUM_ENTRIES = 16;
   localparam int ENTRY_W = 4;
 `else
