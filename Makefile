@@ -104,11 +104,13 @@ FORMAL_PROOFS := retx_ring tcp_tx_state tcp_rx_table dedup_commit sched_queues s
 FORMAL_LIMIT ?= 1800
 # one or more proofs by name (PROOF or PROOF:TASK), run without the count of FORMAL_PROOFS
 FORMAL_ONLY ?=
+# FORMAL_PROOFS given on the command line runs those proofs alone, in the same way
+formal_named = $(if $(strip $(FORMAL_ONLY)),$(FORMAL_ONLY),$(if $(filter command line,$(origin FORMAL_PROOFS)),$(FORMAL_PROOFS)))
 
 .PHONY: formal
 
 formal:
-	$(PYTHON) dv/scripts/run_formal.py -j $(JOBS) --build $(BUILD)/formal --limit $(FORMAL_LIMIT) $(if $(strip $(FORMAL_ONLY)),--only $(FORMAL_ONLY),--expect $(FORMAL_PROOFS))
+	$(PYTHON) dv/scripts/run_formal.py -j $(JOBS) --build $(BUILD)/formal --limit $(FORMAL_LIMIT) $(if $(strip $(formal_named)),--only $(formal_named),--expect $(FORMAL_PROOFS))
 
 # elaboration in synthesis
 

@@ -19,7 +19,9 @@ when every proof passes.
 ``make formal FORMAL_ONLY=sched_drain`` runs the named proofs alone, and a
 name of the form ``sched_drain:cover`` runs one task of a proof. The other
 proofs and the list in ``FORMAL_PROOFS`` are then not checked, and a named
-proof or task that does not exist fails the target.
+proof or task that does not exist fails the target. ``FORMAL_PROOFS`` given
+on the command line, as in ``make formal FORMAL_PROOFS=sched_drain``, runs
+its proofs alone in the same way.
 
 The proofs read the RTL with ``read_slang``, the slang front end of Yosys,
 which takes immediate assertions and clocked ``assert property`` statements
