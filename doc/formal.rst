@@ -5,8 +5,9 @@ Each proof lives in its own folder, ``formal/<proof>/``, with a SymbiYosys
 file ``<proof>.sby`` that names its sources relative to that folder and a
 harness module that drives the unit under proof from free inputs within
 assumptions. The sizes are cut down through the harness's parameters, and
-for ``retx_ring`` through the define ``GSK_FORMAL_SIZES`` of ``gsk_pkg``,
-which only that proof sets.
+for ``retx_ring``, ``sched_drain`` and ``sched_take`` through the define
+``GSK_FORMAL_SIZES`` of ``gsk_pkg`` (2 sessions, 4 entries and 4 blocks per
+port), which only the proofs set.
 
 ``make formal`` runs every task of every ``.sby`` file in ``build/formal/``,
 each task limited to ``FORMAL_LIMIT`` seconds (1,800), and prints one PASS
@@ -34,11 +35,12 @@ The script of every task stops when fewer assertions are left after
 elaboration than it names (``select -assert-min`` on the ``$check`` cells of
 flavor assert), so a property that the front end drops cannot pass
 unnoticed. The counts are 35 for ``retx_ring``, 7 for ``tcp_tx_state``, 1 for
-``tcp_rx_table``, 185 for ``sched_queues``, 246 for ``sched_drain``, and 14
-at two entries and 21 at three for ``dedup_commit``. ``make formal`` fails a
-task whose script has no such count. ``retx_ring``, ``tcp_tx_state``,
-``dedup_commit`` and ``sched_drain`` have a cover task, which checks that the
-states the properties speak about are reached.
+``tcp_rx_table``, 185 for ``sched_queues``, 246 for ``sched_drain``, 206 for
+``sched_take``, and 14 at two entries and 21 at three for ``dedup_commit``.
+``make formal`` fails a task whose script has no such count. ``retx_ring``,
+``tcp_tx_state``, ``dedup_commit``, ``sched_drain`` and ``sched_take`` have a
+cover task, which checks that the states the properties speak about are
+reached.
 
 .. list-table::
    :header-rows: 1
@@ -100,11 +102,20 @@ states the properties speak about are reached.
      - smtbmc (Bitwuzla), k-induction, and smtbmc (Yices) for cover
      - unbounded, induction depth 2
      - PASS, and every cover point reached by cycle 4
+   * - ``sched_take``
+     - A takeover to another session joins its new queue within 5 cycles of
+       the status change, so no entry wants a take for more than 6 cycles in
+       a row (``takeover_joins_soon``). See section "Takeover proof".
+     - 2 sessions, 4 entries, one host-segment slot per port
+     - smtbmc (Bitwuzla), k-induction and cover
+     - unbounded, induction depth 8
+     - PASS, and every cover point reached by cycle 12
 
 In a clean-clone run of ``.ci/run`` on 8 cores with no other load,
 ``make formal`` passed all six proofs. Its longest tasks were the bounded
 check of ``tcp_tx_state`` (287 s), the cover task of ``retx_ring`` (51 s),
-the induction of ``sched_drain`` (46 s) and the queue proof (45 s).
+the induction of ``sched_drain`` (46 s) and the queue proof (45 s). That
+run predates ``sched_take``, whose times are given in its section.
 
 Ring proof
 ----------
@@ -297,3 +308,82 @@ cycle 4 or 5. With the first fault ``sched_remove_late_take`` also fails on
 ``drain_is_exact``, and it does so as well on a copy of
 ``gsk_trigger_sched`` that never sets a late mark, which the proof itself
 cannot see because its late marks are the environment's.
+
+Takeover proof
+--------------
+
+``formal/sched_take`` proves the bound of ``takeover_joins_soon`` on
+``gsk_sched_append``, which holds the take logic of the scheduler: the
+registered take, its waits for an enqueue and for a requeue to its old
+queue, and the order of the appends. The harness,
+``gsk_sched_take_env.sv``, drives the inputs of the module (the linked nodes,
+the queue of each node, the port marks, the returned frames and the cap
+check) from a model of the nodes that follows the rules of
+``gsk_trigger_sched``:
+
+- session queues in issue order, the backlog as a set, and at most two
+  frames of a session at the ports, oldest first
+- a pick pops a head that has no frame at a port, of a session with fewer
+  than two frames out, never in the cycle of a requeue to that queue or of a
+  failing frame of that session, and never while a take touches the session
+- an order is picked only when the status of the cycle before puts its entry
+  on that queue, and its frame carries the copy of that cycle
+- frames end oldest first, a failed frame comes back one cycle later with
+  the frame of its session behind it, and the node of that later frame stays
+  marked at the port for at least one more cycle, until its own frame ends
+- a frame commits only with the active copy it was built from, because a
+  takeover leaves a bad copy and the MAC sends no FCS behind a bad verdict
+- in the cycle of a requeue, only the returned nodes still recorded on the
+  session go back to its front
+- a head action pops a head with no frame at a port, on a session with no
+  frame out, never beside a ready take, a requeue or a pick of that queue
+- takes and appends are the module's own, with any result of the cap check
+
+The dedup front of the harness allocates an entry when it is free, frees it
+once the scheduler is done with it, enqueues it once with the session of its
+active copy, and switches its active copy at most once, for one entry a
+cycle at most. Each enqueue follows a header event and each takeover a
+verdict event of a feed, and the harness keeps two enqueues or two takeovers
+of one feed at least 8 cycles apart (``FEED_GAP``). A header event comes one
+cycle after payload byte 11, which is frame byte 53 or later, and a verdict a
+few cycles after its frame's end, so on a feed two header events are at
+least 16 cycles apart and two takeovers more than 10. A takeover shows in
+the status only after the enqueue of its entry, so an entry is always
+enqueued with the session of the copy that allocated it.
+
+The proof is made inductive by assertions in the harness. Every node is
+held in one place, a frame whose node is queued again belongs to an entry
+that took over, and the registered take is that of a wanting entry as it
+now stands. An entry wants a take from the cycle after its takeover until
+the take, so the gap counter of the feed behind that takeover gives the
+length of its wait, and no two entries that want a take share a feed. At
+most two entries want a take at a time, whatever the number of entries. The
+worst case the cover task reaches is a take carried out at the last allowed
+cycle, after two returns and two enqueues, one behind another take.
+
+The scheduler's own assertions check the rules of the model in every
+simulation, among them ``never_picked_twice``, ``requeue_not_picked``,
+``requeue_alone_on_queue``, ``take_alone``, ``action_without_frames`` and
+``frames_in_flight_bounded``. The queues follow the same list model by the
+queue proof. Host segments use slot 0 of each port, so at most one host
+segment per port is queued or in flight.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Task of ``sched_take``
+     - Result and time in ``make formal``
+   * - ``prove``
+     - PASS, induction succeeds at depth 8, 59 s (95 s of processor time)
+   * - ``cover``
+     - PASS, every cover point reached by cycle 12 of 14, 38 s
+
+The times were taken with 2 jobs beside other tests and layout runs, with a
+load average between 11 and 15 on 8 cores.
+
+A planted fault shows that the proof can fail. With the take held also in
+the cycle after an enqueue (``take_go`` gated by a register of
+``i_enq_valid`` in a copy of ``gsk_sched_append``), the prove task ends
+UNKNOWN and ``make formal`` fails, and a bounded run of 12 cycles on the
+same copy finds a trace from reset in which the bound fails at cycle 12.

@@ -361,9 +361,14 @@ Weaknesses
        again four cycles after the frame end instead of three. The
        specification gives no figure for this.
    * - Takeover wait bound
-     - The scheduler's assertion ``takeover_joins_soon`` bounds the wait of
-       a takeover for the append to 6 cycles (``TAKE_WAIT_MAX``). It held in
-       every test run and is not proved.
+     - ``formal/sched_take`` proves by induction, at 2 sessions and 4
+       entries, the bound of ``takeover_joins_soon`` (6 cycles,
+       ``TAKE_WAIT_MAX``) on the take logic, ``gsk_sched_append``. The
+       queues, the port marks and the returned frames follow a model of the
+       scheduler's rules, which its assertions check in simulation, host
+       segments use one slot per port, and two enqueues or two takeovers of
+       one feed are assumed at least 8 cycles apart, where the frame format
+       keeps them more than 10 apart.
    * - Drain count of a removed session
      - ``formal/sched_drain`` proves by induction, at 2 sessions, 2 ports
        and 4 entries, that the drain count of ``gsk_sched_session`` equals

@@ -103,7 +103,8 @@ on the old queue, and a head action that meets a ready take is dropped. The
 take compares registers only, so a take can be carried out in the cycle in
 which a frame of its old session ends. The take is carried out within five
 cycles of the status change, which gives the window of the interface
-specification, and the assertion ``takeover_joins_soon`` checks that bound.
+specification. The assertion ``takeover_joins_soon`` checks that bound in
+simulation, and ``formal/sched_take`` proves it (see :doc:`formal`).
 
 A linked entry leaves its old queue in the same cycle from wherever it is.
 From the head the take acts as a pop. Behind the head, the node ahead of it
