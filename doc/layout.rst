@@ -11,8 +11,8 @@ the synthesis tool and their versions are given in ``tools/README.rst``.
 The settings are in ``pnr/config.mk``, which the flow reads as its design
 configuration, and the constraints are ``syn/gsk_toe.sdc``. Both are the same
 for every unit, apart from the floorplan of the dedup front, the density
-and hold margin of the scheduler and the macro halo of the retransmit
-manager (see the sections on these units below). The Makefile passes the unit's name,
+of the scheduler and the macro halo of the retransmit manager (see the
+sections on these units below). The Makefile passes the unit's name,
 top module and netlist.
 
 =========================  ==================================================
@@ -32,14 +32,40 @@ Core utilization           40 %, placement density 0.60 (0.50 for the dedup
 Pins                       every track of M4 and M6 (horizontal) and of M5
                            and M7 (vertical), because the units carry wide
                            buses between them
-Hold margin                20 ps (``HOLD_SLACK_MARGIN``), 0 ps for the
-                           scheduler
+Hold margin                40 ps (``HOLD_SLACK_MARGIN``)
+Port delay reference       a flip-flop clock pin of median insertion delay,
+                           set after the clock tree (``pnr/unit_clock.tcl``)
 Threads                    3 (``PNR_THREADS``)
 =========================  ==================================================
 
 The platform has macro Liberty at the typical corner only, so macro timing
 is typical at both corners. The macros have no layout in the platform's GDS
 (``GDS_ALLOW_EMPTY``).
+
+Clock reference
+---------------
+
+The constraints count every port delay from the clock at the unit's
+registers, with a skew allowance between units (synthesis page,
+Constraints). Before the clock tree the clock is ideal and the reference is
+the clock edge. Once the tree is built, ``pnr/unit_clock.tcl`` runs in
+place of the repair that the flow's clock tree step would make
+(``SKIP_CTS_REPAIR_TIMING``). It sorts the clock pins of the unit's
+flip-flops by their clock arrival at the slow corner, takes the median pin
+as the reference, reads the constraints again with that pin, and then
+makes the setup and hold repair and the detailed placement of the step.
+Every later step reads the constraints with the reference, so each corner
+counts the port delays from the arrival at that pin at its own corner. The
+log of the clock tree step names the reference pin and the spread of the
+flip-flops' insertion delay.
+
+Hold is repaired with a margin of 40 ps in every unit. The clock arrival at
+the reference pin is estimated before routing, and in runs of the exact
+table and the retransmit manager it moved by up to 32 ps at the fast
+corner once the clock wires were extracted, which moved the hold
+requirement of every unit output with it. With the earlier margin of 20 ps
+both units missed hold at the fast corner on a unit output (-12.3 ps and
+-2.5 ps).
 
 Sizes
 -----
@@ -83,8 +109,8 @@ A unit passes when all of these hold:
 - the flow ran to its end and wrote the final netlist, DEF, GDS and SDC,
 - every signal net with two or more pins has a wire,
 - the router's DRC report lists no violation,
-- every port but the clock has a minimum and a maximum delay in the final
-  SDC,
+- every port but the clock has a minimum and a maximum delay, counted from
+  the reference pin, in the final SDC,
 - each input of every XOR and XNOR cell type in the unit has a timed setup
   and hold path at ``WC`` and at ``BC`` (see the fast-corner arcs below),
 - no path has negative setup or hold slack at ``WC`` or at ``BC``, after
@@ -163,18 +189,86 @@ AXI4-Lite ready and valid outputs, the host stream ``tvalid`` and
 Results
 -------
 
-Every figure below comes from ``make pnr-UNIT`` and ``make equiv-UNIT``, or
-from ``make pnr`` with the unit in ``PNR_UNITS``, at the product's sizes,
-slack in ps after extraction, as ``make pnr-table`` prints it. Feed receive
-and MAC transmit are laid out once each, as the instance of feed A
-(``FEED`` 0) and of port 0 (``PORT`` 0). The time is the wall time of
-synthesis and layout on the shared 8-core machine with 2 to 5 threads,
-while other jobs ran on it, so it varies by a factor of two or more from run
-to run. The flow is deterministic: repeated runs of feed receive, the
-exact table, MAC transmit, TCP transmit, the order builder and TCP receive
-gave the same slack, cell count and DRC count. The runs of TCP transmit and of the dedup front were stopped once and
-resumed from their last finished step by the flow's own make, so their
-times include a gap in which they did not run.
+Every figure below comes from ``make pnr`` on commit ``f3e0bcc`` of the
+tree, with each unit laid out in a fresh run at the product's sizes and its
+routed netlist checked by ``make equiv-UNIT`` in the same command. Slack is in
+ps after extraction, as ``make pnr-table`` prints it. Feed receive and MAC
+transmit are laid out once each, as the instance of feed A (``FEED`` 0) and
+of port 0 (``PORT`` 0). ``make pnr`` was started three times side by side,
+each with a part of the units in ``PNR_UNITS`` and never more than two of
+the large units at once. The runs of the dedup front, the host interface and
+TCP receive stopped when the disk filled and were started again from the
+beginning. The time is the wall time of synthesis and layout with 2 or 3
+threads on the shared 8-core machine while other jobs ran, so it varies by a
+factor of five or more from run to run.
+
+=====================  =====  =======  ========  =======  ========  =======  =====  ===========  ======  =======
+Unit                   Size   Cells    Setup WC  Hold WC  Setup BC  Hold BC  DRC    Equivalence  Result  Minutes
+=====================  =====  =======  ========  =======  ========  =======  =====  ===========  ======  =======
+feed receive (feed A)  whole  12,508   +430.3    +55.0    +612.3    +36.2    0      proved       pass    3
+dedup front            whole  110,125  +188.7    +55.7    +499.4    +31.4    0      proved       pass    6
+exact table            whole  6,048    +487.8    +60.9    +640.6    +11.8    0      proved       pass    3
+trigger scheduler      whole  261,312  +352.8    +39.6    +461.9    +33.9    0      proved       pass    46
+order builder          whole  36,979   +320.4    +54.7    +561.0    +29.9    0      proved       pass    6
+TCP transmit           whole  113,344  +311.4    +42.0    +551.8    +38.0    0      proved       pass    6
+retransmit manager     whole  130,458  +473.6    +64.5    +631.2    +1.8     0      proved       pass    44
+TCP receive            whole  78,507   +162.9    +54.1    +472.7    +34.6    0      proved       pass    5
+MAC transmit (port 0)  whole  3,803    +504.2    +58.0    +651.2    +39.9    0      proved       pass    2
+host interface         whole  84,691   +324.9    +49.3    +590.9    +34.5    0      proved       pass    7
+=====================  =====  =======  ========  =======  ========  =======  =====  ===========  ======  =======
+
+A run at the layout sizes fails the table, whatever its figures (see
+Sizes). Every unit routes with no router violation, with each RAM macro
+moved onto the via grid of its pins (see the macro pins below), and every
+routed netlist is proved equal to its sources.
+
+The clock reference of each run is below, with the spread of the insertion
+delay over the unit's flip-flops at the slow corner, both from the log of
+the clock tree step, and the worst setup slack of the unit's synthesis in
+the same run, before placement.
+
+=====================  =============  ==============  =========
+Unit                   Reference (ps)  Flip-flops (ps)  Synthesis
+=====================  =============  ==============  =========
+feed receive (feed A)  131.5          129.8 to 133.2  +211.7
+dedup front            547.1          233.3 to 565.3  +319.3
+exact table            429.7          428.2 to 458.0  +496.3
+trigger scheduler      367.2          362.9 to 371.3  +200.5
+order builder          260.7          257.6 to 265.6  +296.8
+TCP transmit           428.0          195.6 to 431.7  +476.1
+retransmit manager     545.7          358.8 to 576.5  +425.7
+TCP receive            270.7          265.7 to 292.5  +158.9
+MAC transmit (port 0)  91.3           90.6 to 92.3    +512.3
+host interface         531.7          215.4 to 556.6  +381.0
+=====================  =============  ==============  =========
+
+The retransmit manager's hold slack at the fast corner, +1.8 ps on a unit
+output, is the smallest margin of the table. Its flip-flops are clocked over
+a spread of 218 ps, and an output that leaves a flip-flop near the early
+end of the tree needs the most hold delay against the reference.
+
+Before this commit the same contract was laid out on two earlier commits,
+with 40 ps of skew taken on each side of a unit port instead of 20 ps, and
+with a hold margin of 20 ps. These runs show why the margin was raised.
+
+==========  ====================================  ===================================================
+Commit      Settings                              Runs
+==========  ====================================  ===================================================
+``6980ad7``  skew 40 ps a side, hold margin 20 ps  trigger scheduler pass (262,350 cells, setup +259.8,
+                                                  hold +15.9 at the slow corner, +395.8 and +13.1 at
+                                                  the fast corner); retransmit manager fail, hold
+                                                  -2.5 ps at the fast corner on ``o_hoff[75]``; the
+                                                  other runs of that commit were stopped
+``4bb9164``  as above, retransmit manager hold     MAC transmit, feed receive and order builder pass;
+            margin 50 ps                          exact table fail, hold -12.3 ps at the fast corner
+                                                  on ``o_stat[2]``; the other runs were stopped
+==========  ====================================  ===================================================
+
+Runs under the earlier contract
+-------------------------------
+
+Release 1.0 timed every unit port from the ideal clock edge, with no
+reference pin and no skew allowance. Its results were these.
 
 =====================  =====  =======  ========  =======  ========  =======  =====  ===========  ======  =======
 Unit                   Size   Cells    Setup WC  Hold WC  Setup BC  Hold BC  DRC    Equivalence  Result  Minutes
@@ -191,16 +285,11 @@ MAC transmit (port 0)  whole  3,795    +578.1    +35.9    +689.3    +31.1    0  
 host interface         whole  85,116   +30.6     +64.4    +391.2    +9.1     0      proved       pass    71
 =====================  =====  =======  ========  =======  ========  =======  =====  ===========  ======  =======
 
-A run at the layout sizes fails the table, whatever its figures (see
-Sizes). Every unit routes with no router violation, with each RAM macro
-moved onto the via grid of its pins (see the macro pins below), and every
-routed netlist that was checked is proved equal to its sources.
-
-The trigger scheduler's row is its run of the RTL that ships with a
-placement density of 0.50 and hold repaired to zero slack (scheduler
-section below). That run took the synthesis and placement of the run before
-it, whose settings are the same up to placement, and ran the flow from the
-clock tree on, so its time is the sum of both parts.
+The trigger scheduler's row of that table was its run with a placement
+density of 0.50 and hold repaired to zero slack (scheduler section below).
+That run took the synthesis and placement of the run before it, whose
+settings are the same up to placement, and ran the flow from the clock tree
+on, so its time is the sum of both parts.
 
 The retransmit manager was laid out seven times at the product's sizes
 (2,048 blocks per port and 64 sessions, 160 RAM macros on a die of 602 um
@@ -246,15 +335,16 @@ unit (``pnr/config.mk``), which left 178,000 um2 of rows. It routed with no
 violation, its clock tree reached the registers 405 ps to 713 ps after the
 clock pin, and it met hold (+61.4 ps at the slow corner, +22.8 ps at the
 fast corner), but missed setup at the slow corner by 61.0 ps on registered
-outputs. It is the row of the results table. No RTL change closes the timing paths of runs
-3 and 4, because they already start or end at a register next to the port.
-The ideal-edge unit budget does not count the clock latency that the
-driving or receiving unit has too, and the unit is listed as failing.
+outputs. It was the row of release 1.0. No RTL change closed the timing
+paths of runs 3 and 4, because they already start or end at a register next
+to the port. The ideal-edge unit budget did not count the clock latency that
+the driving or receiving unit has too, which the contract of the results
+above now counts.
 
 The clock tree of the host interface reaches its flip-flops up to 600 ps
 after the clock pin and its 70 RAM macros about 220 ps after it, so a path
 from an input of the unit into a flip-flop needs up to 500 ps of hold
-buffers. In the run above, hold repair after clock tree synthesis found
+buffers. In its run of release 1.0, hold repair after clock tree synthesis found
 9,767 endpoints and stopped at its buffer limit after 23,177 buffers, and
 the repair after global routing found 3,468 and stopped at its limit after
 27,804 buffers, with -15.1 ps of hold and -30.3 ps of setup left. After
@@ -281,6 +371,8 @@ descriptor FIFOs off the unit's inputs, which gave the run above.
 Dedup front at the product's sizes
 ----------------------------------
 
+The runs of this section were made under the earlier contract, which timed
+every unit port from the ideal clock edge. Its floorplan settings are kept.
 At the product's sizes (``make pnr-dedup``) the dedup front has
 110,330 cells after synthesis, about 23,700 of them registers, and 24
 macros, the twelve Bloom arrays (``fakeram_256x128``, 16.7 um by 84 um) and
@@ -382,7 +474,9 @@ was stopped and the flow was taken up again from the clock tree.
 Scheduler at the product's sizes
 --------------------------------
 
-Before its session heads were narrowed (scheduler page), the scheduler had
+The runs of this section were made under the earlier contract. The hold
+repair to zero slack that they needed is no longer used, and the scheduler
+repairs hold with the common margin. Before its session heads were narrowed (scheduler page), the scheduler had
 340,732 cells at the product's sizes, and its layout at that size was
 stopped at the floorplan. Two runs of ``make pnr-sched`` followed.
 
@@ -445,7 +539,7 @@ Run  Settings                                    End
 5    density 0.50                                no router violation, hold met, setup -16.8 ps at
                                                  the slow corner from ``i_tx_done_valid`` and
                                                  -12.1 ps from ``i_ent_status``
-6    density 0.50, hold repaired to zero slack   pass (results above)
+6    density 0.50, hold repaired to zero slack   pass (release 1.0)
 ===  ==========================================  ==================================================
 
 The clock tree of runs 5 and 6 reaches the registers 371 ps to 381 ps after
