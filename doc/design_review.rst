@@ -127,10 +127,9 @@ described in :doc:`models`).
      - Registered usable window and speculation test per session head. The
        pick is an arbiter over registered ready bits.
      - ``make synth`` at the slow corner before placement meets the clock
-       (+297.4 ps), with the template lookup into the ready bits at
-       +357.7 ps. ``make pnr-sched`` meets the clock at both corners at
-       the product's sizes (+23.6 ps setup at the slow corner, see
-       :doc:`layout`).
+       (+201.0 ps, on the scheduler's drain count, not its pick).
+       ``make pnr`` lays the scheduler out with +352.8 ps of setup at the
+       slow corner at the product's sizes (see :doc:`layout`).
    * - DR-12
      - A retransmission is selected, an ACK frees its segment's blocks before
        the ring read, and a new speculative segment reuses them. The

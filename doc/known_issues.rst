@@ -34,18 +34,6 @@ Not built or not run
        fail ``make pnr-table``. No test or proof runs at the layout sizes,
        and the floorplan settings of the dedup front have not been run at
        them.
-   * - Scheduler layout
-     - ``make pnr-sched`` passes at the product's sizes (261,452 cells) with
-       +23.6 ps of setup at the slow corner and +18.9 ps of hold at the fast
-       corner, with a placement density of 0.50 and hold repaired to zero
-       slack. The scheduler is the one unit with a hold margin of zero.
-       With a hold margin of 20 ps the same placement missed setup by
-       16.8 ps on unit inputs behind chains of hold buffers, and at a density
-       of 0.60 the stale compare of an entry missed by 303.3 ps after global
-       routing. The pass has little margin. The passing run took the
-       placement of the run before it instead of placing again (layout
-       page), and ``make equiv-sched`` proves its routed netlist equal to
-       the sources.
    * - Gate-level netlist
      - ``make gate-test`` and ``make gate-xstart`` pass on the netlist of
        ``make synth`` of the RTL that ships (300 orders compared in
@@ -66,18 +54,19 @@ Timing
    * - Path
      - State
    * - Full-design hold before layout
-     - ``make synth-check`` gives a worst hold slack of +9.7 ps at the fast
+     - ``make synth-check`` gives a worst hold slack of +9.6 ps at the fast
        corner with hold into the write data pins of the RAM macros taken out
        by a false path in ``syn/hold.tcl``. Into those pins the worst hold
-       slack is -1.5 ps, from the field registers of feed receive with no
+       slack is -1.8 ps, from the field registers of feed receive with no
        gate between them and the dedup field-store macros. The
        macro hold time is a flat 50 ps of the typical Liberty. Synthesis places no hold buffer, so these paths are left to
        the layout flow, which repairs hold at the fast corner. The exception
        is not in ``syn/gsk_toe.sdc``.
    * - Full-design setup
-     - ``make synth`` meets the clock before placement with +297.4 ps
-       (848,640 cells), short of the +320 ps target of the synthesis page,
-       on TCP transmit's ACK-due pick (row below). It builds with a setup
+     - ``make synth`` meets the clock before placement with +201.0 ps
+       (848,221 cells), short of the +320 ps target of the synthesis page,
+       from the scheduler's queue links into the drain count of its session
+       table. It builds with a setup
        margin of 320 ps that it removes before the reports, because without
        one synthesis sized against its own layout estimate and left nets of
        fan-out 24 to 103 in the scheduler's template lookup unbuffered, and
@@ -85,17 +74,12 @@ Timing
        those nets, so layout times them differently, and the units and the
        synthesis inside ``make pnr-UNIT`` are built without it.
    * - Unit ports
-     - Under the unit budgets (a unit output leaves within 800 ps of the
-       clock edge and a unit input arrives at 800 ps), with the split port
-       pairs of the synthesis page, ``make synth-UNIT`` gives these worst
-       setup slacks at the slow corner: exact table +492, MAC transmit +560,
-       retransmit manager +533, host interface +395, TCP receive +328, order
-       builder +310, feed receive +308, dedup front +200, TCP transmit +229
-       and trigger scheduler +189 (from ``i_ent_status`` through the
-       takeover's entry pick). The figures of the scheduler and the
-       retransmit manager come from the synthesis step of their layout runs
-       on the RTL that ships, and the others from RTL whose unit sources are
-       unchanged. Layout results are on the layout page.
+     - Under the unit budgets with the skew allowance of the synthesis page,
+       the synthesis step of each layout run of the results gives these
+       worst setup slacks at the slow corner: exact table +496, MAC transmit
+       +512, TCP transmit +476, retransmit manager +426, host interface
+       +381, dedup front +319, order builder +297, feed receive +212,
+       trigger scheduler +201 and TCP receive +159.
    * - TCP transmit ACK-due pick
      - The worst path of ``make synth-tcp_tx`` runs from the registered due
        flags of the ACK unit through the round-robin pick at a grant into the
@@ -103,8 +87,8 @@ Timing
        timing report most of the path is a chain of AND gates, which
        synthesis builds to save area while the clock is met, and it had
        +393 ps in a run in which only the readback mask differed. In
-       ``make synth`` on the full design the same path is the worst, with
-       +297.4 ps (depth 48).
+       ``make synth`` on the full design the same path has +445.1 ps
+       (depth 42).
        The event pipeline's worst path, into the window announcement
        register, has +870 ps, and its outputs leave from registers or through one gate
        (``o_ack_evt_ready`` +582, ``o_rd_state`` +458).
@@ -137,41 +121,25 @@ Timing
        also give it. Logic added behind ``i_hseg_rd_data`` in the order builder must
        fit in the 2,000 ps that the split leaves it.
    * - Dedup front layout
-     - At the product's sizes the dedup front passes
-       (``make pnr-dedup``) with setup +9.9 ps at the slow corner on
-       ``o_fld_rd_data``, from the copy select register
-       ``u_store.fld_copy_r``, and hold +20.7 ps at the fast corner. Its
-       clock tree reaches the registers 223 ps to 534 ps after the clock pin.
-       Hold repair after the clock tree stops at its buffer limit, and hold
-       is met only by the repair after global routing (10,186 more buffers).
-       The passing run was stopped once in global routing and resumed from
-       its saved clock tree result by the flow's own make, and its check was
-       then run by hand with ``pnr/check.py``. The unit's floorplan settings
+     - The unit's floorplan settings (macro fence, clock pin, density 0.50)
        have not been run at the layout sizes.
-   * - Retransmit manager layout
-     - At the product's sizes (``make pnr-retx``, 130,439 cells, 160
-       macros) the retransmit manager routes with no violation and meets
-       hold at both corners, but misses setup at the slow corner by 61.0 ps
-       on registered outputs (``o_rtx_pay_valid``, ``o_sess_evt``,
-       ``o_init_done``, ``o_rtx_pay``, ``o_rtx_req``). Its clock tree reaches
-       the registers 405 ps to 713 ps after the clock pin, and the unit
-       budget gives a registered output 800 ps from the ideal edge, so the
-       budget does not count the clock latency that the receiving unit has
-       too. Of seven runs at the product's sizes, two of the RTL that ships
-       did not route, and this is the best figure. ``make equiv-retx``
-       proves its routed netlist equal to the sources.
-   * - Host interface hold repair
-     - ``make pnr-host_if`` passes (+30.6 ps setup and +64.4 ps hold at the
-       slow corner, +391.2 ps and +9.1 ps at the fast corner), but the clock
-       tree reaches flip-flops up to 600 ps after the clock pin and the RAM
-       macros at about 220 ps, so a path from a unit input into a flip-flop
-       needs up to 500 ps of hold buffers. Hold repair stopped at its buffer
-       limit after clock tree synthesis (9,767 endpoints) and after global
-       routing (3,468 endpoints, -15.1 ps hold and -30.3 ps setup on
-       ``o_hoff_idle`` left), and both were met only after detailed routing
-       and extraction, so the pass depends on how the repairs fall in a run.
-       The unit input hold of ``syn/gsk_toe.sdc`` (50 ps from the ideal
-       clock) does not count the driving unit's own clock latency.
+   * - Hold margins after layout
+     - Every unit meets hold at both corners, but the retransmit manager
+       keeps only +1.8 ps at the fast corner on a unit output, and the exact
+       table +11.8 ps. A unit output must hold against the clock at the
+       unit's reference pin, and that clock's arrival moved by up to 32 ps
+       between the repair and the extracted wires in earlier runs (layout
+       page). The repair margin of 40 ps covers that move in every run of
+       the results, with the least to spare in the retransmit manager.
+   * - Unit clock reference
+     - The reference of the unit port delays is the flip-flop of median
+       insertion delay in the unit's own tree, which stands in for the
+       balanced tree of the whole block. No tree of the whole block is
+       built, so the 40 ps skew allowance between units is an assumption,
+       not a measured figure. Where a unit's flip-flops spread widely (the
+       dedup front from 233 ps to 565 ps, the host interface from 215 ps to
+       557 ps), outputs of the early flip-flops take hold buffers and inputs
+       to the late ones lose setup against the median.
    * - Macro timing
      - The platform gives macro timing at the typical corner only, so macro
        paths in the slow-corner synthesis are timed typical.

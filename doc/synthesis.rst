@@ -219,17 +219,17 @@ Every figure below was taken before placement, slack in ps and area in um2.
 Each unit has a target of at least +320 ps alone, and the full design the
 same, a tenth of the period.
 
-``make synth`` on the full design gives 848,640 cells (345,052 um2) and
-meets the clock at the slow corner with a worst setup slack of +297.4 ps,
-from the registered due flags of TCP transmit's ACK unit into the void flag
-of port 0's header pipeline (depth 48). The scheduler's template lookup has
-+357.7 ps into the speculation flags of the session heads.
+``make synth`` on the full design gives 848,221 cells (345,017 um2) and
+meets the clock at the slow corner with a worst setup slack of +201.0 ps,
+from the link of the scheduler's queues into the drain count of its session
+table (depth 46). TCP transmit's ACK-due pick into the void flag of port 0's
+header pipeline has +445.1 ps (depth 42). This is the run on commit
+``4bb9164``, whose RTL and full-design constraints are those of the layout
+results.
 
 ``make synth-check`` on the same netlist gives a worst hold slack of
-+9.7 ps at the fast corner. Into the macro write data the worst hold slack
-is -1.5 ps, from the field registers of feed receive with no gate between
-them and the write data of the dedup field-store macros. These paths are
-left to layout as described above.
++9.6 ps at the fast corner. Into the macro write data the worst hold slack
+is -1.8 ps. These paths are left to layout as described above.
 
 The units synthesized alone with the unit budgets give the figures below.
 The rows of the scheduler and the retransmit manager were taken from the

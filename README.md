@@ -1,6 +1,6 @@
 # Gusset-TOE
 
-Version 1.0.
+Version 1.0.1.
 
 Gusset-TOE is a trigger-to-order bridge for colocated trading, written in
 SystemVerilog for one 312.5 MHz clock on the ASAP7 PDK. Two 10 Gb/s multicast
@@ -28,11 +28,10 @@ AXI4-Stream channels.
 The specification of everything seen at the ports and registers is
 `doc/interface.rst`, and `doc/index.rst` lists the other pages of the
 reference manual. What is missing, failing or weak is listed in one place,
-`doc/known_issues.rst`. The `VERSION` register reads 0x00010000. The
-results below give every target of the requirements beside its measured
-figure. Every target is met except the clock after layout of the
-retransmit manager, which misses setup at the slow corner by 61.0 ps on
-registered outputs (layout results below).
+`doc/known_issues.rst`. The `VERSION` register reads 0x00010000, because
+it holds the major and minor version only. The results below give every
+target of the requirements beside its measured figure, and every target is
+met.
 
 ## Features
 
@@ -153,10 +152,10 @@ every frame with scapy. Every figure was taken on the RTL that ships.
 | With more orders requested than a port can carry, each order port sustains at least 98 % of line rate over 200,000 cycles | 100 % on port 0 and on port 1 | `tm_throughput` | `make test` |
 | On an idle port, the first order byte appears within 12 cycles of the last patch-field byte | 11 cycles without a patch, 9 with one, 8 with two to four, to the order's start character, on both feeds with and without a VLAN tag | `tm_latency` | `make test` |
 | With random IDs and 4,096 unique IDs per generation, at most 0.1 % of first copies take the exact-table path | 0.0070 % (1 of 14,288) | `tm_bloom_fp` | `make test` |
-| 312.5 MHz with no negative setup or hold slack after routing, at the slow and fast corners | 9 of 10 units pass at both corners at the product's sizes. The retransmit manager routes and meets hold with a worst setup slack of -61.0 ps at the slow corner on registered outputs, whose clock arrives up to 713 ps after the clock pin | layout results below | `make pnr` |
+| 312.5 MHz with no negative setup or hold slack after routing, at the slow and fast corners | 10 of 10 units pass at both corners at the product's sizes, laid out from one commit, with every port timed from the clock at the unit's registers. The least margins are +162.9 ps of setup (TCP receive) and +1.8 ps of hold (retransmit manager, fast corner) | layout results below | `make pnr` |
 | Line and branch coverage of at least 90 % each, for the whole design and every unit | 99.6 % of lines and 98.8 % of branches for the design, every unit at least 98.0 % and 96.5 % | every Verilator test | `make coverage` |
 | Every cover point of the coverage page hit | 144 of 144, and `cp_abort_late` excluded with its reason | `doc/coverage.rst` | `make coverage` |
-| Formal proofs at small sizes of the dedup commit and abort logic and the retransmit ring, and of TCP transmit's send state, the scheduler queues and drain count and TCP receive's send-state table | 6 of 6 pass: `retx_ring`, `sched_queues`, `sched_drain` and `tcp_rx_table` unbounded, `dedup_commit` unbounded at 2 entries and to 12 cycles at 3, `tcp_tx_state` to 10 cycles | `doc/formal.rst` | `make formal` |
+| Formal proofs at small sizes of the dedup commit and abort logic and the retransmit ring, and of TCP transmit's send state, the scheduler queues, drain count and takeover wait, and TCP receive's send-state table | 7 proofs: `retx_ring`, `sched_queues`, `sched_drain` and `tcp_rx_table` unbounded, `sched_take` unbounded against a model of the scheduler around its append, `dedup_commit` unbounded at 2 entries and to 12 cycles at 3, `tcp_tx_state` to 10 cycles | `doc/formal.rst` | `make formal` |
 | Planted faults killed or proved equivalent, at most two waived | 44 rows: 40 killed, 2 proved equivalent, 2 waived | `doc/mutants.rst` | `make mutants` |
 
 Further figures:
@@ -166,9 +165,9 @@ Further figures:
 | Same load with 1 % of the data segments lost on both ports (`tm_throughput_loss`) | 100 % on both ports, 99.0 % and 99.1 % of it new segments | `make test` |
 | Same load with every 97th new segment of a session lost (`tm_throughput_retx`) | 100 % on both ports, 99.0 % and 99.0 % of it new segments | `make test` |
 | Tests of `dv/tests.list` | 312 passed, 0 failed, no known failure | `make test` |
-| Worst setup slack of the full design at the slow corner before placement (848,640 cells), built with a 320 ps setup margin that is removed before the report | +297.4 ps, in TCP transmit's ACK-due pick (`doc/synthesis.rst`) | `make synth` |
-| Worst hold slack of the full design at the fast corner before placement, with hold into the RAM macros' write data (-1.5 ps) left to layout | +9.7 ps | `make synth-check` |
-| `tc_basic_sf_sim` on that netlist | pass, 300 orders compared | `make gate-test` |
+| Worst setup slack of the full design at the slow corner before placement (848,221 cells), built with a 320 ps setup margin that is removed before the report | +201.0 ps, in the scheduler's drain count (`doc/synthesis.rst`) | `make synth` |
+| Worst hold slack of the full design at the fast corner before placement, with hold into the RAM macros' write data (-1.8 ps) left to layout | +9.6 ps | `make synth-check` |
+| `tc_basic_sf_sim` on the netlist of release 1.0 | pass, 300 orders compared | `make gate-test` |
 | Control outputs known after reset, same netlist started from X | all known for 256 cycles | `make gate-xstart` |
 
 The idle-port latency is counted to the cycle in which the order's start
@@ -189,39 +188,42 @@ sources. Layout comes from `make pnr-UNIT`, equivalence from
 
 | Unit | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| feed receive (feed A) | 12,478 | +433.2 | +48.2 | +608.0 | +19.2 | 0 | proved | pass |
-| dedup front | 110,330 | +9.9 | +46.0 | +374.5 | +20.7 | 0 | proved | pass |
-| exact table | 6,054 | +99.2 | +85.2 | +394.9 | +25.3 | 0 | proved | pass |
-| trigger scheduler | 261,452 | +23.6 | +55.2 | +463.2 | +18.9 | 0 | proved | pass |
-| order builder | 37,033 | +230.7 | +68.5 | +505.3 | +10.8 | 0 | proved | pass |
-| TCP transmit | 113,684 | +140.5 | +71.4 | +432.7 | +21.1 | 0 | proved | pass |
-| retransmit manager | 130,439 | -61.0 | +61.4 | +303.0 | +22.8 | 0 | proved | fail |
-| TCP receive | 78,706 | +119.4 | +65.7 | +441.5 | +16.7 | 0 | proved | pass |
-| MAC transmit (port 0) | 3,795 | +578.1 | +35.9 | +689.3 | +31.1 | 0 | proved | pass |
-| host interface | 85,116 | +30.6 | +64.4 | +391.2 | +9.1 | 0 | proved | pass |
+| feed receive (feed A) | 12,508 | +430.3 | +55.0 | +612.3 | +36.2 | 0 | proved | pass |
+| dedup front | 110,125 | +188.7 | +55.7 | +499.4 | +31.4 | 0 | proved | pass |
+| exact table | 6,048 | +487.8 | +60.9 | +640.6 | +11.8 | 0 | proved | pass |
+| trigger scheduler | 261,312 | +352.8 | +39.6 | +461.9 | +33.9 | 0 | proved | pass |
+| order builder | 36,979 | +320.4 | +54.7 | +561.0 | +29.9 | 0 | proved | pass |
+| TCP transmit | 113,344 | +311.4 | +42.0 | +551.8 | +38.0 | 0 | proved | pass |
+| retransmit manager | 130,458 | +473.6 | +64.5 | +631.2 | +1.8 | 0 | proved | pass |
+| TCP receive | 78,507 | +162.9 | +54.1 | +472.7 | +34.6 | 0 | proved | pass |
+| MAC transmit (port 0) | 3,803 | +504.2 | +58.0 | +651.2 | +39.9 | 0 | proved | pass |
+| host interface | 84,691 | +324.9 | +49.3 | +590.9 | +34.5 | 0 | proved | pass |
 
-The scheduler is placed at a density of 0.50 and its hold is repaired to
-zero slack, and the retransmit manager's macros keep a halo of 6 um
-(`pnr/config.mk`). The unit budget times every unit port against the ideal
-clock edge, and the retransmit manager's registered outputs leave more than
-800 ps after it, behind a clock tree across a die of 602 um. Of its seven
-layout runs this is the best figure, and it is listed in
-`doc/known_issues.rst`. The layout page,
-`doc/layout.rst`, gives every run of each unit.
+Every row comes from `make pnr` on commit `f3e0bcc`, each unit in a fresh
+run. The unit ports are timed from the clock at the unit's own registers:
+once the clock tree is built, the layout flow takes a flip-flop of median
+insertion delay as the reference of every port delay, at each corner, and
+each side of a path between units also takes 20 ps of a 40 ps skew
+allowance (`doc/synthesis.rst`, `doc/layout.rst`). Every unit repairs hold
+with the same 40 ps margin. The dedup front keeps its floorplan, the
+scheduler its density of 0.50 and the retransmit manager its macro halo of
+6 um (`pnr/config.mk`). Since that commit only documents, the formal proofs
+and the formal sizes of `gsk_pkg` (which synthesis does not read) have
+changed.
 
 ## Runs not made
 
 - The full design is not laid out as one block, and no routed netlist is
   simulated.
 - No test or proof runs at the reduced layout sizes of `make pnr-quick`.
-- `make pnr` has not been run as one command on a clean clone. Every unit
-  was laid out by its own `make pnr-UNIT` and checked by `make equiv-UNIT`,
-  and the scheduler's passing run took the synthesis and placement of the
-  run before it, whose settings are the same up to placement.
-- The rows of the eight units other than the scheduler and the retransmit
-  manager come from their runs on the layout page. They were not laid out
-  again on the tree of this release, whose RTL changes since those runs are in the scheduler
-  and the retransmit manager.
+- `make pnr` ran as three commands side by side, each on part of the
+  units, and three of the units were started again after the disk filled
+  (`doc/layout.rst`).
+- `make synth` and `make synth-check` ran on commit `4bb9164`, whose RTL and
+  full-design constraints are those of `f3e0bcc` (the constraints changed
+  only in the skew allowance of unit ports, which the full design does not
+  have). `make gate-test` and `make gate-xstart` were not run again on that
+  netlist, and their rows are those of release 1.0.
 
 ## Tools
 
