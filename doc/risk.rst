@@ -193,7 +193,7 @@ Verdict and the wire
 --------------------
 
 Retransmissions, pure ACKs, host payload segments and raw frames are never
-checked. The verdict of an order is known seven cycles after its pick
+checked. The verdict of an order is known eight cycles after its pick
 (:ref:`risk-pipeline`), which is always before the MAC needs it for the FCS
 of the shortest order on an idle port.
 
@@ -516,7 +516,10 @@ also writes the band.
 Pipeline
 ~~~~~~~~
 
-The scheduler requests a check in the pick cycle P. Each port's pipeline
+The scheduler requests a check in cycle P, the cycle after its pick, from a
+register loaded at the pick, because a unit output must leave a register
+early in the cycle. With ``CTRL.SPEC_EN`` set the order is offered to its
+port in the same cycle. Each port's pipeline
 takes one request a cycle and gives the verdict in cycle P + 7
 (``RISK_VRD_CYCLES``).
 
@@ -575,11 +578,12 @@ checks compare the order's amount with the room left (limit less counter),
 which is formed while the multiply runs. A counter above its limit
 (the borrow) fails its open check whatever the amount.
 
-On an idle port the order is offered at P + 1 and its start character is on
-the pins three cycles later, at P + 4, so the first FCS byte of a 64-byte
-order leaves at P + 21. With the abort latency of 4 the verdict must be known
-by P + 17. The design rule is a verdict at P + 15 at the latest, which keeps
-two cycles in hand. At P + 7 the verdict leaves ten, so the head's
+On an idle port with ``CTRL.SPEC_EN`` set the order is offered in P, and its
+start character is on the pins three cycles later, at P + 3, so the first
+FCS byte of a 64-byte order leaves at P + 20. With the abort latency of 4
+the verdict must be known by P + 16, which is the pick + 17. The design rule
+is a verdict at the pick + 15 (P + 14) at the latest, which keeps
+two cycles in hand. At P + 7 the verdict leaves nine, so the head's
 speculation test, which covers the copy's promised verdict cycle, needs no
 term for the check, and templates of 1 to 9 payload bytes, which are padded
 to 64 bytes, are covered with and without a VLAN tag.
@@ -679,7 +683,7 @@ in the first cycle after reset is taken.
    * - ``i_chk_valid``
      - in
      - ``[NUM_PORTS]`` logic
-     - pulse in the pick cycle P of an order picked while ``CTRL.RISK_EN``
+     - pulse in cycle P, the cycle after the pick, of an order picked while ``CTRL.RISK_EN``
        is set, for every template class
    * - ``i_chk``
      - in

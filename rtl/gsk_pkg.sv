@@ -123,8 +123,21 @@ package gsk_pkg;
     OUT_REMOVED      = 4'd7,
     OUT_OVERLOAD     = 4'd8,
     OUT_EXACT_FULL   = 4'd9,
-    OUT_POSSIBLE_DUP = 4'd10
+    OUT_POSSIBLE_DUP = 4'd10,
+    OUT_RISK         = 4'd11
   } outcome_e;
+
+  // reject reasons, a lower code takes precedence
+  typedef enum logic [2:0] {
+    RISK_NONE           = 3'd0,
+    RISK_KILL           = 3'd1,
+    RISK_FIELDS         = 3'd2,
+    RISK_BAND           = 3'd3,
+    RISK_ORDER_QTY      = 3'd4,
+    RISK_ORDER_NOTIONAL = 3'd5,
+    RISK_OPEN_QTY       = 3'd6,
+    RISK_OPEN_NOTIONAL  = 3'd7
+  } risk_reason_e;
 
   // what the scheduler tells the dedup front about an entry
   typedef enum logic [2:0] {
@@ -138,7 +151,8 @@ package gsk_pkg;
     ABORT_VERDICT  = 3'd0,
     ABORT_LATE     = 3'd1,
     ABORT_UNDERRUN = 3'd2,
-    ABORT_REMOVE   = 3'd3
+    ABORT_REMOVE   = 3'd3,
+    ABORT_RISK     = 3'd4
   } abort_reason_e;
 
   // transmit classes, in DWRR order
@@ -196,6 +210,8 @@ package gsk_pkg;
   typedef struct packed {
     logic                                        enable;
     logic                                        spec_en;
+    logic                                        risk_en;
+    logic                                        risk_kill;
     logic [NUM_FEEDS-1:0]                        raw_fwd_feed;
     logic                                        sent_rpt_en;
     logic                                        compact_rpt;
@@ -317,6 +333,7 @@ package gsk_pkg;
     logic          copy;
     outcome_e      outcome;
     abort_reason_e abort_reason;
+    risk_reason_e  risk_reason;
     logic          port;
     seq_t          seq;
     ts_t           ts_order;
@@ -374,10 +391,12 @@ package gsk_pkg;
     block_t   first_block;
   } rtx_req_t;
 
+  // risk: the frame failed its risk check, aborted with ABORT_RISK
   typedef struct packed {
     logic        known;
     logic        good;
     vrd_reason_e reason;
+    logic        risk;
   } wire_vrd_t;
 
   typedef struct packed {tx_class_e class_id;} grant_t;
@@ -476,12 +495,13 @@ package gsk_pkg;
   typedef struct packed {
     trig_id_t id;
     sess_t    session;
-    outcome_e outcome;
-    logic     feed;
-    logic     port;
-    seq_t     seq;
-    ts_t      ts_arrival;
-    ts_t      ts_order;
+    outcome_e     outcome;
+    risk_reason_e risk_reason;
+    logic         feed;
+    logic         port;
+    seq_t         seq;
+    ts_t          ts_arrival;
+    ts_t          ts_order;
   } trig_rpt_t;
 
   typedef struct packed {
@@ -491,6 +511,7 @@ package gsk_pkg;
     logic          feed;
     abort_reason_e reason;
     vrd_reason_e   vrd_reason;
+    risk_reason_e  risk_reason;
     seq_t          seq;
     ts_t           ts_order;
   } abort_rpt_t;

@@ -49,17 +49,6 @@ package gsk_risk_pkg;
     RCLASS_SELL   = 2'd2
   } risk_class_e;
 
-  // reject reasons, a lower code takes precedence
-  typedef enum logic [2:0] {
-    RISK_NONE           = 3'd0,
-    RISK_KILL           = 3'd1,
-    RISK_FIELDS         = 3'd2,
-    RISK_BAND           = 3'd3,
-    RISK_ORDER_QTY      = 3'd4,
-    RISK_ORDER_NOTIONAL = 3'd5,
-    RISK_OPEN_QTY       = 3'd6,
-    RISK_OPEN_NOTIONAL  = 3'd7
-  } risk_reason_e;
 
   typedef enum logic [2:0] {
     RCMD_COMMIT_LIMITS = 3'd0,
