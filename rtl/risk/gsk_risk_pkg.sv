@@ -172,4 +172,48 @@ package gsk_risk_pkg;
     PST_COUNT
   } risk_stat_e;
 
+  // wide arithmetic, two bits above the notional for the sign and the carry
+  localparam int SUM_W = NOTIONAL_W + 2;
+
+  typedef logic [SUM_W-1:0] sum_t;
+
+  // Adds and compares wider than a few bits are built as prefix trees,
+  // because synthesis turns + and > into ripple chains.
+  function automatic sum_t prefix_add(input sum_t a, input sum_t b, input logic carry);
+    sum_t generate_bits;
+    sum_t propagate;
+    sum_t carries;
+    generate_bits = a & b;
+    propagate = a ^ b;
+    generate_bits[0] = generate_bits[0] | (propagate[0] & carry);
+    for (int width = 1; width < SUM_W; width = width * 2) begin
+      for (int i = SUM_W - 1; i >= width; i--) begin
+        generate_bits[i] = generate_bits[i] | (propagate[i] & generate_bits[i-width]);
+        propagate[i] = propagate[i] & propagate[i-width];
+      end
+    end
+    carries = {generate_bits[SUM_W-2:0], carry};
+    return a ^ b ^ carries;
+  endfunction
+
+  // a - b, negative when bit SUM_W - 1 is set
+  function automatic sum_t prefix_sub(input notional_t a, input notional_t b);
+    return prefix_add(sum_t'(a), ~sum_t'(b), 1'b1);
+  endfunction
+
+  // a > b
+  function automatic logic above(input notional_t a, input notional_t b);
+    notional_t higher;
+    notional_t equal;
+    higher = a & ~b;
+    equal  = ~(a ^ b);
+    for (int width = 1; width < NOTIONAL_W; width = width * 2) begin
+      for (int i = 0; i + width < NOTIONAL_W; i = i + 2 * width) begin
+        higher[i] = higher[i+width] | (equal[i+width] & higher[i]);
+        equal[i]  = equal[i+width] & equal[i];
+      end
+    end
+    return higher[0];
+  endfunction
+
 endpackage
