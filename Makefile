@@ -23,7 +23,8 @@ UNITS := \
   retx:gsk_retx \
   tcp_rx:gsk_tcp_rx \
   mac_tx:gsk_mac_tx \
-  host_if:gsk_host_if
+  host_if:gsk_host_if \
+  risk:gsk_risk
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
 SLANG_FLAGS := -Wextra -Werror
