@@ -432,8 +432,11 @@ window. A write to ``RISK_CMD`` with a strobe clear answers SLVERR.
      - RO
      - bits 63:32 held by the last ``E_NOTIONAL_LO`` read, of any session
 
-Every register of the window resets to zero. The operations of
-``RISK_CMD`` are these.
+Every register of the window resets to zero. An offset of the window that
+the table does not list reads as zero and ignores writes without an error,
+and so do offsets above 0x7FF on the config bus. The bits of ``RISK_CMD``
+outside its fields are ignored, and a read returns the accepted word as
+written. The operations of ``RISK_CMD`` are these.
 
 .. list-table:: Risk commands (``risk_op_e``)
    :header-rows: 1
@@ -457,7 +460,8 @@ Every register of the window resets to zero. The operations of
        ``A_AMOUNT``, saturating at zero
 
 A command answers SLVERR and changes nothing when its operation is 4 to 7,
-when a session operation has index bit 6 set, when an adjust names counter 3,
+when a session operation has an index at or above the session count (bit 6
+set at 64 sessions), when an adjust names counter 3,
 when a descriptor commit finds class 3 staged, or when an exposure write
 names a session that is installed or being removed. Risk commands do not set
 ``STATUS.CMD_BUSY`` and are accepted from the first cycle after reset.
@@ -609,8 +613,8 @@ no check picked before X. The change cycle X of each source is this.
    * - grow of a passing check picked in P0
      - P0 + 7
    * - shrink
-     - the cycle in which ``i_shrink_valid`` and ``o_shrink_ready`` are both
-       high
+     - the cycle after the one in which ``i_shrink_valid`` and
+       ``o_shrink_ready`` are both high
 
 An adjust and a check that meet on one session are ordered by this rule, so
 an adjust in the pick cycle itself is seen by the check. For an adjust in
@@ -648,8 +652,9 @@ Ports
 Every port is synchronous to ``i_clk``, and the unit is reset by
 ``i_rst_n``. Arrays indexed by port have index 0 for order port 0. Every
 output is registered. While ``i_rst_n`` is low the unit takes no request, and
-``o_shrink_ready``, ``o_cfg_done`` and every valid output are low. A request
-in the first cycle after reset is taken.
+``o_shrink_ready``, ``o_cfg_done`` and every valid output are low. A check
+or config request in the first cycle after reset is taken, and
+``o_shrink_ready`` rises in the second cycle after reset.
 
 .. list-table:: Clock and reset
    :header-rows: 1
@@ -702,8 +707,8 @@ in the first cycle after reset is taken.
    * - ``o_shrink_ready``
      - out
      - ``[NUM_PORTS]`` logic
-     - low in every cycle in which the port's ``o_vrd_valid`` is high, and
-       during reset
+     - low in every cycle in which the port's ``o_vrd_valid`` is high or
+       will be high in the next cycle, and during reset
    * - ``i_shrink``
      - in
      - ``[NUM_PORTS]`` ``risk_shrink_t``
@@ -712,7 +717,8 @@ in the first cycle after reset is taken.
 
 ``o_vrd.pass`` is set for a pass and for an exempt template, and
 ``reason`` is ``RISK_NONE`` then. ``added`` is set for a pass of a buy or
-sell template, and the quantity and notional are zero when it is clear. The
+sell template, and the quantity and notional are zero when it is clear.
+``sell`` is set for every verdict of a sell template. The
 scheduler latches ``added``, the side, the session and the amounts in the
 frame's issue slot record. For every frame whose record has ``added`` set and
 that rolls back (aborted, cancelled, or marked failed), it offers exactly one
@@ -832,11 +838,15 @@ Exposure paths
 ~~~~~~~~~~~~~~
 
 Each port's update path applies that port's grow in the verdict cycle and its
-shrink in the cycle of the transfer, which never fall in the same cycle
-because of ``o_shrink_ready``. The host path applies an adjust or an
-exposure write in the done cycle. A session's frames all leave on one port,
-so the two port paths never meet on one session. When the host path and a
-port path meet on one counter, the update is the one given under Exposure.
+shrink in the cycle after the transfer, which never fall in the same cycle
+because of ``o_shrink_ready``. The shrink is registered on input, because
+the counter read, the subtraction and the write back do not fit in the part
+of the cycle left after the input delay. The host path applies an adjust or
+an exposure write in the done cycle. A session's frames all leave on one
+port, so the two port paths never meet on one session. When the host path and
+a port path meet on one counter, the update is the one given under Exposure,
+and when an exposure write meets a port path on one session, the written
+values take the place of the counters in that update.
 
 Assertions
 ~~~~~~~~~~
@@ -858,8 +868,8 @@ The assertions at the end of the unit check these invariants.
   with ``added`` of its port that has not been shrunk yet, so no shrink is
   larger than what was added for its frame. A port holds at most three
   frames with a record (the offer and two granted frames).
-* No shrink is taken in a cycle with a verdict on its port, and the two port
-  paths never update one session in one cycle.
+* No shrink is taken in a cycle with a verdict on its port or in the cycle
+  before one, and the two port paths never update one session in one cycle.
 * No exposure write names a session with a check in flight.
 * ``o_cfg_done`` pulses once per request, and no request starts before the
   previous one is done.
