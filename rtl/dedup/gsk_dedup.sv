@@ -32,6 +32,12 @@ module gsk_dedup
     input  logic     i_fld_rd_copy,
     output patches_t o_fld_rd_data,
 
+    // field store reads of the risk check, one per order port, same timing
+    input  logic     [NUM_PORTS-1:0] i_risk_fld_rd_valid,
+    input  entry_t   [NUM_PORTS-1:0] i_risk_fld_rd_entry,
+    input  logic     [NUM_PORTS-1:0] i_risk_fld_rd_copy,
+    output patches_t [NUM_PORTS-1:0] o_risk_fld_rd_data,
+
     // arrival cycle of the active copy, one cycle after the entry is named
     input  entry_t i_arrival_entry,
     output cyc_t   o_arrival,
@@ -362,31 +368,35 @@ module gsk_dedup
   end
 
   gsk_dedup_store u_store (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_copy_wr_valid   (copy_wr_valid_r),
-      .i_copy_wr_feed    (copy_wr_feed_r),
-      .i_copy_wr_entry   (copy_wr_entry_r),
-      .i_copy_wr_hdr     (copy_wr_hdr_r),
-      .i_copy_wr_rpt     (copy_wr_rpt_r),
-      .i_copy_wr_arrival (copy_wr_arrival_r),
-      .i_fld_wr_valid    (fld_wr_valid),
-      .i_fld_wr_entry    (fld_wr_entry),
-      .i_fld_wr_data     (fld_data),
-      .i_fld_rd_valid    (i_fld_rd_valid),
-      .i_fld_rd_entry    (i_fld_rd_entry),
-      .i_fld_rd_copy     (i_fld_rd_copy),
-      .o_fld_rd_data     (o_fld_rd_data),
-      .i_hdr_rd_valid    (tko_rd_valid),
-      .i_hdr_rd_entry    (tko_rd_entry),
-      .i_hdr_rd_copy     (tko_rd_copy),
-      .o_hdr_rd_data     (tko_rd_data),
-      .i_rpt_rd_valid    (rpt_rd_valid),
-      .i_rpt_rd_entry    (rd_entry),
-      .i_rpt_rd_copy     (rd_copy),
-      .o_rpt_rd_data     (rpt_rd_data),
-      .i_arrival_rd_entry(i_arrival_entry),
-      .o_arrival_rd_data (arrival_rd_data)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_copy_wr_valid    (copy_wr_valid_r),
+      .i_copy_wr_feed     (copy_wr_feed_r),
+      .i_copy_wr_entry    (copy_wr_entry_r),
+      .i_copy_wr_hdr      (copy_wr_hdr_r),
+      .i_copy_wr_rpt      (copy_wr_rpt_r),
+      .i_copy_wr_arrival  (copy_wr_arrival_r),
+      .i_fld_wr_valid     (fld_wr_valid),
+      .i_fld_wr_entry     (fld_wr_entry),
+      .i_fld_wr_data      (fld_data),
+      .i_fld_rd_valid     (i_fld_rd_valid),
+      .i_fld_rd_entry     (i_fld_rd_entry),
+      .i_fld_rd_copy      (i_fld_rd_copy),
+      .o_fld_rd_data      (o_fld_rd_data),
+      .i_risk_fld_rd_valid(i_risk_fld_rd_valid),
+      .i_risk_fld_rd_entry(i_risk_fld_rd_entry),
+      .i_risk_fld_rd_copy (i_risk_fld_rd_copy),
+      .o_risk_fld_rd_data (o_risk_fld_rd_data),
+      .i_hdr_rd_valid     (tko_rd_valid),
+      .i_hdr_rd_entry     (tko_rd_entry),
+      .i_hdr_rd_copy      (tko_rd_copy),
+      .o_hdr_rd_data      (tko_rd_data),
+      .i_rpt_rd_valid     (rpt_rd_valid),
+      .i_rpt_rd_entry     (rd_entry),
+      .i_rpt_rd_copy      (rd_copy),
+      .o_rpt_rd_data      (rpt_rd_data),
+      .i_arrival_rd_entry (i_arrival_entry),
+      .o_arrival_rd_data  (arrival_rd_data)
   );
 
   // The copy is chosen by the active copy of the read cycle, as if the

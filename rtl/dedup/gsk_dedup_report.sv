@@ -82,6 +82,8 @@ module gsk_dedup_report
   ts_t                                            p1_ts_order_r;
   abort_reason_e                                  p1_abort_reason_r;
   vrd_reason_e                                    p1_vrd_reason_r;
+  risk_reason_e                                   p1_risk_reason_r;
+  logic                                           risk_done;
   trig_rpt_t                                      p1_rpt;
 
   logic          [              TRIG_COUNT_W-1:0] trig_count_r;
@@ -129,6 +131,12 @@ module gsk_dedup_report
   assign o_rd_copy = o_xrpt_accept ? i_xrpt_copy : i_done.copy;
   assign o_rpt_rd_valid = o_xrpt_accept || (o_done_fire && i_done.kind != DONE_UNLINK);
 
+  // The reject reason rides only on an OUT_RISK retire and an ABORT_RISK
+  // abort, and is zero in every other report.
+  assign risk_done = !o_xrpt_accept &&
+      ((i_done.kind == DONE_RETIRE && i_done.outcome == OUT_RISK) ||
+       (i_done.kind == DONE_ABORT && i_done.abort_reason == ABORT_RISK));
+
   // report stage, after the copy word read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -147,6 +155,7 @@ module gsk_dedup_report
     p1_feed_r <= o_rd_copy;
     p1_vrd_reason_r <= i_rd_vrd_reason;
     p1_abort_reason_r <= i_done.abort_reason;
+    p1_risk_reason_r <= risk_done ? i_done.risk_reason : RISK_NONE;
     if (o_xrpt_accept) begin
       p1_outcome_r <= i_xrpt_outcome;
       p1_port_r <= 1'b0;
@@ -165,6 +174,7 @@ module gsk_dedup_report
     p1_rpt.id = p1_id_r;
     p1_rpt.session = i_rpt_rd_data.session;
     p1_rpt.outcome = p1_outcome_r;
+    p1_rpt.risk_reason = p1_risk_reason_r;
     p1_rpt.feed = p1_feed_r;
     p1_rpt.port = p1_port_r;
     p1_rpt.seq = p1_seq_r;
@@ -270,6 +280,7 @@ module gsk_dedup_report
       abort_r.feed <= p1_feed_r;
       abort_r.reason <= p1_abort_reason_r;
       abort_r.vrd_reason <= p1_vrd_reason_r;
+      abort_r.risk_reason <= p1_risk_reason_r;
       abort_r.seq <= p1_seq_r;
       abort_r.ts_order <= p1_ts_order_r;
     end
@@ -348,6 +359,20 @@ module gsk_dedup_report
 
   trig_count_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(trig_count_r) <= TRIG_DEPTH);
+
+  // a reject reason only where the outcome or abort reason names the risk check
+  risk_reason_only_for_risk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_trig_rpt_valid && o_trig_rpt.outcome != OUT_RISK |-> o_trig_rpt.risk_reason == RISK_NONE)
+      and (o_sent_rpt_valid |-> o_sent_rpt.risk_reason == RISK_NONE)
+      and (o_abort_rpt_valid && o_abort_rpt.reason != ABORT_RISK |->
+        o_abort_rpt.risk_reason == RISK_NONE));
+
+  risk_done_has_reason :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_done_valid && ((i_done.kind == DONE_RETIRE && i_done.outcome == OUT_RISK) ||
+        (i_done.kind == DONE_ABORT && i_done.abort_reason == ABORT_RISK)) |->
+      i_done.risk_reason != RISK_NONE);
 
   trig_report_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

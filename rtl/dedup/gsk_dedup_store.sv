@@ -24,6 +24,12 @@ module gsk_dedup_store
     input  logic     i_fld_rd_copy,
     output patches_t o_fld_rd_data,
 
+    // risk check reads, one port per order port
+    input  logic     [NUM_PORTS-1:0] i_risk_fld_rd_valid,
+    input  entry_t   [NUM_PORTS-1:0] i_risk_fld_rd_entry,
+    input  logic     [NUM_PORTS-1:0] i_risk_fld_rd_copy,
+    output patches_t [NUM_PORTS-1:0] o_risk_fld_rd_data,
+
     // takeover read
     input  logic      i_hdr_rd_valid,
     input  entry_t    i_hdr_rd_entry,
@@ -41,19 +47,21 @@ module gsk_dedup_store
     output cyc_t   [NUM_FEEDS-1:0] o_arrival_rd_data
 );
 
-  patches_t  [NUM_FEEDS-1:0] fld_rdata;
-  copy_hdr_t [NUM_FEEDS-1:0] hdr_rdata;
-  copy_rpt_t [NUM_FEEDS-1:0] rpt_rdata;
-  logic                      fld_copy_r;
-  logic                      hdr_copy_r;
-  logic                      rpt_copy_r;
-  cyc_t      [NUM_FEEDS-1:0] arrival_rdata;
-  logic                      hdr_bypass_r;
-  logic                      rpt_bypass_r;
-  logic      [NUM_FEEDS-1:0] arrival_bypass_r;
-  copy_hdr_t                 copy_hdr_r;
-  copy_rpt_t                 copy_rpt_r;
-  cyc_t                      copy_arrival_r;
+  patches_t  [NUM_FEEDS-1:0]                fld_rdata;
+  patches_t  [NUM_PORTS-1:0][NUM_FEEDS-1:0] risk_rdata;
+  logic      [NUM_PORTS-1:0]                risk_copy_r;
+  copy_hdr_t [NUM_FEEDS-1:0]                hdr_rdata;
+  copy_rpt_t [NUM_FEEDS-1:0]                rpt_rdata;
+  logic                                     fld_copy_r;
+  logic                                     hdr_copy_r;
+  logic                                     rpt_copy_r;
+  cyc_t      [NUM_FEEDS-1:0]                arrival_rdata;
+  logic                                     hdr_bypass_r;
+  logic                                     rpt_bypass_r;
+  logic      [NUM_FEEDS-1:0]                arrival_bypass_r;
+  copy_hdr_t                                copy_hdr_r;
+  copy_rpt_t                                copy_rpt_r;
+  cyc_t                                     copy_arrival_r;
 
   for (genvar feed = 0; feed < NUM_FEEDS; feed++) begin : g_feed
     gsk_ram_1r1w #(
@@ -68,6 +76,23 @@ module gsk_dedup_store
         .i_rd_addr(i_fld_rd_entry),
         .o_rd_data(fld_rdata[feed])
     );
+
+    // Each risk port reads a copy of its own, written with the builder's
+    // copy, so no read ever waits for another.
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_risk
+      gsk_ram_1r1w #(
+          .DEPTH(NUM_ENTRIES),
+          .WIDTH($bits(patches_t))
+      ) u_risk_fields (
+          .i_clk    (i_clk),
+          .i_wr_en  (i_fld_wr_valid[feed]),
+          .i_wr_addr(i_fld_wr_entry[feed]),
+          .i_wr_data(i_fld_wr_data[feed]),
+          .i_rd_en  (i_risk_fld_rd_valid[port] && i_risk_fld_rd_copy[port] == feed),
+          .i_rd_addr(i_risk_fld_rd_entry[port]),
+          .o_rd_data(risk_rdata[port][feed])
+      );
+    end
 
     gsk_ram_1r1w #(
         .DEPTH(NUM_ENTRIES),
@@ -112,9 +137,10 @@ module gsk_dedup_store
   // read data follows the copy of the last read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fld_copy_r <= 1'b0;
-      hdr_copy_r <= 1'b0;
-      rpt_copy_r <= 1'b0;
+      fld_copy_r  <= 1'b0;
+      hdr_copy_r  <= 1'b0;
+      rpt_copy_r  <= 1'b0;
+      risk_copy_r <= '0;
     end else begin
       if (i_fld_rd_valid) begin
         fld_copy_r <= i_fld_rd_copy;
@@ -124,6 +150,11 @@ module gsk_dedup_store
       end
       if (i_rpt_rd_valid) begin
         rpt_copy_r <= i_rpt_rd_copy;
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (i_risk_fld_rd_valid[port]) begin
+          risk_copy_r[port] <= i_risk_fld_rd_copy[port];
+        end
       end
     end
   end
@@ -159,6 +190,12 @@ module gsk_dedup_store
   assign o_rpt_rd_data = rpt_bypass_r ? copy_rpt_r : rpt_rdata[rpt_copy_r];
 
   always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      o_risk_fld_rd_data[port] = risk_rdata[port][risk_copy_r[port]];
+    end
+  end
+
+  always_comb begin
     for (int feed = 0; feed < NUM_FEEDS; feed++) begin
       o_arrival_rd_data[feed] = arrival_bypass_r[feed] ? copy_arrival_r : arrival_rdata[feed];
     end
@@ -176,6 +213,18 @@ module gsk_dedup_store
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fld_rd_valid |-> !$isunknown(
       {i_fld_rd_entry, i_fld_rd_copy}
   ));
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_risk_check
+    risk_read_valid_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+        i_risk_fld_rd_valid[port]
+    ));
+
+    risk_read_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_risk_fld_rd_valid[port] |-> !$isunknown(
+        {i_risk_fld_rd_entry[port], i_risk_fld_rd_copy[port]}
+    ));
+  end
 `endif
 
 endmodule

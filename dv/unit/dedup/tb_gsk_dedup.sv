@@ -60,6 +60,10 @@ module tb_gsk_dedup;
   entry_t                           fld_rd_entry;
   logic                             fld_rd_copy;
   patches_t                         fld_rd_data;
+  logic           [  NUM_PORTS-1:0] risk_rd_valid;
+  entry_t         [  NUM_PORTS-1:0] risk_rd_entry;
+  logic           [  NUM_PORTS-1:0] risk_rd_copy;
+  patches_t       [  NUM_PORTS-1:0] risk_rd_data;
   entry_t                           arrival_entry;
   cyc_t                             arrival;
   logic                             xlkp_valid;
@@ -112,6 +116,10 @@ module tb_gsk_dedup;
       .i_fld_rd_entry   (fld_rd_entry),
       .i_fld_rd_copy    (fld_rd_copy),
       .o_fld_rd_data    (fld_rd_data),
+      .i_risk_fld_rd_valid(risk_rd_valid),
+      .i_risk_fld_rd_entry(risk_rd_entry),
+      .i_risk_fld_rd_copy (risk_rd_copy),
+      .o_risk_fld_rd_data (risk_rd_data),
       .i_arrival_entry  (arrival_entry),
       .o_arrival        (arrival),
       .o_xlkp_valid     (xlkp_valid),
@@ -188,6 +196,10 @@ module tb_gsk_dedup;
   int         checks_trig;
   int         checks_abort;
   int         checks_fld;
+  int         checks_risk_fld     [NUM_PORTS];
+  int         checks_risk_beside;
+  int         checks_risk_rpt;
+  int         checks_risk_abort;
   int         checks_outcome;
   int         checks_scrub;
   longint     stat_count          [DST_COUNT];
@@ -478,6 +490,9 @@ module tb_gsk_dedup;
         report.id = id;
         report.session = seen[accepted.copy][id].session;
         report.outcome = accepted.kind == DONE_SENT ? OUT_SENT : accepted.outcome;
+        if (accepted.kind == DONE_RETIRE && accepted.outcome == OUT_RISK) begin
+          report.risk_reason = accepted.risk_reason;
+        end
         report.feed = accepted.copy;
         report.port = accepted.port;
         report.seq = accepted.seq;
@@ -496,6 +511,9 @@ module tb_gsk_dedup;
         abort.port = accepted.port;
         abort.feed = accepted.copy;
         abort.reason = accepted.abort_reason;
+        if (accepted.abort_reason == ABORT_RISK) begin
+          abort.risk_reason = accepted.risk_reason;
+        end
         abort.vrd_reason = status[accepted.entry].copy[accepted.copy].vrd_reason;
         abort.seq = accepted.seq;
         abort.ts_order = accepted.ts_order;
@@ -564,7 +582,7 @@ module tb_gsk_dedup;
             end else if (copy_is_bad(entry_status.copy[spec_copy[entry]])) begin
               next.kind = DONE_ABORT;
               next.copy = 1'(spec_copy[entry]);
-              next.abort_reason = ABORT_VERDICT;
+              next.abort_reason = pct(30) ? ABORT_RISK : ABORT_VERDICT;
               spec_copy[entry] = -1;
               found = 1'b1;
             end
@@ -576,7 +594,8 @@ module tb_gsk_dedup;
             if (copy_is_good(entry_status.copy[entry_status.active_copy])) begin
               next.kind = pct(retire_pct) ? DONE_RETIRE : DONE_SENT;
               next.copy = entry_status.active_copy;
-              next.outcome = entry_status.malformed ? OUT_MALFORMED : OUT_STALE;
+              next.outcome = entry_status.malformed ? OUT_MALFORMED :
+                  pct(25) ? OUT_RISK : OUT_STALE;
               found = 1'b1;
             end else if (!entry_status.copy[entry_status.active_copy].vrd_known && pct(
                     spec_pct
@@ -589,6 +608,13 @@ module tb_gsk_dedup;
             next  = '0;
           end
           if (found) begin
+            // a reject reason in every done, which only OUT_RISK and
+            // ABORT_RISK may carry into their reports
+            next.risk_reason = risk_reason_e'($urandom_range(7, 0));
+            if ((next.kind == DONE_RETIRE && next.outcome == OUT_RISK) ||
+                (next.kind == DONE_ABORT && next.abort_reason == ABORT_RISK)) begin
+              next.risk_reason = risk_reason_e'($urandom_range(7, 1));
+            end
             next.entry = entry_t'(entry);
             next.port = 1'($urandom());
             next.seq = $urandom();
@@ -640,6 +666,7 @@ module tb_gsk_dedup;
       default: begin
         int found;
         found = -1;
+        checks_risk_rpt += report.outcome == OUT_RISK;
         foreach (expect_trig[i]) begin
           if (expect_trig[i] == report) begin
             found = i;
@@ -698,6 +725,7 @@ module tb_gsk_dedup;
       int found;
       found = -1;
       checks_abort++;
+      checks_risk_abort += abort_rpt.reason == ABORT_RISK;
       foreach (expect_abort[i]) begin
         if (expect_abort[i] == abort_rpt) begin
           found = i;
@@ -830,7 +858,8 @@ module tb_gsk_dedup;
     end
   end
 
-  // field store reads, as the order builder would do them
+  // field store reads, as the order builder and the risk check would do
+  // them, the risk ports often on the builder's entry in the same cycle
   bit       fld_check_r;
   entry_t   fld_entry_r;
   logic     fld_copy_r;
@@ -838,10 +867,45 @@ module tb_gsk_dedup;
 
   bit       fld_check_rr;
 
+  logic     [NUM_PORTS-1:0] risk_check_r;
+  entry_t   [NUM_PORTS-1:0] risk_entry_r;
+  logic     [NUM_PORTS-1:0] risk_copy_r;
+  patches_t [NUM_PORTS-1:0] risk_expect_r;
+  logic     [NUM_PORTS-1:0] risk_check_rr;
+  entry_t   [NUM_PORTS-1:0] risk_entry_rr;
+  logic     [NUM_PORTS-1:0] risk_copy_rr;
+  patches_t [NUM_PORTS-1:0] risk_expect_rr;
+
+  function automatic patches_t fields_of(input int entry, input int copy);
+    trig_id_t id;
+    patches_t fields;
+    id = u_dut.u_table.id_r[entry];
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      fields[slot] = {id[31:0], 8'(copy), 8'(slot), id[47:32]};
+    end
+    return fields;
+  endfunction
+
+  function automatic bit readable(input int entry, input int copy);
+    return status[entry].busy && status[entry].copy[copy].fields_in;
+  endfunction
+
   always @(posedge clk) begin
-    fld_rd_valid <= 1'b0;
-    fld_check_r  <= 1'b0;
-    fld_check_rr <= fld_check_r;
+    bit builder_read;
+    int builder_entry;
+    int builder_copy;
+    fld_rd_valid  <= 1'b0;
+    fld_check_r   <= 1'b0;
+    fld_check_rr  <= fld_check_r;
+    risk_rd_valid <= '0;
+    risk_check_r  <= '0;
+    risk_check_rr <= risk_check_r;
+    risk_entry_rr <= risk_entry_r;
+    risk_copy_rr  <= risk_copy_r;
+    risk_expect_rr <= risk_expect_r;
+    builder_read = 1'b0;
+    builder_entry = 0;
+    builder_copy = 0;
     if (rst_n) begin
       if (fld_check_rr) begin
         if (fld_rd_data != fld_expect_r) begin
@@ -850,24 +914,65 @@ module tb_gsk_dedup;
         end
         checks_fld++;
       end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (risk_check_rr[port]) begin
+          if (risk_rd_data[port] !== risk_expect_rr[port]) begin
+            $fatal(1, "risk port %0d read of entry %0d copy %0d gave %h", port,
+                   risk_entry_rr[port], risk_copy_rr[port], risk_rd_data[port]);
+          end
+          checks_risk_fld[port]++;
+        end
+      end
+      if (fld_check_rr && risk_check_rr == '1) begin
+        checks_risk_beside++;
+      end
       begin
         int entry;
         int copy;
         entry = $urandom_range(NUM_ENTRIES - 1, 0);
         copy  = $urandom_range(1, 0);
-        if (status[entry].busy && status[entry].copy[copy].fields_in && !fld_check_r &&
-            !fld_check_rr) begin
-          trig_id_t id;
-          id = u_dut.u_table.id_r[entry];
+        if (readable(entry, copy) && !fld_check_r && !fld_check_rr) begin
+          builder_read = 1'b1;
+          builder_entry = entry;
+          builder_copy = copy;
           fld_rd_valid <= 1'b1;
           fld_rd_entry <= entry_t'(entry);
           fld_rd_copy  <= 1'(copy);
           fld_check_r  <= 1'b1;
           fld_entry_r  <= entry_t'(entry);
           fld_copy_r   <= 1'(copy);
-          for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-            fld_expect_r[slot] <= {id[31:0], 8'(copy), 8'(slot), id[47:32]};
+          fld_expect_r <= fields_of(entry, copy);
+        end
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        int entry;
+        int copy;
+        int start;
+        entry = -1;
+        copy  = $urandom_range(1, 0);
+        if (builder_read && pct(40)) begin
+          entry = builder_entry;
+          copy  = builder_copy;
+        end else begin
+          start = $urandom_range(NUM_ENTRIES - 1, 0);
+          for (int step = 0; step < NUM_ENTRIES && entry < 0; step++) begin
+            if (readable((start + step) % NUM_ENTRIES, copy)) begin
+              entry = (start + step) % NUM_ENTRIES;
+            end
           end
+        end
+        if (entry >= 0 && pct(80)) begin
+          risk_rd_valid[port] <= 1'b1;
+          risk_rd_entry[port] <= entry_t'(entry);
+          risk_rd_copy[port]  <= 1'(copy);
+          risk_check_r[port]  <= 1'b1;
+          risk_entry_r[port]  <= entry_t'(entry);
+          risk_copy_r[port]   <= 1'(copy);
+          risk_expect_r[port] <= fields_of(entry, copy);
+        end else if (pct(50)) begin
+          // the address of a port left idle moves, and its data must not matter
+          risk_rd_entry[port] <= entry_t'($urandom_range(NUM_ENTRIES - 1, 0));
+          risk_rd_copy[port]  <= 1'($urandom_range(1, 0));
         end
       end
     end
@@ -1420,6 +1525,9 @@ module tb_gsk_dedup;
     fld_rd_entry = '0;
     arrival_entry = '0;
     fld_rd_copy = 1'b0;
+    risk_rd_valid = '0;
+    risk_rd_entry = '0;
+    risk_rd_copy = '0;
     fp_count_on = 1'b0;
     count_check_on = 1'b0;
     feed_free[0] = 0;
@@ -1456,6 +1564,8 @@ module tb_gsk_dedup;
       phase_random(1500);
       if (checks_outcome == 0 || checks_enq == 0 || checks_trig == 0 || checks_abort == 0 ||
           checks_fld == 0 || checks_scrub == 0 || checks_latency == 0 || checks_arrival == 0 ||
+          checks_risk_fld[0] == 0 || checks_risk_fld[1] == 0 || checks_risk_beside == 0 ||
+          checks_risk_rpt == 0 || checks_risk_abort == 0 ||
           stat_count[DST_TAKEOVER] == 0 ||
           stat_count[DST_SAME_FEED] == 0 || stat_count[DST_DUP_COMPARE] == 0 ||
           stat_count[DST_DUP_EXACT] == 0 || stat_count[DST_BLOOM_HIT] == 0 ||
@@ -1470,6 +1580,9 @@ module tb_gsk_dedup;
       $display("stat %s %0d", index.name(), stat_count[index]);
     end
     $display("latency checks %0d, arrival checks %0d", checks_latency, checks_arrival);
+    $display("risk port reads %0d and %0d, %0d beside a builder read, %0d OUT_RISK and %0d %s",
+             checks_risk_fld[0], checks_risk_fld[1], checks_risk_beside, checks_risk_rpt,
+             checks_risk_abort, "ABORT_RISK reports");
     $display("PASS");
     $finish;
   end
