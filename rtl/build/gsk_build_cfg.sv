@@ -12,6 +12,9 @@ module gsk_build_cfg
 
     output tpl_info_t [NUM_TEMPLATES-1:0] o_tpl_info,
 
+    // slot widths, held in registers beside the descriptor RAM
+    output gsk_risk_pkg::slot_widths_t [NUM_TEMPLATES-1:0] o_tpl_width,
+
     // the template addressed by the request being served
     output tpl_t o_tpl,
     input  logic i_in_use,
@@ -164,6 +167,12 @@ module gsk_build_cfg
     return count;
   endfunction
 
+  // The slot widths are copied into registers with every descriptor write,
+  // the enable included, so a descriptor left in the RAM across a reset is
+  // exported again once its template is enabled.
+  gsk_risk_pkg::slot_widths_t [NUM_TEMPLATES-1:0] widths_r;
+  logic width_write;
+
   // engine
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -171,6 +180,7 @@ module gsk_build_cfg
       enabled_r    <= '0;
       len_r        <= '0;
       slots_r      <= '0;
+      widths_r     <= '0;
       o_cfg_rsp    <= '0;
       o_refused    <= 1'b0;
       enable_cmd_r <= 1'b0;
@@ -281,6 +291,9 @@ module gsk_build_cfg
 
         CFG_DESC_WRITE: begin
           state_r <= CFG_DONE;
+          for (int k = 0; k < NUM_SLOTS; k++) begin
+            widths_r[tpl][k] <= desc_r.slot[k].width;
+          end
           if (enable_cmd_r) begin
             enabled_r[tpl] <= 1'b1;
           end
@@ -415,6 +428,9 @@ module gsk_build_cfg
     end
   end
 
+  assign o_tpl_width = widths_r;
+  assign width_write = state_r == CFG_DESC_WRITE;
+
 `ifndef SYNTHESIS
   request_held_while_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -435,6 +451,30 @@ module gsk_build_cfg
   walk_reads_sixteen_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     int'(walk_issue_r) <= TPL_ROWS && int'(walk_done_r) <= TPL_ROWS);
+
+  // the widths seen by the risk check hold while the template can be used
+  gsk_risk_pkg::slot_widths_t desc_widths;
+
+  always_comb begin
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      desc_widths[k] = desc_r.slot[k].width;
+    end
+  end
+
+  width_write_while_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) width_write |-> !enabled_r[tpl]);
+
+  widths_follow_descriptor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_desc_wr_en |=> widths_r[$past(
+      tpl
+  )] === $past(
+      desc_widths
+  ));
+
+  for (genvar t = 0; t < NUM_TEMPLATES; t++) begin : g_width_check
+    width_stable_while_enabled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) enabled_r[t] |=> $stable(widths_r[t]));
+  end
 
   done_is_a_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cfg_done |=> !o_cfg_done);

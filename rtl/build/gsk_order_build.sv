@@ -14,6 +14,9 @@ module gsk_order_build
     output tpl_info_t [NUM_TEMPLATES-1:0] o_tpl_info,
     input  logic      [NUM_TEMPLATES-1:0] i_tpl_held,
 
+    // slot widths of every descriptor, for the risk check
+    output gsk_risk_pkg::slot_widths_t [NUM_TEMPLATES-1:0] o_tpl_width,
+
     // per port, frames granted to the new-segment class
     input  tx_req_t [NUM_PORTS-1:0] i_tx_req,
     input  logic    [NUM_PORTS-1:0] i_grant_valid,
@@ -227,6 +230,7 @@ module gsk_order_build
       .o_cfg_done     (o_cfg_done),
       .o_cfg_rsp      (o_cfg_rsp),
       .o_tpl_info     (o_tpl_info),
+      .o_tpl_width    (o_tpl_width),
       .o_tpl          (cfg_tpl),
       .i_in_use       (cfg_in_use),
       .i_held         (i_tpl_held[cfg_tpl]),

@@ -13,6 +13,7 @@ module tb_gsk_order_build;
   logic                                           cfg_done;
   cfg_rsp_t                                       cfg_rsp;
   tpl_info_t [NUM_TEMPLATES-1:0]                  tpl_info;
+  gsk_risk_pkg::slot_widths_t [NUM_TEMPLATES-1:0] tpl_width;
   logic      [NUM_TEMPLATES-1:0]                  tpl_held = '0;
   tx_req_t   [    NUM_PORTS-1:0]                  tx_req = '0;
   logic      [    NUM_PORTS-1:0]                  grant_valid = '0;
@@ -42,6 +43,7 @@ module tb_gsk_order_build;
       .o_cfg_done     (cfg_done),
       .o_cfg_rsp      (cfg_rsp),
       .o_tpl_info     (tpl_info),
+      .o_tpl_width    (tpl_width),
       .i_tpl_held     (tpl_held),
       .i_tx_req       (tx_req),
       .i_grant_valid  (grant_valid),
@@ -78,6 +80,7 @@ module tb_gsk_order_build;
   int          counts_seen            [            5];
   int          widths_seen            [            9];
   int          odd_offsets = 0;
+  int          width_checks = 0;
   int          default_used = 0;
   bit          both_ports_seen = 1'b0;
 
@@ -155,7 +158,51 @@ module tb_gsk_order_build;
     if (err != expect_err) $fatal(1, "write %h: err %0d, expected %0d", addr, err, expect_err);
     if (err) refusals++;
     checks++;
+    if (addr >= 'h8000 && addr < 'h8000 + 16 * NUM_TEMPLATES && addr % 16 != 0)
+      check_widths((addr - 'h8000) / 16, addr % 16, wdata, err);
   endtask
+
+  // Exported slot widths: the descriptor's widths as of its last write, the
+  // enable included, zero after reset. A width never written since the
+  // start is unknown in the RAM and is not compared.
+  gsk_risk_pkg::slot_widths_t width_ram         [NUM_TEMPLATES];
+  bit         [NUM_SLOTS-1:0] width_ram_known   [NUM_TEMPLATES];
+  gsk_risk_pkg::slot_widths_t width_export      [NUM_TEMPLATES];
+  bit         [NUM_SLOTS-1:0] width_export_known[NUM_TEMPLATES];
+
+  function automatic bit widths_match(input int t);
+    for (int k = 0; k < NUM_SLOTS; k++)
+    if (width_export_known[t][k] && tpl_width[t][k] !== width_export[t][k]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic check_widths(input int t, input int field, input logic [31:0] word,
+                              input bit refused);
+    if (!refused && (field != 12 || word[0])) begin
+      if (field != 12) begin
+        for (int half = 0; half < 2; half++) begin
+          width_ram[t][field/4*2-2+half] = word[16*half+8+:4];
+          width_ram_known[t][field/4*2-2+half] = 1'b1;
+        end
+      end
+      width_export[t] = width_ram[t];
+      width_export_known[t] = width_ram_known[t];
+    end
+    if (!widths_match(t))
+      $fatal(1, "template %0d exports widths %h, expected %h", t, tpl_width[t], width_export[t]);
+    width_checks++;
+  endtask
+
+  // an enabled template never changes the widths the risk check reads
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int t = 0; t < NUM_TEMPLATES; t++) begin
+        if (tpl_info[t].enabled && !widths_match(t))
+          $fatal(1, "template %0d enabled with widths %h, expected %h", t, tpl_width[t],
+                 width_export[t]);
+      end
+    end
+  end
 
   task automatic cfg_read(input int addr, output logic [31:0] rdata);
     bit err;
@@ -453,6 +500,12 @@ module tb_gsk_order_build;
 
   initial begin
     logic [31:0] rdata;
+    for (int t = 0; t < NUM_TEMPLATES; t++) begin
+      width_ram[t] = '0;
+      width_ram_known[t] = '0;
+      width_export[t] = '0;
+      width_export_known[t] = '1;
+    end
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -653,6 +706,11 @@ module tb_gsk_order_build;
     rst_n <= 1'b1;
     @(posedge clk);
     if (tpl_info[0].enabled) $fatal(1, "templates still enabled after reset");
+    if (tpl_width != '0) $fatal(1, "slot widths not cleared by reset");
+    for (int t = 0; t < NUM_TEMPLATES; t++) begin
+      width_export[t] = '0;
+      width_export_known[t] = '1;
+    end
     for (int t = 0; t < 8; t++) program_template(t, 1'b1);
     grant_order(0, 1, 4);
     grant_order(1, 2, 2);
@@ -665,6 +723,7 @@ module tb_gsk_order_build;
     for (int w = 1; w <= 8; w++) if (widths_seen[w] == 0) $fatal(1, "width %0d never used", w);
     if (refused_pulses != refusals)
       $fatal(1, "%0d refusal pulses for %0d refusals", refused_pulses, refusals);
+    if (width_checks == 0) $fatal(1, "exported widths never checked");
     if (odd_offsets == 0 || default_used == 0 || !both_ports_seen || refusals != 16)
       $fatal(
           1,
