@@ -117,6 +117,7 @@ module gsk_mac_tx
   logic                                 last_data;
   logic                                 vrd_bad;
   logic                                 vrd_good;
+  abort_reason_e                        vrd_abort;
   logic                                 void_head;
   logic                                 stop_start;
   logic                                 starved;
@@ -270,8 +271,10 @@ module gsk_mac_tx
   assign need_pay = head.len != '0 && pos_r >= pay_start && pos_r - pay_start < frame_len_t'(head.len);
   assign last_data = head.data_len - pos_r <= frame_len_t'(4);
 
-  assign vrd_bad = head_new && i_wire_vrd.known && !i_wire_vrd.good;
-  assign vrd_good = !head_new || (i_wire_vrd.known && i_wire_vrd.good);
+  // A failed risk check stops the frame whatever the copy's verdict says.
+  assign vrd_bad = head_new && ((i_wire_vrd.known && !i_wire_vrd.good) || i_wire_vrd.risk);
+  assign vrd_good = !head_new || (i_wire_vrd.known && i_wire_vrd.good && !i_wire_vrd.risk);
+  assign vrd_abort = i_wire_vrd.risk ? ABORT_RISK : ABORT_VERDICT;
 
   // A void pure ACK or resend is cancelled like an order with a bad verdict,
   // but only before its start character leaves. Once started it is sent whole.
@@ -404,6 +407,7 @@ module gsk_mac_tx
         kind = last_data && tail_bytes != '0 ? K_LAST : K_DATA;
         if (vrd_bad) begin
           abort_now = 1'b1;
+          abort_reason = vrd_abort;
         end else if (starved) begin
           abort_now = 1'b1;
           abort_reason = ABORT_UNDERRUN;
@@ -416,7 +420,7 @@ module gsk_mac_tx
         kind = K_FCS;
         if (!vrd_good) begin
           abort_now = 1'b1;
-          abort_reason = vrd_bad ? ABORT_VERDICT : ABORT_LATE;
+          abort_reason = vrd_bad ? vrd_abort : ABORT_LATE;
         end
       end
       A_TAIL: begin
@@ -489,7 +493,7 @@ module gsk_mac_tx
           if (can_start && verdict_due && stop_start) begin
             cancelled_r <= 1'b1;
             aborted_r   <= 1'b1;
-            reason_r    <= ABORT_VERDICT;
+            reason_r    <= vrd_bad ? vrd_abort : ABORT_VERDICT;
           end else if (begin_frame) begin
             state_r   <= A_PRE;
             started_r <= 1'b1;
@@ -500,7 +504,7 @@ module gsk_mac_tx
             state_r     <= A_IDLE;
             cancelled_r <= 1'b1;
             aborted_r   <= 1'b1;
-            reason_r    <= ABORT_VERDICT;
+            reason_r    <= vrd_bad ? vrd_abort : ABORT_VERDICT;
           end else begin
             state_r <= A_BODY;
           end
@@ -707,6 +711,21 @@ module gsk_mac_tx
   void_never_on_pins :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == A_PRE && void_head |=> !o_tx_start);
+
+  // a failed risk check ends the frame with ABORT_RISK, on the wire or before it
+  risk_aborts_in_body :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r inside {A_BODY, A_FCS} && head_new && i_wire_vrd.risk |->
+      abort_now && abort_reason == ABORT_RISK);
+
+  risk_cancels_before_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    kill && vrd_bad && i_wire_vrd.risk |=> cancelled_r && reason_r == ABORT_RISK);
+
+  risk_reason_only_for_orders :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tx_done_valid && o_tx_done.aborted && o_tx_done.reason == ABORT_RISK |->
+      o_tx_done.class_id == CLS_NEW);
 
   good_verdict_has_good_reason :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

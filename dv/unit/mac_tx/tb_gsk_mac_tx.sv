@@ -28,6 +28,9 @@ module tb_gsk_mac_tx;
     bit            expect_abort;
     bit            expect_cancel;
     abort_reason_e expect_reason;
+    // failed risk check, with the copy's verdict bad (0), unknown (1) or good (2)
+    bit            risk;
+    int            risk_form;
     // void from the grant (0), from this many cycles after the start, or never
     int            void_from;
   endclass
@@ -125,6 +128,7 @@ module tb_gsk_mac_tx;
   int     checks = 0;
   int     frames_ok = 0;
   int     aborts_seen = 0;
+  int     risk_dones = 0;
   int     cancels_seen = 0;
   int     voids_cancelled = 0;
   int     voids_ignored = 0;
@@ -168,6 +172,15 @@ module tb_gsk_mac_tx;
     f.expect_cancel = f.mode == V_BAD_EARLY;
     f.expect_abort  = f.mode inside {V_BAD_EARLY, V_BAD_MID, V_LATE};
     f.expect_reason = f.mode == V_LATE ? ABORT_LATE : ABORT_VERDICT;
+    return f;
+  endfunction
+
+  // an order whose risk check fails, before the grant or during the frame
+  function automatic frame_c risk_frame(int len, vrd_mode_e mode, int form);
+    frame_c f = make_frame(CLS_NEW, len, mode);
+    f.risk = 1'b1;
+    f.risk_form = form;
+    f.expect_reason = ABORT_RISK;
     return f;
   endfunction
 
@@ -236,6 +249,15 @@ module tb_gsk_mac_tx;
     return cls == CLS_NEW ? 0 : cls == CLS_RETX ? 1 : 2;
   endfunction
 
+  function automatic wire_vrd_t bad_verdict(frame_c f);
+    if (!f.risk) return '{known: 1'b1, good: 1'b0, reason: VRD_FCS, risk: 1'b0};
+    case (f.risk_form)
+      0: return '{known: 1'b1, good: 1'b0, reason: VRD_FCS, risk: 1'b1};
+      1: return '{known: 1'b0, good: 1'b0, reason: VRD_GOOD, risk: 1'b1};
+      default: return '{known: 1'b1, good: 1'b1, reason: VRD_GOOD, risk: 1'b1};
+    endcase
+  endfunction
+
   // verdict of the oldest new segment that has not ended, one cycle late
   task automatic update_verdict();
     frame_c oldest;
@@ -249,16 +271,16 @@ module tb_gsk_mac_tx;
     wire_vrd <= '0;
     if (oldest != null) begin
       case (oldest.mode)
-        V_GOOD: wire_vrd <= '{known: 1'b1, good: 1'b1, reason: VRD_GOOD};
-        V_BAD_EARLY: wire_vrd <= '{known: 1'b1, good: 1'b0, reason: VRD_FCS};
+        V_GOOD: wire_vrd <= '{known: 1'b1, good: 1'b1, reason: VRD_GOOD, risk: 1'b0};
+        V_BAD_EARLY: wire_vrd <= bad_verdict(oldest);
         V_BAD_MID: begin
           if (oldest.started && cycle - oldest.start_cycle >= oldest.bad_after) begin
-            wire_vrd <= '{known: 1'b1, good: 1'b0, reason: VRD_FCS};
+            wire_vrd <= bad_verdict(oldest);
           end
         end
         V_LATE_OK: begin
           if (oldest.started && cycle - oldest.start_cycle >= 6) begin
-            wire_vrd <= '{known: 1'b1, good: 1'b1, reason: VRD_GOOD};
+            wire_vrd <= '{known: 1'b1, good: 1'b1, reason: VRD_GOOD, risk: 1'b0};
           end
         end
         default: ;
@@ -382,6 +404,7 @@ module tb_gsk_mac_tx;
               f.expect_reason
           );
         if (!f.expect_abort) sent_count[f.cls]++;
+        if (f.expect_abort && f.expect_reason == ABORT_RISK) risk_dones++;
         if (f.expect_cancel) cancels_seen++;
         if (f.void_from == 0) voids_cancelled++;
         if (f.void_from > 0) voids_ignored++;
@@ -586,6 +609,8 @@ module tb_gsk_mac_tx;
       end
       if (verdicts && cls inside {CLS_ACK, CLS_RETX} && $urandom_range(0, 7) == 0)
         offer_q[cls].push_back(void_frame(cls, len, $urandom_range(0, 1)));
+      else if (cls == CLS_NEW && mode inside {V_BAD_EARLY, V_BAD_MID} && $urandom_range(0, 1) == 0)
+        offer_q[cls].push_back(risk_frame(len, mode, $urandom_range(0, 2)));
       else offer_q[cls].push_back(make_frame(cls, len, mode));
       if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 30)) @(posedge clk);
     end
@@ -734,6 +759,23 @@ module tb_gsk_mac_tx;
     wait_idle(10000);
     if (cancels_seen != 1 || aborts_seen != 3)
       $fatal(1, "cancel %0d abort %0d", cancels_seen, aborts_seen);
+
+    // a failed risk check cancels or aborts like a bad copy, with ABORT_RISK,
+    // whatever the copy's own verdict is
+    for (int form = 0; form < 3; form++) begin
+      int cancels;
+      int aborts;
+      cancels = cancels_seen;
+      aborts  = aborts_seen;
+      offer_q[CLS_NEW].push_back(risk_frame(40, V_BAD_EARLY, form));
+      offer_q[CLS_NEW].push_back(risk_frame(300, V_BAD_MID, form));
+      offer_q[CLS_NEW].push_back(make_frame(CLS_NEW, 33, V_GOOD));
+      wait_idle(10000);
+      if (cancels_seen != cancels + 1 || aborts_seen != aborts + 1 || risk_dones != 2 * (form + 1))
+        $fatal(1, "risk form %0d: cancel %0d abort %0d, %0d ABORT_RISK dones", form,
+               cancels_seen - cancels, aborts_seen - aborts, risk_dones);
+    end
+    $display("failed risk checks: cancelled and aborted with ABORT_RISK");
 
     // start three cycles after an offer on an idle port, cancel in the preamble cycle
     timed_start(CLS_NEW, V_GOOD);
