@@ -84,4 +84,8 @@ rtl/host_if/gsk_host_if_queue.sv
 rtl/host_if/gsk_host_if_tx_raw.sv
 rtl/host_if/gsk_host_if_tx.sv
 rtl/host_if/gsk_host_if.sv
+rtl/risk/gsk_risk_cfg.sv
+rtl/risk/gsk_risk_check.sv
+rtl/risk/gsk_risk_exposure.sv
+rtl/risk/gsk_risk.sv
 rtl/top/gsk_toe.sv
