@@ -128,6 +128,11 @@ committed in its compare, so a later copy of the ID is dropped as a
 duplicate and never attaches as a standby copy. The entry's own committed
 bit is set before the registered bit clears.
 
+The reject reason of the risk check travels in ``risk_reason`` of the done.
+The dedup front copies it into the trigger report of a ``DONE_RETIRE`` with
+``OUT_RISK`` and into the abort report of a ``DONE_ABORT`` with
+``ABORT_RISK``, and the field is zero in every other report.
+
 After ``DONE_SENT``, ``DONE_RETIRE`` or ``DONE_UNLINK`` the scheduler never
 names the entry again until it has been enqueued anew. The dedup front itself
 sends the reports that need no scheduler decision: overload at the header
@@ -135,7 +140,127 @@ event, exact table full and possible duplicate once a copy's verdict is good.
 
 The order builder reads the field store with ``i_fld_rd_valid``, entry and
 copy. The patch values appear on ``o_fld_rd_data`` in the next cycle. The
-read port is free of conflicts with the field writes.
+read port is free of conflicts with the field writes. The risk check has read
+ports of its own, described below.
+
+Scheduler to risk check
+-----------------------
+
+Each order port has its own check pipeline in ``gsk_risk``. The scheduler
+loads a request register at the pick of an order made while
+``CTRL.RISK_EN`` is set, whatever the template's class, and the request
+leaves in the next cycle (P). The verdict of every request comes seven
+cycles later on the same port, in request order and without backpressure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scheduler
+     - Risk check
+     - Meaning and timing
+   * - ``o_risk_chk_valid``, ``o_risk_chk``
+     - ``i_chk_valid``, ``i_chk``
+     - pulse in P with ``risk_req_t``: session, entry, copy (the feed of the
+       active copy), template and patch count of the picked order
+   * - ``i_risk_vrd_valid``, ``i_risk_vrd``
+     - ``o_vrd_valid``, ``o_vrd``
+     - pulse in P + 7 with ``risk_vrd_t``: session, entry, ``pass`` and
+       ``reason``, ``added`` with the side, quantity and notional
+   * - ``o_risk_shrink_valid``, ``i_risk_shrink_ready``, ``o_risk_shrink``
+     - ``i_shrink_valid``, ``o_shrink_ready``, ``i_shrink``
+     - ``risk_shrink_t`` of a rolled-back frame, ``valid``/``ready``
+
+``pass`` is set with ``reason`` equal to ``RISK_NONE``, and an exempt
+template always passes with ``added`` clear. ``added`` means that the pass
+grew the session's exposure by the quantity and notional of the verdict. The
+scheduler keeps ``added``, the session, the side and the amounts in the
+frame's issue slot record. For every frame whose record has ``added`` set and
+that rolls back (aborted, cancelled, or marked failed behind an earlier
+frame) it offers exactly one shrink with the record's values, no earlier
+than the cycle after the verdict, and holds it until it is taken. The risk
+check keeps ``o_shrink_ready`` low in every cycle with a verdict on the port.
+
+A session has at most one check in flight, because the scheduler picks the
+next order of a session no earlier than the cycle of the previous verdict
+and never while a shrink of that session waits. A failed check aborts a
+started frame through the ``risk`` bit of ``o_wire_vrd``, and its reason
+reaches the dedup front in ``done_t.risk_reason``. The scheduler's other
+rules (the offer with ``CTRL.SPEC_EN`` clear, void rejects, retire with
+``OUT_RISK``) are given in :doc:`risk`.
+
+Risk check to dedup front
+-------------------------
+
+The dedup front gives each order port a field store read port of its own,
+beside the order builder's. Each port's pipeline reads the entry and copy of
+its request in P + 1, and the copy's four patch values are valid in the next
+cycle only, as for the RAM wrappers. Every read port has its own copy of each
+feed's field array, written in the same cycle as the order builder's copy, so
+a read never meets a field write or another read on one array. The active
+copy's fields are always in at the pick, because a head is ready only then.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Risk check
+     - Dedup front
+     - Meaning and timing
+   * - ``o_fld_rd_valid``, ``o_fld_rd_entry``, ``o_fld_rd_copy``
+     - ``i_risk_fld_rd_valid``, ``i_risk_fld_rd_entry``,
+       ``i_risk_fld_rd_copy``
+     - read of the port's field store copy, in P + 1
+   * - ``i_fld_rd_data``
+     - ``o_risk_fld_rd_data``
+     - ``patches_t`` of the copy, in the cycle after the read
+
+Order builder to risk check
+---------------------------
+
+``o_tpl_width`` of the order builder (``i_tpl_width`` of the risk check)
+exports the width field of the four slots of every template's descriptor as
+``slot_widths_t``, from registers. The registers are zero after reset and
+take the widths of every descriptor write, the enable included, so they equal
+the descriptor of every enabled template. A descriptor cannot be written
+while its template is enabled or in use, so the widths are stable for every
+order in its check.
+
+Host interface to risk check
+----------------------------
+
+The risk window of the register map (0x04000 to 0x047FF) reaches the risk
+check on a ``cfg_req_t`` request with the byte offset in the window, held
+until the risk check pulses ``o_cfg_done`` with its ``cfg_rsp_t``, as the
+template window does for the order builder. A write or command takes effect
+in the done cycle, and the host interface sends the write response no
+earlier than the next cycle. It applies byte strobes and refuses exposure
+writes for installed sessions itself (:doc:`risk`).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Host interface
+     - Risk check
+     - Meaning and timing
+   * - ``o_risk_cfg_valid``, ``o_risk_cfg_req``
+     - ``i_cfg_valid``, ``i_cfg_req``
+     - request held until done
+   * - ``i_risk_cfg_done``, ``i_risk_cfg_rsp``
+     - ``o_cfg_done``, ``o_cfg_rsp``
+     - pulse in the cycle after the first cycle of the request, with read
+       data or ``err``
+   * - ``o_cfg.risk_kill``
+     - ``i_kill_all``
+     - ``CTRL.RISK_KILL``, registered on input
+   * - ``i_risk_stat``
+     - ``o_stat``
+     - ``risk_stat_e`` pulses of each port's verdicts, in P + 7
+   * - ``i_risk_stat_reject``
+     - ``o_stat_reject``
+     - one pulse per rejected check of each session, in P + 7
+
+``CTRL.RISK_EN`` goes to the scheduler as ``o_cfg.risk_en`` and not to the
+risk check. The host interface adds the pulses of both ports to one counter
+in the same cycle.
 
 Dedup front to exact table
 --------------------------
@@ -204,6 +329,10 @@ FCS of a new segment whose verdict is not known and good. If the verdict is
 known bad before the start character, the frame is cancelled and its streams
 are drained. If it turns bad during the frame, or is still unknown when the
 FCS is due, the frame is aborted with ``ABORT_VERDICT`` or ``ABORT_LATE``.
+The ``risk`` bit marks a frame whose risk check failed. The MAC treats a set
+``risk`` bit as a bad verdict whatever ``known`` and ``good`` say, and the
+frame is cancelled or aborted in the same way with ``ABORT_RISK`` in place of
+``ABORT_VERDICT``.
 
 TCP transmit drives ``o_void`` per port with the same timing. It is set when
 the oldest granted frame with a header that has not ended is a pure ACK or
@@ -305,8 +434,8 @@ TCP transmit and receive
 
 TCP transmit applies commits, ACK events, installs and releases in one event
 pipeline. A commit of a new segment and an ACK event for the same session in
-the same cycle are applied commit first. A rollback changes nothing in TCP
-transmit's send state. Every change of
+the same cycle are applied commit first. A rollback, whatever the abort
+reason of its frame, changes nothing in TCP transmit's send state. Every change of
 ``snd_una``, ``snd_wnd`` or ``snd_nxt`` is announced with one
 ``o_wnd_upd_valid`` pulse carrying the new values (``snd_wnd`` already
 scaled). The scheduler keeps its usable window from these pulses and its own
