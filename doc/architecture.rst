@@ -1,7 +1,7 @@
 Architecture
 ============
 
-``gsk_toe`` is built from ten units on one clock. Two feed receivers parse the
+``gsk_toe`` is built from eleven units on one clock. Two feed receivers parse the
 trigger feeds and raise events for each trigger copy. The dedup front decides
 which copy of an ID is live, with the exact ID table behind it, and hands
 entries to the trigger scheduler. The scheduler keeps one queue per session
@@ -9,8 +9,9 @@ and offers the next segment of each order port to that port's MAC. The order
 builder streams the patched template, TCP transmit prepends the headers, and
 the retransmit manager keeps a copy of every segment until it is
 acknowledged. TCP receive parses the order ports' receive side and feeds
-acknowledgments back to TCP transmit. The host interface holds the registers,
-the host streams and the statistics.
+acknowledgments back to TCP transmit. The risk check holds every picked
+order to its session's limits beside the speculative send (:doc:`risk`). The
+host interface holds the registers, the host streams and the statistics.
 
 ::
 
@@ -77,6 +78,11 @@ Units
      - ``gsk_mac_tx``
      - 2
      - class deficits, deficit idle count, CRC, abort sequencing
+   * - Risk check
+     - ``gsk_risk``
+     - 1
+     - risk descriptors, session limits, kill bits, exposure counters, one
+       check pipeline per order port
    * - Host interface
      - ``gsk_host_if``
      - 1
@@ -188,9 +194,10 @@ the slots that the trigger does not patch, and it realigns the template to
 the payload's position in the frame.
 
 The MAC sends an order's FCS only when the scheduler's wire verdict for that
-frame is known and good. A verdict that turns bad before the start cancels the
-frame, and one that turns bad later, or is still open when the FCS is due,
-aborts it. Every granted frame ends with one done pulse in grant order. The
+frame is known and good and its risk bit is clear. A verdict that turns bad
+before the start cancels the frame, and one that turns bad later, or is still
+open when the FCS is due, aborts it. A failed risk check does the same with
+the abort reason ``ABORT_RISK``. Every granted frame ends with one done pulse in grant order. The
 scheduler turns a good done pulse into a commit and a bad one into a rollback.
 Only an aborted frame is reported to the dedup front as ``DONE_ABORT``, and a
 cancelled one is rolled back without a report.
@@ -515,7 +522,23 @@ instance sets it. Flop arrays always hold their read data.
      - 2,048 x 11 and 2,048 x 38 per port
      - ``gsk_ram_1r1w``
      - 128 x fakeregfile_128x64
-   * - Field stores, descriptors, session tables, timer wheel
+   * - Field stores, 3 copies per feed (order builder, risk check of each
+       port)
+     - dedup front
+     - 6 of 64 x 256
+     - ``gsk_ram_1r1w``
+     - 24 x fakeregfile_64x64
+   * - Risk limits, one copy per port
+     - risk check
+     - 2 of 64 x 224
+     - ``gsk_ram_1r1w``
+     - 8 x fakeregfile_64x64
+   * - Risk price bands, one copy per port
+     - risk check
+     - 2 of 128 x 64
+     - ``gsk_ram_1r1w``
+     - 2 x fakeregfile_128x64
+   * - Descriptors, session tables, timer wheel
      - several
      - 64 to 256 rows
      - either
@@ -541,7 +564,8 @@ registered export or ask the owner with an event.
      - Readers
    * - in-flight entries, copy verdicts
      - dedup front
-     - scheduler (``o_ent_status``), order builder (field store)
+     - scheduler (``o_ent_status``), order builder and risk check (field
+       store)
    * - session queues, ``issue_nxt``
      - scheduler
      - none
@@ -560,7 +584,10 @@ registered export or ask the owner with an event.
      - scheduler (free and held block counts)
    * - template descriptors
      - order builder
-     - scheduler (``tpl_info_t``)
+     - scheduler (``tpl_info_t``), risk check (slot widths)
+   * - risk limits, descriptors, exposure
+     - risk check
+     - host interface (exposure readback)
    * - settings, group table, counters
      - host interface
      - every unit (``cfg_t``, ``group_t``)
@@ -636,6 +663,23 @@ The signals and their timing are given in :doc:`unit_interfaces`. A
      - ``tpl_info``
      - enable, length and slot count per template
    * - scheduler
+     - risk check
+     - ``risk_chk``, ``risk_shrink``
+     - check request pulse the cycle after the pick, shrink of a rolled-back
+       frame with ``valid``/``ready``
+   * - risk check
+     - scheduler
+     - ``risk_vrd``
+     - verdict pulse seven cycles after the request
+   * - risk check
+     - dedup front
+     - ``risk_fld_rd``
+     - field store read per port, data in the next cycle
+   * - order builder
+     - risk check
+     - ``tpl_width``
+     - slot widths of every descriptor
+   * - scheduler
      - MAC, order builder, TCP transmit, retransmit manager
      - ``tx_req``
      - head of the new-segment class per port
@@ -704,6 +748,14 @@ The signals and their timing are given in :doc:`unit_interfaces`. A
      - order builder
      - ``tpl_cfg``
      - template window request held until done
+   * - host interface
+     - risk check
+     - ``risk_cfg``, ``cfg.risk_kill``
+     - risk window request held until done, kill of every session
+   * - risk check
+     - host interface
+     - ``risk_stat``, ``risk_stat_reject``
+     - statistic pulses per port and reject pulses per session
    * - host interface
      - scheduler, order builder
      - ``hseg``, ``hseg_rd``

@@ -24,8 +24,9 @@ host. Its ports and their protocol are given in :doc:`unit_interfaces`.
    * - ``gsk_dedup_gen``
      - roles of the three sets, generation tag, swap, clear and scrub start
    * - ``gsk_dedup_store``
-     - field store, takeover header store, report store and arrival store,
-       one of each per feed
+     - field store with a copy for the order builder and one per order
+       port for the risk check, takeover header store, report store and
+       arrival store, per feed
    * - ``gsk_dedup_report``
      - done handshakes, unsent report FIFO, sent and abort report registers
    * - ``gsk_dedup_pkg``
@@ -195,6 +196,14 @@ out of the status word and is read with one cycle of latency on
 ``i_arrival_entry`` and ``o_arrival``. The copy is chosen by the active copy of the cycle in which
 the entry was named.
 
+The patch values are kept three times per feed, one copy for the order
+builder's read port and one for the risk check's read port of each order
+port. A fields event writes all three in the same cycle, so each reader has
+arrays of its own and no read waits for another. A copy is 64 x 256 bits,
+which maps to four fakeregfile_64x64 macros, so the field store takes 24
+macros, 16 of them for the risk check. At the layout sizes (16 entries) the
+copies are flops.
+
 The copy words (takeover header, report word, arrival cycle) are written one
 cycle after the compare, which keeps the compare off the write ports of the
 stores. A read of a copy word in the cycle of its write is served from the
@@ -312,6 +321,10 @@ wait for room.
      - done ``copy``
      - from the done
 
+The reject reason (``risk_reason``) is that of the done in the report of a
+retire with ``OUT_RISK`` and of an abort with ``ABORT_RISK``. It is zero in
+every other report.
+
 Latencies
 ---------
 
@@ -352,6 +365,9 @@ Cycle 0 is the cycle in which the event is at the unit's inputs.
      - 1
    * - ``i_fld_rd_valid``
      - ``o_fld_rd_data``
+     - 1
+   * - ``i_risk_fld_rd_valid``
+     - ``o_risk_fld_rd_data`` of the same port
      - 1
    * - ``i_arrival_entry``
      - ``o_arrival``
@@ -403,7 +419,9 @@ Each module ends with concurrent assertions. Among them:
 * a sent or abort done is taken whenever both insert queues have room, and
   the entry of a sent order is free in the cycle after its last insert lands,
 * the unsent report FIFO never holds ``OUT_SENT``, and sent and abort reports
-  never leave in the same cycle.
+  never leave in the same cycle,
+* a report carries a reject reason only with ``OUT_RISK`` or ``ABORT_RISK``,
+  and every done with either names a reason.
 
 Verification
 ------------
@@ -414,7 +432,12 @@ transaction-level reference model. It checks that every ID with a good copy
 gets exactly one commit or one report (overloads and full-bucket reports
 aside), that no ID commits twice inside its window, every report field, every
 abort report, the field store contents and the arrival cycles read back at
-random. After every phase it checks ``DST_COMMIT`` and ``DST_RETIRE`` against
+random. The field store is read on the builder's port and on both risk
+ports, each risk port in most cycles and often on the entry and copy that
+the builder reads in the same cycle, and every read is compared in the cycle
+after it. The behavioural scheduler puts a random reject reason in every
+done and retires or aborts some entries with ``OUT_RISK`` and ``ABORT_RISK``,
+so the reports check that the reason passes for those and is zero otherwise. After every phase it checks ``DST_COMMIT`` and ``DST_RETIRE`` against
 the dones it sent, and ``DST_NEW`` against the sum of ``DST_COMMIT``,
 ``DST_DUP_EXACT``, ``DST_EXACT_FULL``, ``DST_POSSIBLE_DUP`` and ``DST_DROP``.
 Every enqueue must come exactly three cycles after its header and every

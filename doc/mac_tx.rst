@@ -135,6 +135,13 @@ word, the complemented FCS and a terminate, as the interface specification
 describes. The deficit idle count moves only when a frame actually follows
 at the shortest gap, so a cancelled start leaves it unchanged.
 
+The ``risk`` bit of ``i_wire_vrd`` marks an order whose risk check failed.
+It counts as a bad verdict whatever ``known`` and ``good`` say, so the frame
+is cancelled or aborted exactly as above, and its done carries
+``ABORT_RISK`` in place of ``ABORT_VERDICT``. The assertions
+``risk_aborts_in_body`` and ``risk_cancels_before_start`` check the reason,
+and ``fcs_only_when_good`` covers the risk bit as well.
+
 ``i_void`` from TCP transmit follows grants and done pulses the same way and
 marks the oldest granted frame with a header as one that must not leave. It
 applies to pure ACKs and retransmits only, and only at the start. A void frame
@@ -184,6 +191,10 @@ the following:
   the start cycle,
 - a verdict that is bad at the grant of a frame on an idle port cancels it
   with nothing on TXD,
+- an order with the risk bit set from its grant cancelled and one whose risk
+  bit rises during the frame aborted, both with ``ABORT_RISK``, with the
+  copy's verdict bad, unknown and good beside the bit, and random traffic in
+  which half of the bad verdicts of new segments are risk rejects,
 - a void pure ACK on an idle port, and a void retransmit granted behind a
   1,400-byte frame, cancelled with nothing on TXD, and a pure ACK and a
   retransmit whose void rises after their start sent whole,
