@@ -1,5 +1,6 @@
 rtl/host_if/gsk_host_if_pkg.sv
 rtl/host_if/gsk_host_if_axil.sv
+rtl/host_if/gsk_host_if_risk.sv
 rtl/host_if/gsk_host_if_regs.sv
 rtl/host_if/gsk_host_if_stats.sv
 rtl/host_if/gsk_host_if_time.sv

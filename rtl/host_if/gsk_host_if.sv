@@ -1,5 +1,6 @@
 module gsk_host_if
   import gsk_pkg::*;
+  import gsk_risk_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -51,6 +52,12 @@ module gsk_host_if
     output cfg_req_t o_tpl_cfg_req,
     input  logic     i_tpl_cfg_done,
     input  cfg_rsp_t i_tpl_cfg_rsp,
+
+    // risk window in the risk unit
+    output logic     o_risk_cfg_valid,
+    output cfg_req_t o_risk_cfg_req,
+    input  logic     i_risk_cfg_done,
+    input  cfg_rsp_t i_risk_cfg_rsp,
 
     // session state readback
     output logic                           o_sess_rd_valid,
@@ -110,16 +117,18 @@ module gsk_host_if
     input tx_done_t [NUM_PORTS-1:0] i_tx_done,
 
     // statistics pulses
-    input logic [NUM_FEEDS-1:0][FST_COUNT-1:0] i_feed_stat,
-    input logic [DST_COUNT-1:0]                i_dedup_stat,
-    input logic [XST_COUNT-1:0]                i_exact_stat,
-    input logic [SST_COUNT-1:0]                i_sched_stat,
-    input logic [OST_COUNT-1:0]                i_build_stat,
-    input logic [CST_COUNT-1:0]                i_tcp_tx_stat,
-    input logic [BST_COUNT-1:0]                i_retx_stat,
-    input logic [NUM_PORTS-1:0][RST_COUNT-1:0] i_tcp_rx_stat,
-    input logic [NUM_PORTS-1:0][TST_COUNT-1:0] i_mac_stat,
-    input logic [NUM_PORTS-1:0][          2:0] i_mac_bytes
+    input logic [   NUM_FEEDS-1:0][FST_COUNT-1:0] i_feed_stat,
+    input logic [   DST_COUNT-1:0]                i_dedup_stat,
+    input logic [   XST_COUNT-1:0]                i_exact_stat,
+    input logic [   SST_COUNT-1:0]                i_sched_stat,
+    input logic [   OST_COUNT-1:0]                i_build_stat,
+    input logic [   CST_COUNT-1:0]                i_tcp_tx_stat,
+    input logic [   BST_COUNT-1:0]                i_retx_stat,
+    input logic [   NUM_PORTS-1:0][RST_COUNT-1:0] i_tcp_rx_stat,
+    input logic [   NUM_PORTS-1:0][TST_COUNT-1:0] i_mac_stat,
+    input logic [   NUM_PORTS-1:0][          2:0] i_mac_bytes,
+    input logic [   NUM_PORTS-1:0][PST_COUNT-1:0] i_risk_stat,
+    input logic [NUM_SESSIONS-1:0]                i_risk_stat_reject
 );
 
   import gsk_host_if_pkg::*;
@@ -245,6 +254,10 @@ module gsk_host_if
       .o_tpl_cfg_req    (o_tpl_cfg_req),
       .i_tpl_cfg_done   (i_tpl_cfg_done),
       .i_tpl_cfg_rsp    (i_tpl_cfg_rsp),
+      .o_risk_cfg_valid (o_risk_cfg_valid),
+      .o_risk_cfg_req   (o_risk_cfg_req),
+      .i_risk_cfg_done  (i_risk_cfg_done),
+      .i_risk_cfg_rsp   (i_risk_cfg_rsp),
       .o_sess_rd_valid  (o_sess_rd_valid),
       .o_sess_rd_session(o_sess_rd_session),
       .i_sess_rd_state  (i_sess_rd_state),
@@ -380,25 +393,27 @@ module gsk_host_if
   end
 
   gsk_host_if_stats u_stats (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_feed_stat    (i_feed_stat),
-      .i_dedup_stat   (i_dedup_stat),
-      .i_exact_stat   (i_exact_stat),
-      .i_sched_stat   (i_sched_stat),
-      .i_build_stat   (i_build_stat),
-      .i_tcp_tx_stat  (i_tcp_tx_stat),
-      .i_retx_stat    (i_retx_stat),
-      .i_tcp_rx_stat  (i_tcp_rx_stat),
-      .i_mac_stat     (i_mac_stat),
-      .i_mac_bytes    (i_mac_bytes),
-      .i_host_stat    (host_stat),
-      .i_rd_block     (stat_block),
-      .i_rd_index     (stat_index),
-      .o_rd_hit       (stat_hit),
-      .i_rd_valid     (stat_rd_valid),
-      .o_rd_data_valid(stat_valid),
-      .o_rd_data      (stat_data)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_feed_stat       (i_feed_stat),
+      .i_dedup_stat      (i_dedup_stat),
+      .i_exact_stat      (i_exact_stat),
+      .i_sched_stat      (i_sched_stat),
+      .i_build_stat      (i_build_stat),
+      .i_tcp_tx_stat     (i_tcp_tx_stat),
+      .i_retx_stat       (i_retx_stat),
+      .i_tcp_rx_stat     (i_tcp_rx_stat),
+      .i_mac_stat        (i_mac_stat),
+      .i_mac_bytes       (i_mac_bytes),
+      .i_host_stat       (host_stat),
+      .i_risk_stat       (i_risk_stat),
+      .i_risk_stat_reject(i_risk_stat_reject),
+      .i_rd_block        (stat_block),
+      .i_rd_index        (stat_index),
+      .o_rd_hit          (stat_hit),
+      .i_rd_valid        (stat_rd_valid),
+      .o_rd_data_valid   (stat_valid),
+      .o_rd_data         (stat_data)
   );
 
   // interrupt sources outside the register file

@@ -1,6 +1,14 @@
 package gsk_host_if_pkg;
   import gsk_pkg::*;
 
+  // AXI4-Lite responses
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
+
+  // byte offset in the risk window
+  localparam int RISK_ADDR_W = $clog2(gsk_risk_pkg::RISK_CFG_BYTES);
+
   // host stream counters at 0xA00
   typedef enum int {
     HST_RX_RECORDS,
@@ -80,6 +88,23 @@ package gsk_host_if_pkg;
   localparam int MSS_MAX = MAX_SEG_BYTES;
   localparam int ENTRY_CAP_MAX = NUM_ENTRIES;
   localparam int BLOCK_CAP_MAX = NUM_BLOCKS;
+
+  // INFO words of the full trigger report and the abort report, with the
+  // reject reason only beside the risk outcome or abort reason
+  function automatic logic [31:0] trig_info(input outcome_e outcome, input risk_reason_e reason,
+                                            input logic port, input logic feed);
+    risk_reason_e risk;
+    risk = outcome == OUT_RISK ? reason : RISK_NONE;
+    return {17'd0, risk, 2'd0, port, feed, 4'd0, outcome};
+  endfunction
+
+  function automatic logic [31:0] abort_info(
+      input abort_reason_e reason, input vrd_reason_e vrd_reason, input risk_reason_e risk_reason,
+      input logic port, input logic feed);
+    risk_reason_e risk;
+    risk = reason == ABORT_RISK ? risk_reason : RISK_NONE;
+    return {17'd0, risk, 2'd0, port, feed, vrd_reason, 1'b0, reason};
+  endfunction
 
   function automatic logic [REC_WORD_W-1:0] body_words(input logic [15:0] length);
     return REC_WORD_W'((length + 16'd3) >> 2);

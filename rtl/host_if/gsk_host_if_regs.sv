@@ -45,6 +45,11 @@ module gsk_host_if_regs
     input  logic     i_tpl_cfg_done,
     input  cfg_rsp_t i_tpl_cfg_rsp,
 
+    output logic     o_risk_cfg_valid,
+    output cfg_req_t o_risk_cfg_req,
+    input  logic     i_risk_cfg_done,
+    input  cfg_rsp_t i_risk_cfg_rsp,
+
     output logic                           o_sess_rd_valid,
     output sess_t                          o_sess_rd_session,
     input  sess_state_t                    i_sess_rd_state,
@@ -57,10 +62,6 @@ module gsk_host_if_regs
     input  logic        i_stat_valid,
     input  logic [31:0] i_stat_data
 );
-
-  localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
-  localparam logic [1:0] RESP_DECERR = 2'b11;
 
   localparam logic [31:0] ID_VALUE = 32'h4753_4B54;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -123,7 +124,7 @@ module gsk_host_if_regs
     def = '0;
     if (row < RW_FEED_VLAN) begin
       case (row)
-        RW_CTRL:          def = '{18'h00010, 32'h0000_0030, 32'h0000_003f};
+        RW_CTRL:          def = '{18'h00010, 32'h0000_0030, 32'h0000_00ff};
         RW_IRQ_MASK:      def = '{18'h0001c, 32'h0000_00ff, 32'h0000_00ff};
         RW_IP_TTL:        def = '{18'h00020, 32'h0000_0040, 32'h0000_00ff};
         RW_GEN_PERIOD:    def = '{18'h00024, 32'h12a0_5f20, 32'hffff_ffff};
@@ -183,7 +184,8 @@ module gsk_host_if_regs
     ENG_TPL,
     ENG_SRD_REQ,
     ENG_SRD_DATA,
-    ENG_STAT
+    ENG_STAT,
+    ENG_RISK
   } eng_state_e;
 
   // request
@@ -222,6 +224,12 @@ module gsk_host_if_regs
   cfg_req_t                            tpl_req_r;
   logic                                tpl_merge_r;
 
+  // risk window
+  logic                                risk_start;
+  logic                                risk_done;
+  logic       [             1:0]       risk_resp;
+  logic       [            31:0]       risk_rdata;
+
   // decode of the latched request
   logic       [      NUM_RW-1:0]       rw_hit;
   logic                                rw_any;
@@ -238,6 +246,7 @@ module gsk_host_if_regs
   logic                                is_tpl_bytes;
   logic                                is_tpl_desc;
   logic                                is_tpl_ctrl;
+  logic                                is_risk;
   logic       [            15:0]       tpl_addr;
   logic       [     GROUP_W-1:0]       group;
   sess_t                               rd_session;
@@ -290,13 +299,14 @@ module gsk_host_if_regs
   assign rw_merged = ((rw_rdata & ~byte_mask) | (wdata_r & byte_mask)) & rw_mask;
   assign rw_refused = quantum_hit && (rw_merged[11:0] == '0 || rw_merged[27:16] == '0);
   assign is_global = addr_r[AXIL_AW-1:6] == '0;
-  assign is_counter = addr_r >= 18'h00400 && addr_r < 18'h00a80;
+  assign is_counter = addr_r >= 18'h00400 && addr_r < 18'h00c00;
   assign is_group = addr_r[AXIL_AW-1:9] == 9'h008;
   assign is_sess_cmd = addr_r[AXIL_AW-1:2] == 16'h0800;
   assign is_readback = addr_r[AXIL_AW-1:11] == 7'h06;
   assign is_tpl_bytes = addr_r[AXIL_AW-1:15] == 3'b010;
   assign is_tpl_desc = addr_r[AXIL_AW-1:11] == 7'h30;
   assign is_tpl_ctrl = is_tpl_desc && addr_r[3:2] == 2'd3;
+  assign is_risk = addr_r[AXIL_AW-1:11] == 7'h08;
   assign tpl_addr = is_tpl_desc ? {5'b10000, addr_r[10:2], 2'b00} : {1'b0, addr_r[14:2], 2'b00};
   assign group = addr_r[3+:GROUP_W];
   assign rd_session = addr_r[5+:SESS_W];
@@ -390,6 +400,9 @@ module gsk_host_if_regs
               rsp_valid_r <= 1'b0;
               tpl_merge_r <= write_r && strb_r != 4'hf;
             end
+          end else if (is_risk) begin
+            state_r     <= ENG_RISK;
+            rsp_valid_r <= 1'b0;
           end else if (is_readback) begin
             if (write_r) begin
               rsp_resp_r <= RESP_SLVERR;
@@ -458,6 +471,15 @@ module gsk_host_if_regs
           state_r <= ENG_SRD_DATA;
         end
 
+        ENG_RISK: begin
+          if (risk_done) begin
+            state_r     <= ENG_IDLE;
+            rsp_valid_r <= 1'b1;
+            rsp_resp_r  <= risk_resp;
+            rsp_rdata_r <= risk_rdata;
+          end
+        end
+
         ENG_STAT: begin
           if (i_stat_valid) begin
             state_r     <= ENG_IDLE;
@@ -508,8 +530,28 @@ module gsk_host_if_regs
   assign o_tpl_cfg_valid = state_r == ENG_TPL;
   assign o_tpl_cfg_req = tpl_req_r;
 
+  assign risk_start = state_r == ENG_EXEC && is_risk;
+
+  gsk_host_if_risk u_risk (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (risk_start),
+      .i_write         (write_r),
+      .i_addr          (addr_r[RISK_ADDR_W-1:2]),
+      .i_wdata         (wdata_r),
+      .i_strb          (strb_r),
+      .i_sess_installed(installed_r),
+      .o_done          (risk_done),
+      .o_resp          (risk_resp),
+      .o_rdata         (risk_rdata),
+      .o_cfg_valid     (o_risk_cfg_valid),
+      .o_cfg_req       (o_risk_cfg_req),
+      .i_cfg_done      (i_risk_cfg_done),
+      .i_cfg_rsp       (i_risk_cfg_rsp)
+  );
+
   // session readback
-  assign o_sess_rd_valid = state_r == ENG_SRD_REQ;
+  assign o_sess_rd_valid   = state_r == ENG_SRD_REQ;
   assign o_sess_rd_session = rd_session;
 
   // plain register writes
@@ -638,6 +680,8 @@ module gsk_host_if_regs
     o_cfg.raw_fwd_feed = rw_r[RW_CTRL][3:2];
     o_cfg.sent_rpt_en = rw_r[RW_CTRL][4];
     o_cfg.compact_rpt = rw_r[RW_CTRL][5];
+    o_cfg.risk_en = rw_r[RW_CTRL][6];
+    o_cfg.risk_kill = rw_r[RW_CTRL][7];
     for (int f = 0; f < NUM_FEEDS; f++) begin
       o_cfg.feed_vlan[f].vlan_id = rw_r[RW_FEED_VLAN+f][11:0];
       o_cfg.feed_vlan[f].untagged_ok = rw_r[RW_FEED_VLAN+f][12];
@@ -708,6 +752,14 @@ module gsk_host_if_regs
 
   template_done_only_when_asked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tpl_cfg_done |-> o_tpl_cfg_valid);
+
+  risk_done_only_when_asked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) risk_done |-> state_r == ENG_RISK);
+
+  // the risk unit registers the kill input, which then changes by the write response
+  risk_kill_before_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ENG_EXEC && write_r && rw_hit[RW_CTRL] |=> o_cfg.risk_kill == rw_merged[7]);
 
   busy_only_with_remove :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> !active_r[busy_session_r]);

@@ -191,7 +191,7 @@ module gsk_host_if_rx
       prio_rec.body = {
         trig.id[63:32],
         trig.id[31:0],
-        {22'd0, trig_port, trig.feed, 4'd0, trig.outcome},
+        trig_info(trig.outcome, trig.risk_reason, trig_port, trig.feed),
         trig.seq,
         trig.ts_arrival[63:32],
         trig.ts_arrival[31:0],
@@ -266,7 +266,7 @@ module gsk_host_if_rx
       report_rec.body = fixed_body_t'({
         sent_r.id[63:32],
         sent_r.id[31:0],
-        {22'd0, sent_r.port, sent_r.feed, 4'd0, sent_r.outcome},
+        trig_info(sent_r.outcome, sent_r.risk_reason, sent_r.port, sent_r.feed),
         sent_r.seq,
         sent_r.ts_arrival[63:32],
         sent_r.ts_arrival[31:0],
@@ -280,7 +280,9 @@ module gsk_host_if_rx
       report_rec.body = fixed_body_t'({
         abort_r.id[63:32],
         abort_r.id[31:0],
-        {22'd0, abort_r.port, abort_r.feed, abort_r.vrd_reason, 1'b0, abort_r.reason},
+        abort_info(
+          abort_r.reason, abort_r.vrd_reason, abort_r.risk_reason, abort_r.port, abort_r.feed
+        ),
         abort_r.seq,
         abort_r.ts_order[63:32],
         abort_r.ts_order[31:0],

@@ -1,21 +1,24 @@
 module gsk_host_if_stats
   import gsk_pkg::*;
+  import gsk_risk_pkg::*;
   import gsk_host_if_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic [NUM_FEEDS-1:0][FST_COUNT-1:0] i_feed_stat,
-    input logic [DST_COUNT-1:0]                i_dedup_stat,
-    input logic [XST_COUNT-1:0]                i_exact_stat,
-    input logic [SST_COUNT-1:0]                i_sched_stat,
-    input logic [OST_COUNT-1:0]                i_build_stat,
-    input logic [CST_COUNT-1:0]                i_tcp_tx_stat,
-    input logic [BST_COUNT-1:0]                i_retx_stat,
-    input logic [NUM_PORTS-1:0][RST_COUNT-1:0] i_tcp_rx_stat,
-    input logic [NUM_PORTS-1:0][TST_COUNT-1:0] i_mac_stat,
-    input logic [NUM_PORTS-1:0][          2:0] i_mac_bytes,
-    input logic [HST_COUNT-1:0]                i_host_stat,
+    input logic [   NUM_FEEDS-1:0][FST_COUNT-1:0] i_feed_stat,
+    input logic [   DST_COUNT-1:0]                i_dedup_stat,
+    input logic [   XST_COUNT-1:0]                i_exact_stat,
+    input logic [   SST_COUNT-1:0]                i_sched_stat,
+    input logic [   OST_COUNT-1:0]                i_build_stat,
+    input logic [   CST_COUNT-1:0]                i_tcp_tx_stat,
+    input logic [   BST_COUNT-1:0]                i_retx_stat,
+    input logic [   NUM_PORTS-1:0][RST_COUNT-1:0] i_tcp_rx_stat,
+    input logic [   NUM_PORTS-1:0][TST_COUNT-1:0] i_mac_stat,
+    input logic [   NUM_PORTS-1:0][          2:0] i_mac_bytes,
+    input logic [   HST_COUNT-1:0]                i_host_stat,
+    input logic [   NUM_PORTS-1:0][PST_COUNT-1:0] i_risk_stat,
+    input logic [NUM_SESSIONS-1:0]                i_risk_stat_reject,
 
     input  logic [ 3:0] i_rd_block,
     input  logic [ 4:0] i_rd_index,
@@ -26,22 +29,24 @@ module gsk_host_if_stats
 );
 
   localparam int NUM_COUNTERS = NUM_FEEDS * FST_COUNT + DST_COUNT + XST_COUNT + SST_COUNT +
-      OST_COUNT + CST_COUNT + BST_COUNT + NUM_PORTS * (RST_COUNT + TST_COUNT) + HST_COUNT;
+      OST_COUNT + CST_COUNT + BST_COUNT + NUM_PORTS * (RST_COUNT + TST_COUNT) + HST_COUNT +
+      PST_COUNT + NUM_SESSIONS;
+  localparam int REJECT_BLOCK_SIZE = NUM_SESSIONS / 2;
   localparam int CTR_W = $clog2(NUM_COUNTERS);
   localparam int CTR_SLOTS = 1 << CTR_W;
   localparam logic [CTR_W-1:0] LAST_COUNTER = CTR_W'(NUM_COUNTERS - 1);
 
   // A counter is flushed at least once per sweep of NUM_COUNTERS cycles, and
-  // host reads can at most double that. TST_BYTES adds up to four a cycle, so
-  // eleven bits of pending count cannot overflow.
+  // host reads can at most double that. TST_BYTES adds up to four a cycle and
+  // a risk counter two, so eleven bits of pending count cannot overflow.
   localparam int PEND_W = 11;
 
   typedef logic [15:0][5:0] block_table_t;
 
   localparam block_table_t BLOCK_SIZE = {
-    6'd0,
-    6'd0,
-    6'd0,
+    6'(REJECT_BLOCK_SIZE),
+    6'(REJECT_BLOCK_SIZE),
+    6'(PST_COUNT),
     6'(HST_COUNT),
     6'(TST_COUNT),
     6'(TST_COUNT),
@@ -72,14 +77,19 @@ module gsk_host_if_stats
 
   localparam base_table_t BLOCK_BASE = block_bases();
   localparam int MAC_BLOCK = 10;
+  localparam int RISK_BLOCK = 13;
 
   // one flat pulse vector in the order of the counter blocks
   logic [NUM_COUNTERS-1:0] pulse;
   logic [NUM_COUNTERS-1:0] pulse_r;
   logic [   NUM_PORTS-1:0][2:0] mac_bytes_r;
+  logic [   NUM_PORTS-1:0][PST_COUNT-1:0] risk_stat_r;
   logic [NUM_COUNTERS-1:0][2:0] add;
 
+  // the risk block's slot stays empty, its counters take the sum of both ports
   assign pulse = {
+    i_risk_stat_reject,
+    {PST_COUNT{1'b0}},
     i_host_stat,
     i_mac_stat,
     i_tcp_rx_stat,
@@ -96,19 +106,24 @@ module gsk_host_if_stats
     if (!i_rst_n) begin
       pulse_r <= '0;
       mac_bytes_r <= '0;
+      risk_stat_r <= '0;
     end else begin
       pulse_r <= pulse;
       mac_bytes_r <= i_mac_bytes;
+      risk_stat_r <= i_risk_stat;
     end
   end
 
-  // byte counters take a count, every other counter a pulse
+  // byte counters take a count, risk counters both ports' pulses, the rest a pulse
   always_comb begin
     for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
       add[counter] = {2'd0, pulse_r[counter]};
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
       add[int'(BLOCK_BASE[MAC_BLOCK+port])+TST_BYTES] = mac_bytes_r[port];
+      for (int index = 0; index < PST_COUNT; index++) begin
+        add[int'(BLOCK_BASE[RISK_BLOCK])+index] += 3'(risk_stat_r[port][index]);
+      end
     end
   end
 
