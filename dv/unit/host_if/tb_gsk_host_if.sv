@@ -1,5 +1,6 @@
 module tb_gsk_host_if;
   import gsk_pkg::*;
+  import gsk_risk_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int INIT_CYCLES = 60;
@@ -29,217 +30,230 @@ module tb_gsk_host_if;
     logic [3:0]  last_keep;
   } record_t;
 
-  logic clk;
-  logic rst_n;
-  int cycle;
-  int checks;
-  int errors;
-  int seed;
+  logic                                               clk;
+  logic                                               rst_n;
+  int                                                 cycle;
+  int                                                 checks;
+  int                                                 errors;
+  int                                                 seed;
 
   // register slave
-  logic awvalid;
-  logic awready;
-  logic [AXIL_AW-1:0] awaddr;
-  logic wvalid;
-  logic wready;
-  logic [31:0] wdata;
-  logic [3:0] wstrb;
-  logic bvalid;
-  logic bready;
-  logic [1:0] bresp;
-  logic arvalid;
-  logic arready;
-  logic [AXIL_AW-1:0] araddr;
-  logic rvalid;
-  logic rready;
-  logic [31:0] rdata;
-  logic [1:0] rresp;
+  logic                                               awvalid;
+  logic                                               awready;
+  logic        [        AXIL_AW-1:0]                  awaddr;
+  logic                                               wvalid;
+  logic                                               wready;
+  logic        [               31:0]                  wdata;
+  logic        [                3:0]                  wstrb;
+  logic                                               bvalid;
+  logic                                               bready;
+  logic        [                1:0]                  bresp;
+  logic                                               arvalid;
+  logic                                               arready;
+  logic        [        AXIL_AW-1:0]                  araddr;
+  logic                                               rvalid;
+  logic                                               rready;
+  logic        [               31:0]                  rdata;
+  logic        [                1:0]                  rresp;
 
   // streams
-  logic hrx_tvalid;
-  logic hrx_tready;
-  logic [31:0] hrx_tdata;
-  logic [3:0] hrx_tkeep;
-  logic hrx_tlast;
-  logic htx_tvalid;
-  logic htx_tready;
-  logic [31:0] htx_tdata;
-  logic [3:0] htx_tkeep;
-  logic htx_tlast;
-  logic irq;
+  logic                                               hrx_tvalid;
+  logic                                               hrx_tready;
+  logic        [               31:0]                  hrx_tdata;
+  logic        [                3:0]                  hrx_tkeep;
+  logic                                               hrx_tlast;
+  logic                                               htx_tvalid;
+  logic                                               htx_tready;
+  logic        [               31:0]                  htx_tdata;
+  logic        [                3:0]                  htx_tkeep;
+  logic                                               htx_tlast;
+  logic                                               irq;
 
-  cfg_t cfg;
-  group_t [NUM_GROUPS-1:0] groups;
-  cyc_t cycle_out;
-  ts_t ns_time;
-  logic sess_cmd_valid;
-  sess_cmd_t sess_cmd;
-  logic init_done;
+  cfg_t                                               cfg;
+  group_t      [     NUM_GROUPS-1:0]                  groups;
+  cyc_t                                               cycle_out;
+  ts_t                                                ns_time;
+  logic                                               sess_cmd_valid;
+  sess_cmd_t                                          sess_cmd;
+  logic                                               init_done;
 
-  logic tpl_cfg_valid;
-  cfg_req_t tpl_cfg_req;
-  logic tpl_cfg_done;
-  cfg_rsp_t tpl_cfg_rsp;
+  logic                                               tpl_cfg_valid;
+  cfg_req_t                                           tpl_cfg_req;
+  logic                                               tpl_cfg_done;
+  cfg_rsp_t                                           tpl_cfg_rsp;
 
-  logic sess_rd_valid;
-  sess_t sess_rd_session;
-  sess_state_t sess_rd_state;
-  seq_t [NUM_SESSIONS-1:0] rcv_nxt;
-  gen_tag_t gen_tag;
+  logic                                               risk_cfg_valid;
+  cfg_req_t                                           risk_cfg_req;
+  logic                                               risk_cfg_done;
+  cfg_rsp_t                                           risk_cfg_rsp;
 
-  logic [NUM_FEEDS-1:0] feed_raw_valid;
-  raw_beat_t [NUM_FEEDS-1:0] feed_raw;
-  logic [NUM_PORTS-1:0] port_raw_valid;
-  raw_beat_t [NUM_PORTS-1:0] port_raw;
-  logic [15:0] pay_space;
-  logic pay_valid;
-  logic pay_ready;
-  beat_t pay;
-  logic pay_first;
-  pay_desc_t pay_desc;
-  logic trig_rpt_valid;
-  logic trig_rpt_ready;
-  trig_rpt_t trig_rpt;
-  logic sent_rpt_valid;
-  trig_rpt_t sent_rpt;
-  logic abort_rpt_valid;
-  abort_rpt_t abort_rpt;
-  logic [NUM_SEV_SOURCES-1:0] sess_evt_valid;
-  logic [NUM_SEV_SOURCES-1:0] sess_evt_ready;
-  sess_evt_t [NUM_SEV_SOURCES-1:0] sess_evt;
-  logic hoff_valid;
-  logic hoff_ready;
-  hoff_beat_t hoff;
+  logic                                               sess_rd_valid;
+  sess_t                                              sess_rd_session;
+  sess_state_t                                        sess_rd_state;
+  seq_t        [   NUM_SESSIONS-1:0]                  rcv_nxt;
+  gen_tag_t                                           gen_tag;
 
-  logic hseg_valid;
-  logic hseg_ready;
-  hseg_t hseg;
-  logic hseg_free_valid;
-  hseg_free_t hseg_free;
-  logic [NUM_PORTS-1:0] hseg_rd_valid;
-  logic [NUM_PORTS-1:0][HSEG_SLOT_W-1:0] hseg_rd_slot;
-  logic [NUM_PORTS-1:0][HSEG_WORD_W-1:0] hseg_rd_addr;
-  logic [NUM_PORTS-1:0][31:0] hseg_rd_data;
+  logic        [      NUM_FEEDS-1:0]                  feed_raw_valid;
+  raw_beat_t   [      NUM_FEEDS-1:0]                  feed_raw;
+  logic        [      NUM_PORTS-1:0]                  port_raw_valid;
+  raw_beat_t   [      NUM_PORTS-1:0]                  port_raw;
+  logic        [               15:0]                  pay_space;
+  logic                                               pay_valid;
+  logic                                               pay_ready;
+  beat_t                                              pay;
+  logic                                               pay_first;
+  pay_desc_t                                          pay_desc;
+  logic                                               trig_rpt_valid;
+  logic                                               trig_rpt_ready;
+  trig_rpt_t                                          trig_rpt;
+  logic                                               sent_rpt_valid;
+  trig_rpt_t                                          sent_rpt;
+  logic                                               abort_rpt_valid;
+  abort_rpt_t                                         abort_rpt;
+  logic        [NUM_SEV_SOURCES-1:0]                  sess_evt_valid;
+  logic        [NUM_SEV_SOURCES-1:0]                  sess_evt_ready;
+  sess_evt_t   [NUM_SEV_SOURCES-1:0]                  sess_evt;
+  logic                                               hoff_valid;
+  logic                                               hoff_ready;
+  hoff_beat_t                                         hoff;
 
-  logic [NUM_PORTS-1:0] raw_tx_valid;
-  seg_len_t [NUM_PORTS-1:0] raw_tx_len;
-  logic [NUM_PORTS-1:0] grant_valid;
-  grant_t [NUM_PORTS-1:0] grant;
-  logic [NUM_PORTS-1:0] raw_pay_valid;
-  logic [NUM_PORTS-1:0] raw_pay_ready;
-  beat_t [NUM_PORTS-1:0] raw_pay;
-  logic [NUM_PORTS-1:0] tx_done_valid;
-  tx_done_t [NUM_PORTS-1:0] tx_done;
+  logic                                               hseg_valid;
+  logic                                               hseg_ready;
+  hseg_t                                              hseg;
+  logic                                               hseg_free_valid;
+  hseg_free_t                                         hseg_free;
+  logic        [      NUM_PORTS-1:0]                  hseg_rd_valid;
+  logic        [      NUM_PORTS-1:0][HSEG_SLOT_W-1:0] hseg_rd_slot;
+  logic        [      NUM_PORTS-1:0][HSEG_WORD_W-1:0] hseg_rd_addr;
+  logic        [      NUM_PORTS-1:0][           31:0] hseg_rd_data;
 
-  logic [NUM_FEEDS-1:0][FST_COUNT-1:0] feed_stat;
-  logic [DST_COUNT-1:0] dedup_stat;
-  logic [XST_COUNT-1:0] exact_stat;
-  logic [SST_COUNT-1:0] sched_stat;
-  logic [OST_COUNT-1:0] build_stat;
-  logic [CST_COUNT-1:0] tcp_tx_stat;
-  logic [BST_COUNT-1:0] retx_stat;
-  logic [NUM_PORTS-1:0][RST_COUNT-1:0] tcp_rx_stat;
-  logic [NUM_PORTS-1:0][TST_COUNT-1:0] mac_stat;
-  logic [NUM_PORTS-1:0][          2:0] mac_bytes;
+  logic        [      NUM_PORTS-1:0]                  raw_tx_valid;
+  seg_len_t    [      NUM_PORTS-1:0]                  raw_tx_len;
+  logic        [      NUM_PORTS-1:0]                  grant_valid;
+  grant_t      [      NUM_PORTS-1:0]                  grant;
+  logic        [      NUM_PORTS-1:0]                  raw_pay_valid;
+  logic        [      NUM_PORTS-1:0]                  raw_pay_ready;
+  beat_t       [      NUM_PORTS-1:0]                  raw_pay;
+  logic        [      NUM_PORTS-1:0]                  tx_done_valid;
+  tx_done_t    [      NUM_PORTS-1:0]                  tx_done;
+
+  logic        [      NUM_FEEDS-1:0][  FST_COUNT-1:0] feed_stat;
+  logic        [      DST_COUNT-1:0]                  dedup_stat;
+  logic        [      XST_COUNT-1:0]                  exact_stat;
+  logic        [      SST_COUNT-1:0]                  sched_stat;
+  logic        [      OST_COUNT-1:0]                  build_stat;
+  logic        [      CST_COUNT-1:0]                  tcp_tx_stat;
+  logic        [      BST_COUNT-1:0]                  retx_stat;
+  logic        [      NUM_PORTS-1:0][  RST_COUNT-1:0] tcp_rx_stat;
+  logic        [      NUM_PORTS-1:0][  TST_COUNT-1:0] mac_stat;
+  logic        [      NUM_PORTS-1:0][            2:0] mac_bytes;
+  logic        [      NUM_PORTS-1:0][  PST_COUNT-1:0] risk_stat;
+  logic        [   NUM_SESSIONS-1:0]                  risk_stat_reject;
 
   gsk_host_if dut (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_axil_awvalid   (awvalid),
-      .o_axil_awready   (awready),
-      .i_axil_awaddr    (awaddr),
-      .i_axil_wvalid    (wvalid),
-      .o_axil_wready    (wready),
-      .i_axil_wdata     (wdata),
-      .i_axil_wstrb     (wstrb),
-      .o_axil_bvalid    (bvalid),
-      .i_axil_bready    (bready),
-      .o_axil_bresp     (bresp),
-      .i_axil_arvalid   (arvalid),
-      .o_axil_arready   (arready),
-      .i_axil_araddr    (araddr),
-      .o_axil_rvalid    (rvalid),
-      .i_axil_rready    (rready),
-      .o_axil_rdata     (rdata),
-      .o_axil_rresp     (rresp),
-      .o_hrx_tvalid     (hrx_tvalid),
-      .i_hrx_tready     (hrx_tready),
-      .o_hrx_tdata      (hrx_tdata),
-      .o_hrx_tkeep      (hrx_tkeep),
-      .o_hrx_tlast      (hrx_tlast),
-      .i_htx_tvalid     (htx_tvalid),
-      .o_htx_tready     (htx_tready),
-      .i_htx_tdata      (htx_tdata),
-      .i_htx_tkeep      (htx_tkeep),
-      .i_htx_tlast      (htx_tlast),
-      .o_irq            (irq),
-      .o_cfg            (cfg),
-      .o_groups         (groups),
-      .o_cycle          (cycle_out),
-      .o_ns_time        (ns_time),
-      .o_sess_cmd_valid (sess_cmd_valid),
-      .o_sess_cmd       (sess_cmd),
-      .i_init_done      (init_done),
-      .o_tpl_cfg_valid  (tpl_cfg_valid),
-      .o_tpl_cfg_req    (tpl_cfg_req),
-      .i_tpl_cfg_done   (tpl_cfg_done),
-      .i_tpl_cfg_rsp    (tpl_cfg_rsp),
-      .o_sess_rd_valid  (sess_rd_valid),
-      .o_sess_rd_session(sess_rd_session),
-      .i_sess_rd_state  (sess_rd_state),
-      .i_rcv_nxt        (rcv_nxt),
-      .i_gen_tag        (gen_tag),
-      .i_feed_raw_valid (feed_raw_valid),
-      .i_feed_raw       (feed_raw),
-      .i_port_raw_valid (port_raw_valid),
-      .i_port_raw       (port_raw),
-      .o_pay_space      (pay_space),
-      .i_pay_valid      (pay_valid),
-      .o_pay_ready      (pay_ready),
-      .i_pay            (pay),
-      .i_pay_first      (pay_first),
-      .i_pay_desc       (pay_desc),
-      .i_trig_rpt_valid (trig_rpt_valid),
-      .o_trig_rpt_ready (trig_rpt_ready),
-      .i_trig_rpt       (trig_rpt),
-      .i_sent_rpt_valid (sent_rpt_valid),
-      .i_sent_rpt       (sent_rpt),
-      .i_abort_rpt_valid(abort_rpt_valid),
-      .i_abort_rpt      (abort_rpt),
-      .i_sess_evt_valid (sess_evt_valid),
-      .o_sess_evt_ready (sess_evt_ready),
-      .i_sess_evt       (sess_evt),
-      .i_hoff_valid     (hoff_valid),
-      .o_hoff_ready     (hoff_ready),
-      .i_hoff           (hoff),
-      .o_hseg_valid     (hseg_valid),
-      .i_hseg_ready     (hseg_ready),
-      .o_hseg           (hseg),
-      .i_hseg_free_valid(hseg_free_valid),
-      .i_hseg_free      (hseg_free),
-      .i_hseg_rd_valid  (hseg_rd_valid),
-      .i_hseg_rd_slot   (hseg_rd_slot),
-      .i_hseg_rd_addr   (hseg_rd_addr),
-      .o_hseg_rd_data   (hseg_rd_data),
-      .o_raw_tx_valid   (raw_tx_valid),
-      .o_raw_tx_len     (raw_tx_len),
-      .i_grant_valid    (grant_valid),
-      .i_grant          (grant),
-      .o_raw_pay_valid  (raw_pay_valid),
-      .i_raw_pay_ready  (raw_pay_ready),
-      .o_raw_pay        (raw_pay),
-      .i_tx_done_valid  (tx_done_valid),
-      .i_tx_done        (tx_done),
-      .i_feed_stat      (feed_stat),
-      .i_dedup_stat     (dedup_stat),
-      .i_exact_stat     (exact_stat),
-      .i_sched_stat     (sched_stat),
-      .i_build_stat     (build_stat),
-      .i_tcp_tx_stat    (tcp_tx_stat),
-      .i_retx_stat      (retx_stat),
-      .i_tcp_rx_stat    (tcp_rx_stat),
-      .i_mac_stat       (mac_stat),
-      .i_mac_bytes      (mac_bytes)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_axil_awvalid    (awvalid),
+      .o_axil_awready    (awready),
+      .i_axil_awaddr     (awaddr),
+      .i_axil_wvalid     (wvalid),
+      .o_axil_wready     (wready),
+      .i_axil_wdata      (wdata),
+      .i_axil_wstrb      (wstrb),
+      .o_axil_bvalid     (bvalid),
+      .i_axil_bready     (bready),
+      .o_axil_bresp      (bresp),
+      .i_axil_arvalid    (arvalid),
+      .o_axil_arready    (arready),
+      .i_axil_araddr     (araddr),
+      .o_axil_rvalid     (rvalid),
+      .i_axil_rready     (rready),
+      .o_axil_rdata      (rdata),
+      .o_axil_rresp      (rresp),
+      .o_hrx_tvalid      (hrx_tvalid),
+      .i_hrx_tready      (hrx_tready),
+      .o_hrx_tdata       (hrx_tdata),
+      .o_hrx_tkeep       (hrx_tkeep),
+      .o_hrx_tlast       (hrx_tlast),
+      .i_htx_tvalid      (htx_tvalid),
+      .o_htx_tready      (htx_tready),
+      .i_htx_tdata       (htx_tdata),
+      .i_htx_tkeep       (htx_tkeep),
+      .i_htx_tlast       (htx_tlast),
+      .o_irq             (irq),
+      .o_cfg             (cfg),
+      .o_groups          (groups),
+      .o_cycle           (cycle_out),
+      .o_ns_time         (ns_time),
+      .o_sess_cmd_valid  (sess_cmd_valid),
+      .o_sess_cmd        (sess_cmd),
+      .i_init_done       (init_done),
+      .o_tpl_cfg_valid   (tpl_cfg_valid),
+      .o_tpl_cfg_req     (tpl_cfg_req),
+      .i_tpl_cfg_done    (tpl_cfg_done),
+      .i_tpl_cfg_rsp     (tpl_cfg_rsp),
+      .o_risk_cfg_valid  (risk_cfg_valid),
+      .o_risk_cfg_req    (risk_cfg_req),
+      .i_risk_cfg_done   (risk_cfg_done),
+      .i_risk_cfg_rsp    (risk_cfg_rsp),
+      .o_sess_rd_valid   (sess_rd_valid),
+      .o_sess_rd_session (sess_rd_session),
+      .i_sess_rd_state   (sess_rd_state),
+      .i_rcv_nxt         (rcv_nxt),
+      .i_gen_tag         (gen_tag),
+      .i_feed_raw_valid  (feed_raw_valid),
+      .i_feed_raw        (feed_raw),
+      .i_port_raw_valid  (port_raw_valid),
+      .i_port_raw        (port_raw),
+      .o_pay_space       (pay_space),
+      .i_pay_valid       (pay_valid),
+      .o_pay_ready       (pay_ready),
+      .i_pay             (pay),
+      .i_pay_first       (pay_first),
+      .i_pay_desc        (pay_desc),
+      .i_trig_rpt_valid  (trig_rpt_valid),
+      .o_trig_rpt_ready  (trig_rpt_ready),
+      .i_trig_rpt        (trig_rpt),
+      .i_sent_rpt_valid  (sent_rpt_valid),
+      .i_sent_rpt        (sent_rpt),
+      .i_abort_rpt_valid (abort_rpt_valid),
+      .i_abort_rpt       (abort_rpt),
+      .i_sess_evt_valid  (sess_evt_valid),
+      .o_sess_evt_ready  (sess_evt_ready),
+      .i_sess_evt        (sess_evt),
+      .i_hoff_valid      (hoff_valid),
+      .o_hoff_ready      (hoff_ready),
+      .i_hoff            (hoff),
+      .o_hseg_valid      (hseg_valid),
+      .i_hseg_ready      (hseg_ready),
+      .o_hseg            (hseg),
+      .i_hseg_free_valid (hseg_free_valid),
+      .i_hseg_free       (hseg_free),
+      .i_hseg_rd_valid   (hseg_rd_valid),
+      .i_hseg_rd_slot    (hseg_rd_slot),
+      .i_hseg_rd_addr    (hseg_rd_addr),
+      .o_hseg_rd_data    (hseg_rd_data),
+      .o_raw_tx_valid    (raw_tx_valid),
+      .o_raw_tx_len      (raw_tx_len),
+      .i_grant_valid     (grant_valid),
+      .i_grant           (grant),
+      .o_raw_pay_valid   (raw_pay_valid),
+      .i_raw_pay_ready   (raw_pay_ready),
+      .o_raw_pay         (raw_pay),
+      .i_tx_done_valid   (tx_done_valid),
+      .i_tx_done         (tx_done),
+      .i_feed_stat       (feed_stat),
+      .i_dedup_stat      (dedup_stat),
+      .i_exact_stat      (exact_stat),
+      .i_sched_stat      (sched_stat),
+      .i_build_stat      (build_stat),
+      .i_tcp_tx_stat     (tcp_tx_stat),
+      .i_retx_stat       (retx_stat),
+      .i_tcp_rx_stat     (tcp_rx_stat),
+      .i_mac_stat        (mac_stat),
+      .i_mac_bytes       (mac_bytes),
+      .i_risk_stat       (risk_stat),
+      .i_risk_stat_reject(risk_stat_reject)
   );
 
   // clock, cycle count and watchdog
@@ -277,7 +291,7 @@ module tb_gsk_host_if;
     reg_table.push_back('{'h000, ACC_RO, 32'h4753_4B54, 32'h0});
     reg_table.push_back('{'h004, ACC_RO, 32'h0001_0000, 32'h0});
     reg_table.push_back('{'h008, ACC_RO, 32'h0080_4040, 32'h0});
-    reg_table.push_back('{'h010, ACC_RW, 32'h0000_0030, 32'h0000_003F});
+    reg_table.push_back('{'h010, ACC_RW, 32'h0000_0030, 32'h0000_00FF});
     reg_table.push_back('{'h01C, ACC_RW, 32'h0000_00FF, 32'h0000_00FF});
     reg_table.push_back('{'h020, ACC_RW, 32'h0000_0040, 32'h0000_00FF});
     reg_table.push_back('{'h024, ACC_RW, 32'h12A0_5F20, 32'hFFFF_FFFF});
@@ -315,7 +329,12 @@ module tb_gsk_host_if;
   endfunction
 
   // counter blocks: base and number of counters
-  int counter_base[13] = '{
+  localparam int NUM_BLOCKS = 16;
+  localparam int HOST_BLOCK = 12;
+  localparam int RISK_BLOCK = 13;
+  localparam int REJECT_BLOCK = 14;
+
+  int counter_base[NUM_BLOCKS] = '{
       'h400,
       'h480,
       'h500,
@@ -328,10 +347,29 @@ module tb_gsk_host_if;
       'h880,
       'h900,
       'h980,
-      'hA00
+      'hA00,
+      'hA80,
+      'hB00,
+      'hB80
   };
-  int counter_size[13] = '{20, 20, DST_COUNT, 5, SST_COUNT, 3, 7, 4, 17, 17, 8, 8, 9};
-  localparam int HOST_BLOCK = 12;
+  int counter_size[NUM_BLOCKS] = '{
+      20,
+      20,
+      DST_COUNT,
+      5,
+      SST_COUNT,
+      3,
+      7,
+      4,
+      17,
+      17,
+      8,
+      8,
+      9,
+      8,
+      32,
+      32
+  };
 
   // host stream counters
   localparam int HST_RX_RECORDS = 0;
@@ -368,7 +406,9 @@ module tb_gsk_host_if;
       'h920,
       'h9A0,
       'hA24,
-      'hA80,
+      'hAA0,
+      'hAFC,
+      'hC00,
       'h0FFC,
       'h1200,
       'h2004,
@@ -376,6 +416,12 @@ module tb_gsk_host_if;
       'h2040,
       'h2FFC,
       'h3800,
+      'h400C,
+      'h402C,
+      'h403C,
+      'h4058,
+      'h43FC,
+      'h4800,
       'h8000,
       'h18800,
       'h1FFFC,
@@ -489,6 +535,90 @@ module tb_gsk_host_if;
   end
 
   // ---------------------------------------------------------------------------
+  // risk unit config responder, done in the cycle after the first cycle of a
+  // request, with the unit's own refusals and the exposure readback
+
+  logic [31:0] risk_words[int];
+  risk_exposure_t risk_exposure[NUM_SESSIONS];
+  logic [31:0] risk_last_cmd;
+  logic [31:0] risk_notional_hold;
+  cfg_req_t risk_seen[$];
+  int risk_done_cycle;
+
+  function automatic bit risk_cmd_refused(input logic [31:0] command);
+    risk_cmd_t fields = risk_cmd_t'(command);
+    if (fields.op > RCMD_ADJUST) return 1;
+    if (fields.op != RCMD_COMMIT_DESC && fields.index[6]) return 1;
+    if (fields.op == RCMD_ADJUST && fields.counter == 2'd3) return 1;
+    if (fields.op == RCMD_COMMIT_DESC) begin
+      return risk_words.exists(int'(RREG_DESC)) && risk_words[int'(RREG_DESC)][1:0] == 2'd3;
+    end
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      risk_cfg_done <= 1'b0;
+      risk_words.delete();
+      risk_last_cmd = '0;
+      risk_notional_hold = '0;
+    end else begin
+      risk_cfg_done <= 1'b0;
+      if (risk_cfg_done) risk_done_cycle = cycle;
+      if (risk_cfg_valid && !risk_cfg_done) begin
+        automatic int offset = int'(risk_cfg_req.addr);
+        automatic int session = (offset - int'(RREG_EXPOSURE_BASE)) / RREG_EXPOSURE_STRIDE;
+        risk_seen.push_back(risk_cfg_req);
+        risk_cfg_done <= 1'b1;
+        risk_cfg_rsp.err <= 1'b0;
+        risk_cfg_rsp.rdata <= '0;
+        if (risk_cfg_req.write) begin
+          if (offset == int'(RREG_CMD)) begin
+            if (risk_cmd_refused(risk_cfg_req.wdata)) risk_cfg_rsp.err <= 1'b1;
+            else risk_last_cmd = risk_cfg_req.wdata;
+          end else if (offset >= int'(RREG_EXPOSURE_BASE)) begin
+            risk_cfg_rsp.err <= 1'b1;
+          end else begin
+            risk_words[offset] = risk_cfg_req.wdata;
+          end
+        end else if (offset == int'(RREG_CMD)) begin
+          risk_cfg_rsp.rdata <= risk_last_cmd;
+        end else if (offset >= int'(RREG_EXPOSURE_BASE)) begin
+          case (offset % RREG_EXPOSURE_STRIDE)
+            0: risk_cfg_rsp.rdata <= risk_exposure[session].buy;
+            4: risk_cfg_rsp.rdata <= risk_exposure[session].sell;
+            8: begin
+              risk_cfg_rsp.rdata <= risk_exposure[session].notional[31:0];
+              risk_notional_hold = risk_exposure[session].notional[63:32];
+            end
+            default: risk_cfg_rsp.rdata <= risk_notional_hold;
+          endcase
+        end else begin
+          risk_cfg_rsp.rdata <= risk_words.exists(offset) ? risk_words[offset] : 32'h0;
+        end
+      end
+    end
+  end
+
+  // the answer of a forwarded access comes after the cycle of the unit's done
+  bit risk_in_service;
+  bit response_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      risk_in_service = 0;
+      response_seen   = 0;
+    end else begin
+      if ((bvalid || rvalid) && !response_seen && risk_in_service) begin
+        check(cycle > risk_done_cycle, "risk access answered after the unit's done");
+        risk_in_service = 0;
+      end
+      if (risk_cfg_valid) risk_in_service = 1;
+      response_seen = bvalid || rvalid;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // tcp transmit readback model, answer in the cycle after the request
 
   sess_state_t sess_model[NUM_SESSIONS];
@@ -568,8 +698,9 @@ module tb_gsk_host_if;
   // ---------------------------------------------------------------------------
   // counter pulse driver and its own count
 
-  int stat_expected  [13][32];
+  int stat_expected[NUM_BLOCKS][32];
   bit stat_random_on;
+  bit risk_stat_all_on;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -586,6 +717,12 @@ module tb_gsk_host_if;
     tcp_rx_stat = '0;
     mac_stat = '0;
     mac_bytes = '0;
+    risk_stat = '0;
+    risk_stat_reject = '0;
+    if (risk_stat_all_on && rst_n) begin
+      risk_stat = '1;
+      risk_stat_reject = '1;
+    end
     if (stat_random_on && rst_n) begin
       for (int f = 0; f < 2; f++) begin
         for (int i = 0; i < FST_COUNT; i++) feed_stat[f][i] = $urandom % 4 == 0;
@@ -600,7 +737,9 @@ module tb_gsk_host_if;
         for (int i = 0; i < RST_COUNT; i++) tcp_rx_stat[p][i] = $urandom % 4 == 0;
         for (int i = 0; i < TST_COUNT; i++) mac_stat[p][i] = $urandom % 4 == 0;
         mac_bytes[p] = 3'($urandom % 5);
+        for (int i = 0; i < PST_COUNT; i++) risk_stat[p][i] = $urandom % 3 == 0;
       end
+      for (int s = 0; s < NUM_SESSIONS; s++) risk_stat_reject[s] = $urandom % 4 == 0;
       for (int f = 0; f < 2; f++) begin
         for (int i = 0; i < FST_COUNT; i++) stat_expected[f][i] += feed_stat[f][i];
       end
@@ -618,7 +757,22 @@ module tb_gsk_host_if;
         end
       end
     end
+    // both ports' pulses of a risk counter in one cycle count twice
+    if (rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int i = 0; i < PST_COUNT; i++) stat_expected[RISK_BLOCK][i] += risk_stat[p][i];
+      end
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        stat_expected[REJECT_BLOCK+s/32][s%32] += risk_stat_reject[s];
+      end
+    end
   end
+
+  // any block but the host streams', whose counters the unit drives itself
+  function automatic int random_counter_block();
+    int block = urand(0, NUM_BLOCKS - 2);
+    return block >= HOST_BLOCK ? block + 1 : block;
+  endfunction
 
   task automatic read_counter(input int block, input int index, output logic [31:0] value);
     logic [1:0] resp;
@@ -689,9 +843,8 @@ module tb_gsk_host_if;
       @(posedge clk);
       check(!awready && !wready && !arready && !bvalid && !rvalid, "slave quiet in reset");
       check(!hrx_tvalid && !htx_tready && !irq, "streams quiet in reset");
-      check(
-          !trig_rpt_ready && sess_evt_ready == '0 && !pay_ready && !hoff_ready,
-          "record inputs not ready in reset");
+      check(!trig_rpt_ready && sess_evt_ready == '0 && !pay_ready && !hoff_ready,
+            "record inputs not ready in reset");
     end
     #1 rst_n = 1'b1;
     arvalid = 1'b1;
@@ -816,7 +969,7 @@ module tb_gsk_host_if;
       axi_write(unmapped[i], 32'hffff_ffff, 4'hf, resp);
       check(resp == DECERR, $sformatf("write 0x%05h answers DECERR", unmapped[i]));
     end
-    for (int b = 0; b < 13; b++) begin
+    for (int b = 0; b < NUM_BLOCKS; b++) begin
       for (int i = 0; i < counter_size[b]; i++) begin
         if (b != HOST_BLOCK) begin
           read_expect(counter_base[b] + 4 * i, 32'h0, "counter zero after reset");
@@ -827,7 +980,7 @@ module tb_gsk_host_if;
     end
 
     // every word past the last counter of a block
-    for (int b = 0; b < 13; b++) begin
+    for (int b = 0; b < NUM_BLOCKS; b++) begin
       for (int i = counter_size[b]; i < 32; i++) begin
         int address;
         address = counter_base[b] + 4 * i;
@@ -1215,7 +1368,7 @@ module tb_gsk_host_if;
 
     // a read under pulses counts every pulse before it and none after it
     repeat (40) begin
-      int block = urand(0, HOST_BLOCK - 1);
+      int block = random_counter_block();
       int index = urand(0, counter_size[block] - 1);
       int floor_count = stat_expected[block][index];
       read_counter(block, index, value);
@@ -1229,7 +1382,8 @@ module tb_gsk_host_if;
     end
     #1 stat_random_on = 0;
     repeat (4) @(posedge clk);
-    for (int b = 0; b < HOST_BLOCK; b++) begin
+    for (int b = 0; b < NUM_BLOCKS; b++) begin
+      if (b == HOST_BLOCK) continue;
       for (int i = 0; i < counter_size[b]; i++) begin
         read_counter(b, i, value);
         check(value == 32'(stat_expected[b][i]), $sformatf(
@@ -1394,7 +1548,9 @@ module tb_gsk_host_if;
     record.body = {
       report.id[63:32],
       report.id[31:0],
-      32'(report.outcome) | (32'(report.feed) << 8) | (32'(report_port(report)) << 9),
+      32'(report.outcome) | (32'(report.feed) << 8) | (32'(report_port(
+          report
+      )) << 9) | (report.outcome == OUT_RISK ? 32'(report.risk_reason) << 12 : 32'h0),
       report.seq,
       report.ts_arrival[63:32],
       report.ts_arrival[31:0],
@@ -1409,7 +1565,8 @@ module tb_gsk_host_if;
     trig_rpt_t report;
     report.id = {$urandom, $urandom};
     report.session = sess_t'($urandom);
-    report.outcome = sent ? OUT_SENT : outcome_e'(urand(1, 10));
+    report.outcome = sent ? OUT_SENT : outcome_e'(urand(1, 11));
+    report.risk_reason = risk_reason_e'($urandom);
     report.feed = 1'($urandom);
     report.port = 1'($urandom);
     report.seq = $urandom;
@@ -1557,9 +1714,10 @@ module tb_gsk_host_if;
     rx_stall_percent = 40;
 
     // overload and bucket reports carry the port of the installed session
-    check(sess_model[5].installed && sess_port_model[5] && sess_model[3].installed &&
+    check(
+        sess_model[5].installed && sess_port_model[5] && sess_model[3].installed &&
               !sess_port_model[3] && !sess_model[40].installed,
-          "sessions 3 and 5 installed on ports 0 and 1, session 40 not installed");
+        "sessions 3 and 5 installed on ports 0 and 1, session 40 not installed");
     report = random_report(0);
     report.session = 5;
     report.outcome = OUT_OVERLOAD;
@@ -2122,6 +2280,285 @@ module tb_gsk_host_if;
   endtask
 
   // ---------------------------------------------------------------------------
+  // risk check: CTRL bits, the risk window, counters and report reasons
+
+  localparam int RISK_BASE = 'h4000;
+
+  // CTRL.RISK_KILL is out by the write response of the CTRL write
+  task automatic test_risk_ctrl();
+    logic [1:0] resp;
+    check(!cfg.risk_en && !cfg.risk_kill, "risk bits clear after reset");
+    write_ok('h010, 32'h0000_0070);
+    check(cfg.risk_en && !cfg.risk_kill && cfg.sent_rpt_en && cfg.compact_rpt, "RISK_EN exported");
+    for (int round = 0; round < 2; round++) begin
+      logic [31:0] value;
+      value = round == 0 ? 32'h0000_00F0 : 32'h0000_0070;
+      fork
+        axi_write('h010, value, 4'hf, resp);
+        begin
+          @(posedge clk iff bvalid);
+          check(cfg.risk_kill == value[7], "RISK_KILL out by the write response");
+        end
+      join
+      check(resp == OKAY, "CTRL write answers OKAY");
+    end
+    axi_write('h010, 32'h0000_00F0, 4'b0001, resp);
+    check(resp == OKAY && cfg.risk_kill && cfg.risk_en, "RISK_KILL set by a byte write");
+    axi_write('h010, 32'hFFFF_FF0F, 4'b1110, resp);
+    check(resp == OKAY && cfg.risk_kill && cfg.risk_en, "upper bytes leave the risk bits");
+    read_expect('h010, 32'h0000_00F0, "CTRL reads the risk bits");
+    write_ok('h010, 32'h0000_0030);
+    check(!cfg.risk_en && !cfg.risk_kill, "risk bits cleared");
+  endtask
+
+  // every access that reaches the unit, in order
+  task automatic expect_forwarded(input int first, input bit write, input int offset,
+                                  input logic [31:0] data, input string what);
+    check(risk_seen.size() > first, {what, ": forwarded"});
+    check(
+        risk_seen[first].write == write && int'(risk_seen[first].addr) == offset &&
+              (!write || risk_seen[first].wdata == data),
+        $sformatf(
+        "%s: request %0d/%03h/%08h",
+        what,
+        risk_seen[first].write,
+        risk_seen[first].addr,
+        risk_seen[first].wdata
+        ));
+  endtask
+
+  task automatic risk_refused(input int offset, input logic [31:0] data, input logic [3:0] strb,
+                              input logic [1:0] expected, input string what);
+    logic [1:0] resp;
+    int seen = risk_seen.size();
+    axi_write(RISK_BASE + offset, data, strb, resp);
+    check(resp == expected && risk_seen.size() == seen, {what, ": refused, nothing forwarded"});
+  endtask
+
+  task automatic test_risk_window();
+    logic [31:0] value;
+    logic [31:0] data;
+    logic [1:0] resp;
+    int seen;
+    int stage[] = '{
+        'h004,
+        'h008,
+        'h010,
+        'h014,
+        'h018,
+        'h01C,
+        'h020,
+        'h024,
+        'h028,
+        'h030,
+        'h034,
+        'h038,
+        'h040,
+        'h044,
+        'h048,
+        'h04C,
+        'h050,
+        'h054
+    };
+    // operation 4 and 7, a session index of 64, an adjust of counter 3
+    logic [31:0] unit_refused[] = '{32'h0000_0403, 32'h0000_0703, 32'h0000_0043, 32'h0000_3303};
+    int unused_words[] = '{'h00C, 'h02C, 'h03C, 'h058, 'h05C, 'h200, 'h3FC};
+
+    // staging and kill words pass through whole
+    foreach (stage[i]) begin
+      value = $urandom;
+      seen  = risk_seen.size();
+      write_ok(RISK_BASE + stage[i], value);
+      check(risk_seen.size() == seen + 1, "one request for a whole-word write");
+      expect_forwarded(seen, 1, stage[i], value, "staging write");
+      seen = risk_seen.size();
+      read_expect(RISK_BASE + stage[i] + 1, value, "staging word read back");
+      expect_forwarded(seen, 0, stage[i], 'x, "staging read");
+    end
+
+    // a partial write reads the word and writes it merged
+    write_ok(RISK_BASE + 'h004, 32'h1122_3344);
+    seen = risk_seen.size();
+    axi_write(RISK_BASE + 'h004, 32'hAABB_CCDD, 4'b0110, resp);
+    check(resp == OKAY && risk_seen.size() == seen + 2, "partial write is a read and a write");
+    expect_forwarded(seen, 0, 'h004, 'x, "partial write reads first");
+    expect_forwarded(seen + 1, 1, 'h004, 32'h11BB_CC44, "partial write merges");
+    read_expect(RISK_BASE + 'h004, 32'h11BB_CC44, "merged kill word");
+
+    // commands, refused here or by the unit
+    seen = risk_seen.size();
+    write_ok(RISK_BASE, 32'h0000_0107);
+    expect_forwarded(seen, 1, 'h000, 32'h0000_0107, "descriptor commit");
+    read_expect(RISK_BASE, 32'h0000_0107, "RISK_CMD reads the last command");
+    risk_refused('h000, 32'h0000_0007, 4'b0111, SLVERR, "command with a strobe clear");
+    risk_refused('h000, 32'h0000_0107, 4'b0001, SLVERR, "command with three strobes clear");
+    check(sess_model[3].installed && sess_model[5].installed && !sess_model[7].installed,
+          "sessions 3 and 5 installed, 7 not");
+    risk_refused('h000, 32'h0000_0203, 4'hf, SLVERR, "exposure write of an installed session");
+    risk_refused('h000, 32'h0000_0205, 4'hf, SLVERR, "exposure write of installed session 5");
+    seen = risk_seen.size();
+    write_ok(RISK_BASE, 32'h0000_0207);
+    expect_forwarded(seen, 1, 'h000, 32'h0000_0207, "exposure write of a free session");
+    seen = risk_seen.size();
+    write_ok(RISK_BASE, 32'h0000_1303);
+    expect_forwarded(seen, 1, 'h000, 32'h0000_1303, "adjust of an installed session");
+    write_ok(RISK_BASE, 32'h0000_0003);
+    foreach (unit_refused[i]) begin
+      logic [31:0] command = unit_refused[i];
+      seen = risk_seen.size();
+      axi_write(RISK_BASE, command, 4'hf, resp);
+      check(resp == SLVERR && risk_seen.size() == seen + 1, $sformatf(
+            "command %08h refused by the unit answers SLVERR", command));
+    end
+    read_expect(RISK_BASE, 32'h0000_0003, "refused commands leave RISK_CMD");
+
+    // an exposure write waits for the end of a removal
+    install(20, 1, 1000);
+    risk_refused('h000, 32'h0000_0214, 4'hf, SLVERR, "exposure write of session 20 installed");
+    write_ok('h2000, 32'h0000_0114);
+    risk_refused('h000, 32'h0000_0214, 4'hf, SLVERR, "exposure write of a session being removed");
+    send_event(0, 20, SEV_REMOVED);
+    repeat (3) @(posedge clk);
+    sess_model[20].installed = 1'b0;
+    seen = risk_seen.size();
+    write_ok(RISK_BASE, 32'h0000_0214);
+    expect_forwarded(seen, 1, 'h000, 32'h0000_0214, "exposure write after the removal");
+    wait_rx_records(1);
+    rx_seen.delete();
+    write_ok('h018, 32'hff);
+
+    // exposure readback, E_NOTIONAL_HI held by the last E_NOTIONAL_LO read
+    foreach (risk_exposure[s]) risk_exposure[s] = {$urandom, $urandom, $urandom, $urandom};
+    for (int i = 0; i < 8; i++) begin
+      int session = i == 0 ? 0 : i == 1 ? 63 : urand(1, 62);
+      int base = RISK_BASE + int'(RREG_EXPOSURE_BASE) + RREG_EXPOSURE_STRIDE * session;
+      read_expect(base, risk_exposure[session].buy, "E_BUY");
+      read_expect(base + 4, risk_exposure[session].sell, "E_SELL");
+      read_expect(base + 8, risk_exposure[session].notional[31:0], "E_NOTIONAL_LO");
+      read_expect(base + 12, risk_exposure[session].notional[63:32], "E_NOTIONAL_HI");
+      risk_refused(base - RISK_BASE, 32'h1, 4'hf, SLVERR, "exposure word write");
+      risk_refused(base - RISK_BASE + 8, 32'h1, 4'b0001, SLVERR, "partial exposure word write");
+    end
+
+    // unused words of the window answer here and are never forwarded
+    foreach (unused_words[i]) begin
+      int offset = unused_words[i];
+      risk_refused(offset, 32'hFFFF_FFFF, 4'hf, DECERR, $sformatf("write 0x%03h", offset));
+      seen = risk_seen.size();
+      axi_read(RISK_BASE + offset, data, resp);
+      check(resp == DECERR && data == '0 && risk_seen.size() == seen, $sformatf(
+            "read 0x%03h answers DECERR, nothing forwarded", offset));
+    end
+
+    // back to back accesses with random master delays
+    repeat (20) begin
+      int offset = stage[urand(0, stage.size()-1)];
+      value = $urandom;
+      write_ok(RISK_BASE + offset, value);
+      read_expect(RISK_BASE + offset, value, "back to back staging word");
+    end
+  endtask
+
+  // both ports' pulses of one counter in a cycle and every session's at once
+  task automatic test_risk_counters();
+    logic [31:0] start_count[NUM_BLOCKS][32];
+    logic [31:0] value;
+    int cycles;
+    for (int b = RISK_BLOCK; b < NUM_BLOCKS; b++) begin
+      for (int i = 0; i < counter_size[b]; i++) read_counter(b, i, start_count[b][i]);
+    end
+    cycles = urand(300, 500);
+    #1 risk_stat_all_on = 1;
+    repeat (cycles / 2) @(posedge clk);
+    read_counter(RISK_BLOCK, PST_CHECKS, value);
+    check(value > start_count[RISK_BLOCK][PST_CHECKS], "risk counter moves under pulses");
+    repeat (cycles - cycles / 2) @(posedge clk);
+    #1 risk_stat_all_on = 0;
+    repeat (4) @(posedge clk);
+    for (int b = RISK_BLOCK; b < NUM_BLOCKS; b++) begin
+      for (int i = 0; i < counter_size[b]; i++) begin
+        read_counter(b, i, value);
+        check(value == 32'(stat_expected[b][i]), $sformatf(
+              "counter 0x%03h reads %0d, expected %0d",
+              counter_base[b] + 4 * i,
+              value,
+              stat_expected[b][i]
+              ));
+        check(value - start_count[b][i] >= 32'(b == RISK_BLOCK ? 2 * cycles : cycles), $sformatf(
+              "counter 0x%03h took every pulse", counter_base[b] + 4 * i));
+      end
+    end
+  endtask
+
+  function automatic record_t abort_record(input abort_rpt_t report);
+    record_t record;
+    record.header = {4'd6, 4'd0, 8'(report.session), 16'd24};
+    record.body = {
+      report.id[63:32],
+      report.id[31:0],
+      32'(report.reason) | (32'(report.vrd_reason) << 4) | (32'(report.feed) << 8) |
+          (32'(report.port) << 9) |
+          (report.reason == ABORT_RISK ? 32'(report.risk_reason) << 12 : 32'h0),
+      report.seq,
+      report.ts_order[63:32],
+      report.ts_order[31:0]
+    };
+    record.last_keep = 4'hf;
+    return record;
+  endfunction
+
+  // the reason is in INFO bits 14:12 of OUT_RISK and ABORT_RISK reports only
+  task automatic test_risk_reports();
+    trig_rpt_t  report;
+    abort_rpt_t abort_report;
+    rx_seen.delete();
+    rx_expected.delete();
+    write_ok('h010, 32'h0000_0010);
+    for (int reason = 0; reason < 8; reason++) begin
+      report = random_report(0);
+      report.outcome = OUT_RISK;
+      report.risk_reason = risk_reason_e'(reason);
+      rx_expected.push_back(full_report(report));
+      check(rx_expected[$].body[2][14:12] == 3'(reason), "reason bits of an OUT_RISK report");
+      send_report(report);
+      report = random_report(0);
+      report.outcome = outcome_e'(urand(1, 10));
+      report.risk_reason = risk_reason_e'(reason);
+      rx_expected.push_back(full_report(report));
+      check(rx_expected[$].body[2][14:12] == 3'd0, "no reason bits in another report");
+      send_report(report);
+      report = random_report(1);
+      report.risk_reason = risk_reason_e'(reason);
+      rx_expected.push_back(full_report(report));
+      send_report(report);
+      repeat (20) @(posedge clk);
+      abort_report.id = {$urandom, $urandom};
+      abort_report.session = sess_t'(urand(0, 63));
+      abort_report.port = 1'($urandom);
+      abort_report.feed = 1'($urandom);
+      abort_report.reason = reason % 2 == 0 ? ABORT_RISK : abort_reason_e'(urand(0, 3));
+      abort_report.vrd_reason = abort_report.reason == ABORT_RISK ? VRD_GOOD : VRD_FCS;
+      abort_report.risk_reason = risk_reason_e'(reason);
+      abort_report.seq = $urandom;
+      abort_report.ts_order = {$urandom, $urandom};
+      rx_expected.push_back(abort_record(abort_report));
+      send_abort(abort_report);
+      repeat (20) @(posedge clk);
+    end
+    wait_rx_records(rx_expected.size());
+    repeat (20) @(posedge clk);
+    check(rx_seen.size() == rx_expected.size(), "one record per report");
+    foreach (rx_expected[i]) begin
+      bit found = 0;
+      foreach (rx_seen[k]) found |= same_record(rx_seen[k], rx_expected[i]);
+      check(found, $sformatf("report %0d with its reason bits", i));
+    end
+    rx_seen.delete();
+    rx_expected.delete();
+    write_ok('h010, 32'h0000_0030);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // a reset in the middle of traffic
 
   task automatic test_reset_in_traffic();
@@ -2178,10 +2615,14 @@ module tb_gsk_host_if;
     errors = 0;
     rx_stall_percent = 20;
     stat_random_on = 0;
+    risk_stat_all_on = 0;
+    risk_seen.delete();
+    risk_done_cycle = 0;
+    foreach (risk_exposure[s]) risk_exposure[s] = '0;
     mac_busy_hold = 0;
-    raw_received = 0;
-    seg_received = 0;
-    tpl_requests = 0;
+    raw_received  = 0;
+    seg_received  = 0;
+    tpl_requests  = 0;
     foreach (sess_model[s]) sess_model[s] = '0;
     sess_port_model = '0;
     build_reg_table();
@@ -2204,14 +2645,22 @@ module tb_gsk_host_if;
     test_templates();
     $display("[%0d] test_readback()", cycle);
     test_readback();
+    $display("[%0d] test_risk_ctrl()", cycle);
+    test_risk_ctrl();
+    $display("[%0d] test_risk_window()", cycle);
+    test_risk_window();
     $display("[%0d] test_ns_counter()", cycle);
     test_ns_counter();
     $display("[%0d] test_counters()", cycle);
     test_counters();
+    $display("[%0d] test_risk_counters()", cycle);
+    test_risk_counters();
     $display("[%0d] test_interrupts()", cycle);
     test_interrupts();
     $display("[%0d] test_host_receive()", cycle);
     test_host_receive();
+    $display("[%0d] test_risk_reports()", cycle);
+    test_risk_reports();
     $display("[%0d] test_host_transmit()", cycle);
     test_host_transmit();
     $display("[%0d] test_reset_in_traffic()", cycle);
