@@ -47,6 +47,8 @@
 #define GSK_CTRL_RAW_FWD_B   (1u << 3)
 #define GSK_CTRL_SENT_RPT_EN (1u << 4)
 #define GSK_CTRL_COMPACT_RPT (1u << 5)
+#define GSK_CTRL_RISK_EN     (1u << 6)
+#define GSK_CTRL_RISK_KILL   (1u << 7)
 
 /* STATUS */
 #define GSK_STATUS_INIT_DONE     (1u << 0)
@@ -122,6 +124,8 @@
 #define GSK_CNT_PORT_RX_BASE(p)  (0x00800u + 0x80u * (unsigned)(p))
 #define GSK_CNT_PORT_TX_BASE(p)  (0x00900u + 0x80u * (unsigned)(p))
 #define GSK_CNT_HOST_BASE        0x00A00u
+#define GSK_CNT_RISK_BASE        0x00A80u
+#define GSK_CNT_REJECT(s)        (0x00B00u + 4u * (unsigned)(s))
 #define GSK_CNT(base, i)         ((base) + 4u * (unsigned)(i))
 
 /* feed counters */
@@ -255,6 +259,17 @@
 #define GSK_HST_TX_BAD_SESSION 8
 #define GSK_HST_COUNT          9
 
+/* risk counters, the index of a reject reason's counter is its code */
+#define GSK_PST_CHECKS         0
+#define GSK_PST_KILL           1
+#define GSK_PST_FIELDS         2
+#define GSK_PST_BAND           3
+#define GSK_PST_ORDER_QTY      4
+#define GSK_PST_ORDER_NOTIONAL 5
+#define GSK_PST_OPEN_QTY       6
+#define GSK_PST_OPEN_NOTIONAL  7
+#define GSK_PST_COUNT          8
+
 /* group table, g = 0 to 63 */
 #define GSK_NUM_GROUPS        64
 #define GSK_REG_GROUP_IP(g)   (0x01000u + 8u * (unsigned)(g))
@@ -341,6 +356,64 @@
 
 #define GSK_R_STATE_INSTALLED   (1u << 0)
 
+/* risk window */
+#define GSK_REG_RISK_CMD            0x04000u
+#define GSK_REG_RISK_KILL_LO        0x04004u
+#define GSK_REG_RISK_KILL_HI        0x04008u
+#define GSK_REG_L_ORDER_QTY         0x04010u
+#define GSK_REG_L_ORDER_NOTIONAL_LO 0x04014u
+#define GSK_REG_L_ORDER_NOTIONAL_HI 0x04018u
+#define GSK_REG_L_OPEN_BUY          0x0401Cu
+#define GSK_REG_L_OPEN_SELL         0x04020u
+#define GSK_REG_L_OPEN_NOTIONAL_LO  0x04024u
+#define GSK_REG_L_OPEN_NOTIONAL_HI  0x04028u
+#define GSK_REG_D_CLASS             0x04030u
+#define GSK_REG_D_PRICE_MIN         0x04034u
+#define GSK_REG_D_PRICE_MAX         0x04038u
+#define GSK_REG_X_BUY               0x04040u
+#define GSK_REG_X_SELL              0x04044u
+#define GSK_REG_X_NOTIONAL_LO       0x04048u
+#define GSK_REG_X_NOTIONAL_HI       0x0404Cu
+#define GSK_REG_A_AMOUNT_LO         0x04050u
+#define GSK_REG_A_AMOUNT_HI         0x04054u
+
+/* exposure readback, s = 0 to 63 */
+#define GSK_RISK_E_BASE(s)          (0x04400u + 16u * (unsigned)(s))
+#define GSK_REG_E_BUY(s)            (GSK_RISK_E_BASE(s) + 0x0u)
+#define GSK_REG_E_SELL(s)           (GSK_RISK_E_BASE(s) + 0x4u)
+#define GSK_REG_E_NOTIONAL_LO(s)    (GSK_RISK_E_BASE(s) + 0x8u)
+#define GSK_REG_E_NOTIONAL_HI(s)    (GSK_RISK_E_BASE(s) + 0xCu)
+
+/* RISK_CMD: a session or a template in the index, a counter for an adjust */
+#define GSK_RISK_CMD_INDEX_SHIFT    0
+#define GSK_RISK_CMD_INDEX_MASK     0x0000007Fu
+#define GSK_RISK_CMD_OP_SHIFT       8
+#define GSK_RISK_CMD_OP_MASK        0x00000700u
+#define GSK_RISK_CMD_COUNTER_SHIFT  12
+#define GSK_RISK_CMD_COUNTER_MASK   0x00003000u
+#define GSK_RCMD_COMMIT_LIMITS      0u
+#define GSK_RCMD_COMMIT_DESC        1u
+#define GSK_RCMD_WRITE_EXP          2u
+#define GSK_RCMD_ADJUST             3u
+#define GSK_RCNT_BUY                0u
+#define GSK_RCNT_SELL               1u
+#define GSK_RCNT_NOTIONAL           2u
+#define GSK_RISK_CMD(op, index, counter) \
+  ((((unsigned)(op) << GSK_RISK_CMD_OP_SHIFT) & GSK_RISK_CMD_OP_MASK) | \
+   (((unsigned)(counter) << GSK_RISK_CMD_COUNTER_SHIFT) & GSK_RISK_CMD_COUNTER_MASK) | \
+   ((unsigned)(index) & GSK_RISK_CMD_INDEX_MASK))
+
+/* D_CLASS */
+#define GSK_D_CLASS_SHIFT           0
+#define GSK_D_CLASS_MASK            0x00000003u
+#define GSK_D_QTY_SLOT_SHIFT        4
+#define GSK_D_QTY_SLOT_MASK         0x00000030u
+#define GSK_D_PRICE_SLOT_SHIFT      8
+#define GSK_D_PRICE_SLOT_MASK       0x00000300u
+#define GSK_RCLASS_EXEMPT           0u
+#define GSK_RCLASS_BUY              1u
+#define GSK_RCLASS_SELL             2u
+
 /* templates, t = 0 to 127 */
 #define GSK_NUM_TEMPLATES       128
 #define GSK_TPL_BYTES           256
@@ -414,6 +487,8 @@
 #define GSK_INFO_VERDICT_MASK   0x000000F0u
 #define GSK_INFO_FEED           (1u << 8)
 #define GSK_INFO_PORT           (1u << 9)
+#define GSK_INFO_RISK_SHIFT     12
+#define GSK_INFO_RISK_MASK      0x00007000u
 
 /* EVENT word of session events */
 #define GSK_EVENT_KIND_MASK     0x00000007u
@@ -430,6 +505,7 @@
 #define GSK_OUT_OVERLOAD        8u
 #define GSK_OUT_EXACT_FULL      9u
 #define GSK_OUT_POSSIBLE_DUP    10u
+#define GSK_OUT_RISK            11u
 
 /* verdict reasons */
 #define GSK_VRD_GOOD            0u
@@ -447,6 +523,17 @@
 #define GSK_ABORT_LATE          1u
 #define GSK_ABORT_UNDERRUN      2u
 #define GSK_ABORT_REMOVE        3u
+#define GSK_ABORT_RISK          4u
+
+/* reject reasons of the risk check, a lower code takes precedence */
+#define GSK_RISK_NONE           0u
+#define GSK_RISK_KILL           1u
+#define GSK_RISK_FIELDS         2u
+#define GSK_RISK_BAND           3u
+#define GSK_RISK_ORDER_QTY      4u
+#define GSK_RISK_ORDER_NOTIONAL 5u
+#define GSK_RISK_OPEN_QTY       6u
+#define GSK_RISK_OPEN_NOTIONAL  7u
 
 /* session events */
 #define GSK_SEV_SYN             0u
