@@ -759,7 +759,9 @@ module gsk_host_if_regs
   // the risk unit registers the kill input, which then changes by the write response
   risk_kill_before_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == ENG_EXEC && write_r && rw_hit[RW_CTRL] |=> o_cfg.risk_kill == rw_merged[7]);
+    state_r == ENG_EXEC && write_r && rw_hit[RW_CTRL] |=> o_cfg.risk_kill == $past(
+      rw_merged[7]
+  ));
 
   busy_only_with_remove :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> !active_r[busy_session_r]);
