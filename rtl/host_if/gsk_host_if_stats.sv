@@ -28,9 +28,10 @@ module gsk_host_if_stats
     output logic [31:0] o_rd_data
 );
 
-  localparam int NUM_COUNTERS = NUM_FEEDS * FST_COUNT + DST_COUNT + XST_COUNT + SST_COUNT +
-      OST_COUNT + CST_COUNT + BST_COUNT + NUM_PORTS * (RST_COUNT + TST_COUNT) + HST_COUNT +
-      PST_COUNT + NUM_SESSIONS;
+  // blocks from 0x400 to the host streams, then the risk and session reject blocks
+  localparam int NUM_UNIT_COUNTERS = NUM_FEEDS * FST_COUNT + DST_COUNT + XST_COUNT + SST_COUNT +
+      OST_COUNT + CST_COUNT + BST_COUNT + NUM_PORTS * (RST_COUNT + TST_COUNT) + HST_COUNT;
+  localparam int NUM_COUNTERS = NUM_UNIT_COUNTERS + PST_COUNT + NUM_SESSIONS;
   localparam int REJECT_BLOCK_SIZE = NUM_SESSIONS / 2;
   localparam int CTR_W = $clog2(NUM_COUNTERS);
   localparam int CTR_SLOTS = 1 << CTR_W;
