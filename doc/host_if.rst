@@ -17,6 +17,8 @@ built from the modules below.
    * - ``gsk_host_if_regs``
      - register file, session commands, template window, session readback,
        interrupts
+   * - ``gsk_host_if_risk``
+     - risk window: map, refusals and requests to the risk unit
    * - ``gsk_host_if_stats``
      - statistics counters of every unit
    * - ``gsk_host_if_time``
@@ -140,29 +142,62 @@ words when it is staged.
 Statistics counters
 -------------------
 
-The 146 counters of the register map (4,672 bits) are kept in a RAM bank of
+The 218 counters of the register map (6,976 bits) are kept in a RAM bank of
 256 words of 32 bits behind ``gsk_ram_1r1w``. Pulses from every unit can
 arrive in the same cycle, so each counter has an 11-bit pending count in
 flops that every pulse increments in parallel. The two ``TST_BYTES`` counters
 add the byte count of their port (``i_mac_bytes``, 0 to 4 a cycle) instead of
-a pulse. These pending counts and one bit per counter that records whether
+a pulse, and each risk counter adds the pulses of both ports' verdicts
+(``i_risk_stat``, 0 to 2 a cycle). The 64 session reject counters take one
+pulse each from ``i_risk_stat_reject``, all in the same cycle if need be. These pending counts and one bit per counter that records whether
 its RAM word has been written since reset are the only flops of the bank,
 because they are the only state updated in parallel.
 
 A read-modify-write pipeline flushes one counter a cycle. In stage 0 it reads
 the RAM word and takes the pending count, which restarts from the pulse of
 that cycle. In stage 1 it adds the two and writes the sum back. A sweep visits
-every counter once in 146 cycles, and a host read takes the place of the
+every counter once in 218 cycles, and a host read takes the place of the
 sweep for one cycle and flushes the counter it reads, so the value returned
 includes every pulse up to the cycle of the read. Host reads come at most
-every other cycle, so no counter waits more than 292 cycles between
-flushes. That is at most 1,168 bytes, which eleven bits cover. A flush of
+every other cycle, so no counter waits more than 436 cycles between
+flushes. That is at most 1,744 bytes, which eleven bits cover. A flush of
 the counter flushed in the cycle before takes the previous sum, because the RAM returns the old word for a
 read of the word being written. A word that has not been written since reset
 reads as zero, which clears the bank without a sweep, so counters read zero
 from the first cycle after reset.
 
 A counter read takes two cycles more than a read of a plain register.
+
+Risk window
+-----------
+
+The register engine passes an access in 0x4000 to 0x47FF to
+``gsk_host_if_risk``, which forwards it to the risk unit on
+``o_risk_cfg_valid`` and ``o_risk_cfg_req`` with the byte offset in the window,
+and takes the answer from ``i_risk_cfg_done`` and ``i_risk_cfg_rsp``, as the
+template window does with the order builder. The request leaves a register
+and is held until the done. A write with a strobe clear is a read of the word
+followed by a write of the merged word, presented in the cycle after the
+read's done.
+
+Some accesses are answered in the unit without a request. An unused word of
+the window answers DECERR. A write to the exposure readback, a ``RISK_CMD``
+write with a strobe clear, and an exposure write (``RCMD_WRITE_EXP``) for a
+session that the register file holds installed, which includes a session
+under removal, answer SLVERR. Every other refusal comes from the risk unit
+in ``err``.
+
+The answer of the risk unit is registered in ``gsk_host_if_risk`` and then in
+the engine's response register, so the AXI4-Lite response comes three cycles
+after the done. ``CTRL.RISK_EN`` and ``CTRL.RISK_KILL`` go out in ``o_cfg``
+straight from the ``CTRL`` register, which takes a write at the same edge as
+the engine's response register, one cycle before the AXI4-Lite response. The
+risk unit's input register therefore holds a new ``RISK_KILL`` in the cycle
+of the write response.
+
+The reject reason of a full trigger report or an abort report is taken from
+``risk_reason`` of the report when its outcome is ``OUT_RISK`` or its reason
+``ABORT_RISK``, and is zero otherwise.
 
 Reset and initialization
 ------------------------
@@ -194,7 +229,13 @@ of every register, refused writes, session commands, templates, readback, the
 nanosecond counter across a load and the rollover of its low word, counters
 under random pulses, interrupts, every record type of the host receive stream
 under random backpressure, a stopped host, the host transmit stream and a
-reset in traffic.
+reset in traffic. A behavioural responder of the risk unit answers the risk
+window, and the risk cases cover the ``CTRL`` risk bits with ``RISK_KILL`` out
+by the write response, every register of the window with partial writes,
+the refusals made here and by the unit, an exposure write before and after a
+removal, the exposure readback, the risk and session reject counters with
+every pulse high for several hundred cycles, and the reason bits of every
+report kind.
 
 .. list-table::
    :header-rows: 1

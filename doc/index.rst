@@ -19,6 +19,7 @@ and the behaviour seen from outside, and the register header
    unit_interfaces
    dedup
    sched
+   risk
    tcp_tx
    retx
    tcp_rx

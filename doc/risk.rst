@@ -1,469 +1,5 @@
-Pre-trade risk check
-====================
-
-The risk check holds every order to per-session limits before it can commit.
-A template is the order message of one instrument and side, and its risk
-descriptor says whether its orders are checked and where their quantity and
-price are. Each session has limits on the size of one order and on its open
-exposure, which the block keeps from the orders it has sent and the host
-reduces as fills and cancels come back from the exchange. A rejected order
-never commits. The check runs at the pick, beside the speculative send, so
-with ``CTRL.SPEC_EN`` set it adds no latency and an order that fails it is
-aborted on the wire like an order whose trigger copy turns out bad.
-
-The check is off after reset (``CTRL.RISK_EN`` clear), and the block then
-behaves as without it.
-
-Checked values
---------------
-
-Each template has a risk descriptor.
-
-.. list-table:: Risk descriptor
-   :header-rows: 1
-   :widths: 22 12 66
-
-   * - Field
-     - Bits
-     - Meaning
-   * - class
-     - 2
-     - 0 exempt, 1 buy, 2 sell. Code 3 is refused.
-   * - quantity slot
-     - 2
-     - patch slot whose value is the order quantity
-   * - price slot
-     - 2
-     - patch slot whose value is the order price
-   * - price minimum
-     - 32
-     - lowest price that passes
-   * - price maximum
-     - 32
-     - highest price that passes
-
-An order of an exempt template (a cancel, for example) is never checked and
-moves no exposure, whatever the limits and kill bits say. Every descriptor is
-exempt after reset.
-
-For a buy or sell template the checked values are the values written into the
-order. The quantity is the low ``width`` bytes of the patch value of the
-quantity slot, taken as an unsigned big-endian integer, where ``width`` is
-the slot's width in the template's descriptor (``TPL_SLOT01`` or
-``TPL_SLOT23``). The price is taken the same way from the price slot. A value
-that does not fit 32 bits (a width above 4 with a nonzero byte above the low
-four) is out of range. The notional is the 64-bit product of quantity and
-price. The two slots may be the same slot. When the trigger's patch count
-does not reach a named slot (slot index at or above the count), the fields are
-missing, because the order then carries the template's own bytes there.
-
-Limits and reasons
-------------------
-
-Each session has these limits. All of them are zero after reset, so a checked
-order with a nonzero quantity is rejected until the session's limits have
-been committed.
-
-.. list-table:: Session limits
-   :header-rows: 1
-   :widths: 28 10 62
-
-   * - Limit
-     - Bits
-     - Compared with
-   * - order quantity
-     - 32
-     - the order's quantity
-   * - order notional
-     - 64
-     - the order's notional
-   * - open buy quantity
-     - 32
-     - open buy quantity plus the quantity of a buy order
-   * - open sell quantity
-     - 32
-     - open sell quantity plus the quantity of a sell order
-   * - open notional
-     - 64
-     - open notional plus the order's notional, both sides together
-   * - kill
-     - 1
-     - every checked order of the session is rejected while it is set
-
-``CTRL.RISK_KILL`` rejects every checked order of every session while it is
-set. A value equal to its limit passes, and the sums are formed at full
-width, so they never wrap. An order is rejected when any of the conditions
-below holds, and the reason is the first that applies, in this order.
-
-.. list-table:: Reject reasons (``risk_reason_e``)
-   :header-rows: 1
-   :widths: 26 8 66
-
-   * - Name
-     - Code
-     - Condition
-   * - ``RISK_NONE``
-     - 0
-     - none, the order passes
-   * - ``RISK_KILL``
-     - 1
-     - the session's kill bit or ``CTRL.RISK_KILL`` is set
-   * - ``RISK_FIELDS``
-     - 2
-     - a named slot is missing or its value is out of range
-   * - ``RISK_BAND``
-     - 3
-     - the price is below the price minimum or above the price maximum
-   * - ``RISK_ORDER_QTY``
-     - 4
-     - the quantity is above the order quantity limit
-   * - ``RISK_ORDER_NOTIONAL``
-     - 5
-     - the notional is above the order notional limit
-   * - ``RISK_OPEN_QTY``
-     - 6
-     - the open quantity of the order's side plus its quantity is above that
-       side's limit
-   * - ``RISK_OPEN_NOTIONAL``
-     - 7
-     - the open notional plus the order's notional is above the open
-       notional limit
-
-A price minimum above the price maximum rejects every order of the template
-with ``RISK_BAND``.
-
-Exposure
---------
-
-Each session has three exposure counters: open buy quantity (32 bits), open
-sell quantity (32 bits) and open notional (64 bits). At any cycle a counter
-holds the amounts of the session's committed orders plus those of its orders
-that passed the check and have not yet committed or rolled back, less what the
-host has taken off. An order that passes adds its quantity to the counter of
-its side and its notional to the open notional in the cycle of its verdict
-(the grow). When the frame of an order that was added rolls back (aborted,
-cancelled, or marked failed behind an earlier frame of its session), exactly
-the amounts that were added are taken off again (the shrink). A committed
-order stays in the counters until the host adjusts them.
-
-The host reduces a counter with an adjust command, which names the session,
-the counter and an amount, and subtracts the amount, saturating at zero. An
-amount above 32 bits clears a quantity counter. The host can also write all
-three counters of a session while the session is not installed. Install and
-removal leave the counters as they are. Every counter is zero after reset.
-
-All updates of one counter in one cycle are applied together as::
-
-    next = min(max, max(0, counter - shrink - adjust) + grow)
-
-where each term is zero when it does not apply and ``max`` is the largest
-value of the counter. The grow therefore applies after an adjust of the same
-cycle. A grow never reaches the saturation, because the check keeps the grown
-counter within its limit.
-
-A counter can be above its limit only after a limit cut. That is a limit
-commit that sets a limit below the counter, an exposure write above the
-limit, or a commit that lowers a limit while a check of the session is in
-flight, whose grow then keeps to the limit that the check read. While a
-counter is above its limit, every checked order that would add to it is
-rejected, even one with a quantity or notional of zero.
-
-Staged writes
--------------
-
-Limits, descriptors and exposure writes are staged. The host writes the new
-values into staging registers and then writes one command that copies them
-for a session (limits, exposure) or a template (descriptor) in one cycle. A
-check therefore never sees half of a 64-bit limit or a band with only one
-edge changed, and a raise and a cut take effect the same way. The staging
-registers keep their values after a command and read back what was last
-written to them. The committed limits and descriptors are not readable. The
-session kill bits are plain registers and take effect without a command.
-
-The check of an order is made as of its pick, the cycle in which the order's
-port selects it for sending. A command, a kill write or an adjust is in force
-for every order whose pick comes after the write response, and so is a
-change of ``CTRL.RISK_KILL``. The exact cycles at the unit are given in
-:ref:`risk-visibility`. ``CTRL.RISK_EN`` is sampled at the pick, and an order
-picked while it is clear is not checked, moves no exposure and is sent as
-without the check, so a switch of the enable changes nothing for an order
-already picked.
-
-Verdict and the wire
---------------------
-
-Retransmissions, pure ACKs, host payload segments and raw frames are never
-checked. The verdict of an order is known eight cycles after its pick
-(:ref:`risk-pipeline`), which is always before the MAC needs it for the FCS
-of the shortest order on an idle port.
-
-With ``CTRL.SPEC_EN`` set, the order is offered to its port in the cycle
-after its pick, as without the check, and can start before its verdict. If
-the check fails, the frame is aborted with ``ABORT_RISK`` (error characters,
-the complemented FCS and a terminate, as for a bad trigger copy), or
-cancelled with nothing sent if it has not started. With ``CTRL.SPEC_EN``
-clear, the order is offered only in the cycle after its verdict, and only if
-it passed, so a rejected order never reaches the wire. In both cases nothing
-of a rejected order's segment is kept and the session's sequence state is as
-if it had never been issued.
-
-.. list-table:: Added codes
-   :header-rows: 1
-   :widths: 26 16 8 50
-
-   * - Name
-     - Enum
-     - Code
-     - Meaning
-   * - ``OUT_RISK``
-     - ``outcome_e``
-     - 11
-     - the order failed the risk check
-   * - ``ABORT_RISK``
-     - ``abort_reason_e``
-     - 4
-     - the order's frame was aborted because it failed the risk check
-
-A rejected copy stays at the head of its session's queue and is not offered
-again. When its trigger verdict turns good, the trigger is retired with
-``OUT_RISK``, its ID is recorded like that of any trigger retired for a
-reason of its own, and a later copy of the ID is a duplicate. When its
-verdict turns bad, it is handled as any bad copy: the other copy, if present,
-takes over and is checked at its own pick, on its own values and session,
-and otherwise the entry is freed. ``OUT_RISK`` comes after
-``OUT_TPL_DISABLED`` and before ``OUT_STALE`` in the order of retire
-outcomes, so a closing or removed session still retires a rejected trigger
-with its own outcome.
-
-The reason is reported in bits 14:12 of the ``INFO`` word of the full trigger
-report for ``OUT_RISK`` and of the abort report for ``ABORT_RISK``. These
-bits are zero in every other report.
-
-A reject is void when the order's frame, or with ``CTRL.SPEC_EN`` clear its
-check, is marked failed behind an earlier frame of its session that rolls
-back (an earlier order that passed and is then cancelled as late for its
-deadline, for example), at any time from its pick until it returns to its
-queue. The check of such an order
-saw the amounts of the frame that rolled back. The order returns to its queue
-behind that frame with no outcome, and it is checked again at its next pick.
-A void reject is counted in the statistics like any other.
-
-A session never offers an order behind one whose outcome can still roll back.
-An order is certain only when its copy's verdict is good and its check has
-passed, and an order whose check is in flight counts as uncertain. At most
-one order of a session is therefore in its check, and the check sees the
-amounts of every earlier order of the session.
-
-A remove, FIN, RST, SYN or retry-limit halt does not stop a check in flight.
-The order is treated as an order already offered. If it passes it is offered
-and sent or aborted as usual, and its amounts stay in the counters when it
-commits. If it fails it returns to its queue head, and the queue is retired
-with the session's outcome once the frame on the wire has ended.
-
-Statistics
-----------
-
-Every counter is 32 bits, read only, zero after reset, and wraps, like the
-other statistics counters.
-
-.. list-table:: Risk counters (``risk_stat_e``)
-   :header-rows: 1
-   :widths: 8 26 66
-
-   * - Index
-     - Name
-     - Counts
-   * - 0
-     - ``PST_CHECKS``
-     - orders of buy and sell templates checked
-   * - 1
-     - ``PST_KILL``
-     - rejects with ``RISK_KILL``
-   * - 2
-     - ``PST_FIELDS``
-     - rejects with ``RISK_FIELDS``
-   * - 3
-     - ``PST_BAND``
-     - rejects with ``RISK_BAND``
-   * - 4
-     - ``PST_ORDER_QTY``
-     - rejects with ``RISK_ORDER_QTY``
-   * - 5
-     - ``PST_ORDER_NOTIONAL``
-     - rejects with ``RISK_ORDER_NOTIONAL``
-   * - 6
-     - ``PST_OPEN_QTY``
-     - rejects with ``RISK_OPEN_QTY``
-   * - 7
-     - ``PST_OPEN_NOTIONAL``
-     - rejects with ``RISK_OPEN_NOTIONAL``
-
-The index of each reason's counter is the reason code, and the checks that
-passed are ``PST_CHECKS`` less the sum of the seven reason counters. Each
-session also has a reject counter that counts every reject of its orders.
-
-Registers
----------
-
-The registers below use free space of the existing address map. Their
-addresses are proposed and are fixed when the unit joins the design. A
-register of the risk window is read and written as a whole word by the unit,
-and byte strobes are applied by the host interface as for the template
-window. A write to ``RISK_CMD`` with a strobe clear answers SLVERR.
-
-.. list-table:: Proposed addresses
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Addresses
-     - Content
-   * - 0x00010, bits 6 and 7
-     - ``CTRL.RISK_EN`` and ``CTRL.RISK_KILL``, reset value 0
-   * - 0x00A80 to 0x00A9F
-     - risk counters, ``risk_stat_e``
-   * - 0x00B00 to 0x00BFF
-     - session reject counters, session ``s`` at 0xB00 + 4 × ``s``
-   * - 0x04000 to 0x04057
-     - risk command, kill bits and staging registers
-   * - 0x04400 to 0x047FF
-     - exposure readback, session ``s`` at 0x4400 + 16 × ``s``
-
-.. list-table:: Risk window (proposed)
-   :header-rows: 1
-   :widths: 10 24 8 58
-
-   * - Address
-     - Name
-     - Access
-     - Fields
-   * - 0x4000
-     - ``RISK_CMD``
-     - CMD
-     - index (6:0), a session in bits 5:0 or a template, operation (10:8),
-       counter (13:12) for an adjust: 0 open buy quantity, 1 open sell
-       quantity, 2 open notional. A read returns the last accepted command.
-   * - 0x4004
-     - ``RISK_KILL_LO``
-     - RW
-     - kill bit of session ``s`` in bit ``s``, sessions 0 to 31
-   * - 0x4008
-     - ``RISK_KILL_HI``
-     - RW
-     - kill bit of session ``s`` in bit ``s - 32``, sessions 32 to 63
-   * - 0x4010
-     - ``L_ORDER_QTY``
-     - RW
-     - order quantity limit
-   * - 0x4014
-     - ``L_ORDER_NOTIONAL_LO``
-     - RW
-     - order notional limit, bits 31:0
-   * - 0x4018
-     - ``L_ORDER_NOTIONAL_HI``
-     - RW
-     - order notional limit, bits 63:32
-   * - 0x401C
-     - ``L_OPEN_BUY``
-     - RW
-     - open buy quantity limit
-   * - 0x4020
-     - ``L_OPEN_SELL``
-     - RW
-     - open sell quantity limit
-   * - 0x4024
-     - ``L_OPEN_NOTIONAL_LO``
-     - RW
-     - open notional limit, bits 31:0
-   * - 0x4028
-     - ``L_OPEN_NOTIONAL_HI``
-     - RW
-     - open notional limit, bits 63:32
-   * - 0x4030
-     - ``D_CLASS``
-     - RW
-     - class (1:0), quantity slot (5:4), price slot (9:8)
-   * - 0x4034
-     - ``D_PRICE_MIN``
-     - RW
-     - price minimum
-   * - 0x4038
-     - ``D_PRICE_MAX``
-     - RW
-     - price maximum
-   * - 0x4040
-     - ``X_BUY``
-     - RW
-     - open buy quantity to write
-   * - 0x4044
-     - ``X_SELL``
-     - RW
-     - open sell quantity to write
-   * - 0x4048
-     - ``X_NOTIONAL_LO``
-     - RW
-     - open notional to write, bits 31:0
-   * - 0x404C
-     - ``X_NOTIONAL_HI``
-     - RW
-     - open notional to write, bits 63:32
-   * - 0x4050
-     - ``A_AMOUNT_LO``
-     - RW
-     - adjust amount, bits 31:0
-   * - 0x4054
-     - ``A_AMOUNT_HI``
-     - RW
-     - adjust amount, bits 63:32
-   * - 0x4400 + 16 × ``s``
-     - ``E_BUY``
-     - RO
-     - open buy quantity of session ``s``
-   * - 0x4404 + 16 × ``s``
-     - ``E_SELL``
-     - RO
-     - open sell quantity of session ``s``
-   * - 0x4408 + 16 × ``s``
-     - ``E_NOTIONAL_LO``
-     - RO
-     - open notional of session ``s``, bits 31:0. The read holds bits 63:32
-       for ``E_NOTIONAL_HI``.
-   * - 0x440C + 16 × ``s``
-     - ``E_NOTIONAL_HI``
-     - RO
-     - bits 63:32 held by the last ``E_NOTIONAL_LO`` read, of any session
-
-Every register of the window resets to zero. The operations of
-``RISK_CMD`` are these.
-
-.. list-table:: Risk commands (``risk_op_e``)
-   :header-rows: 1
-   :widths: 8 24 68
-
-   * - Code
-     - Name
-     - Effect
-   * - 0
-     - ``RCMD_COMMIT_LIMITS``
-     - the five limits of the session become the staged ``L_*`` values
-   * - 1
-     - ``RCMD_COMMIT_DESC``
-     - the template's descriptor becomes the staged ``D_*`` values
-   * - 2
-     - ``RCMD_WRITE_EXP``
-     - the three counters of the session become the staged ``X_*`` values
-   * - 3
-     - ``RCMD_ADJUST``
-     - the named counter of the session is reduced by the staged
-       ``A_AMOUNT``, saturating at zero
-
-A command answers SLVERR and changes nothing when its operation is 4 to 7,
-when a session operation has index bit 6 set, when an adjust names counter 3,
-when a descriptor commit finds class 3 staged, or when an exposure write
-names a session that is installed or being removed. Risk commands do not set
-``STATUS.CMD_BUSY`` and are accepted from the first cycle after reset.
-
-The gsk_risk unit
------------------
+Risk check unit
+===============
 
 ``gsk_risk`` makes the check of both order ports and owns the descriptors,
 the limits, the kill bits and the exposure counters. It has one check
@@ -472,8 +8,11 @@ their verdict on time, and one path per port and one for the host that update
 the exposure. It takes no notice of session state. Types and widths are in
 ``rtl/risk/gsk_risk_pkg.sv``.
 
+The check seen by software and on the wire, with its registers and counters,
+is specified in :doc:`interface`, section "Risk check".
+
 Storage
-~~~~~~~
+-------
 
 .. list-table::
    :header-rows: 1
@@ -514,7 +53,7 @@ also writes the band.
 .. _risk-pipeline:
 
 Pipeline
-~~~~~~~~
+--------
 
 The scheduler requests a check in cycle P, the cycle after its pick, from a
 register loaded at the pick, because a unit output must leave a register
@@ -595,7 +134,7 @@ fields are always in at the pick, because a head is ready only then.
 .. _risk-visibility:
 
 Visibility
-~~~~~~~~~~
+----------
 
 A change made in cycle X is seen by every check picked in X or later, and by
 no check picked before X. The change cycle X of each source is this.
@@ -647,7 +186,7 @@ session has no other check in flight and exposure writes name sessions that
 are not installed.
 
 Ports
-~~~~~
+-----
 
 Every port is synchronous to ``i_clk``, and the unit is reset by
 ``i_rst_n``. Arrays indexed by port have index 0 for order port 0. Every
@@ -833,17 +372,18 @@ counter in the same cycle.
 requests checks only while it is set, so the unit has no enable of its own.
 
 Exposure paths
-~~~~~~~~~~~~~~
+--------------
 
 Each port's update path applies that port's grow in the verdict cycle and its
 shrink in the cycle of the transfer, which never fall in the same cycle
 because of ``o_shrink_ready``. The host path applies an adjust or an
 exposure write in the done cycle. A session's frames all leave on one port,
 so the two port paths never meet on one session. When the host path and a
-port path meet on one counter, the update is the one given under Exposure.
+port path meet on one counter, the update is the one given in
+:doc:`interface`, section "Risk check", under "Exposure".
 
 Assertions
-~~~~~~~~~~
+----------
 
 The assertions at the end of the unit check these invariants.
 
