@@ -73,6 +73,7 @@ rtl/mac_tx/gsk_mac_tx_enc.sv
 rtl/mac_tx/gsk_mac_tx.sv
 rtl/host_if/gsk_host_if_pkg.sv
 rtl/host_if/gsk_host_if_axil.sv
+rtl/host_if/gsk_host_if_risk.sv
 rtl/host_if/gsk_host_if_regs.sv
 rtl/host_if/gsk_host_if_stats.sv
 rtl/host_if/gsk_host_if_time.sv
