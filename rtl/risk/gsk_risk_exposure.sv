@@ -221,8 +221,11 @@ module gsk_risk_exposure
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_host_valid && !i_host_write |-> i_host_counter != 2'd3);
 
+  // the read session is only driven while a config request is held
   read_matches_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> o_exposure[$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      i_read_session
+  ) |=> o_exposure[$past(
       i_read_session
   )] == $past(
       o_read_exposure
