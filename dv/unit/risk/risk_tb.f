@@ -1,0 +1,4 @@
+rtl/gsk_pkg.sv
+-f rtl/common.f
+-f rtl/risk.f
+dv/unit/risk/tb_gsk_risk.sv
