@@ -1828,6 +1828,41 @@ module tb_gsk_risk;
     write_exposure(s, 0, 0, 0);
   endtask
 
+  // a shrink in force in the cycle of an adjust or of an exposure write of its session
+  task automatic test_shrink_meets_host();
+    int s;
+    int p;
+    int offered;
+    s = 44;
+    p = sess_port[s];
+    push_limits(s, make_limits(1000, 64'd1_000_000, 1000, 1000, 64'd1_000_000));
+    cfg_wait();
+    for (int kind = 0; kind < 2; kind++)
+      for (int offset = -1; offset <= 2; offset++) begin
+        write_exposure(s, 0, 0, 0);
+        hold_frames = 1'b1;
+        order(s, T_BUY, 4, 30, 10, RISK_NONE, "frame to roll back beside the host");
+        hold_frames = 1'b0;
+        if (kind == 0) stage_amount(20);
+        else stage_exposure(100, 7, 64'd5000);
+        cfg_wait();
+        installed[s] = kind == 0;
+        offered = cycle + 2;
+        while (cycle <= offered + 4) begin
+          // the shrink offered in cycle Y is in force in Y + 1, as is a command started in Y
+          if (cycle == offered + offset)
+            cfg_push(1, RREG_CMD, cmd_word(kind == 0 ? RCMD_ADJUST : RCMD_WRITE_EXP, s, RCNT_BUY));
+          if (cycle == offered) end_frame(p, 1'b1, cycle);
+          tick();
+        end
+        quiet();
+        installed[s] = 1'b1;
+        push_exposure_read(s);
+        cfg_wait();
+      end
+    write_exposure(s, 0, 0, 0);
+  endtask
+
   // random traffic
 
   int tpl_pool[$];
@@ -1972,11 +2007,12 @@ module tb_gsk_risk;
       22, 23, 24, 25: push_exposure_read(rand_range(0, NUM_SESSIONS - 1));
       26, 27: begin
         s = rand_range(0, NUM_SESSIONS - 1);
-        if (installed[s] && !reinstall[s] && cycle >= last_pick[s] + RISK_VRD_CYCLES
-            && frames_open[s] == 0 && shrinks_waiting[s] == 0) begin
+        // frames of the session may still roll back while its counters are written
+        if (installed[s] && !reinstall[s] && cycle >= last_pick[s] + RISK_VRD_CYCLES) begin
           installed[s] = 1'b0;
           reinstall[s] = 1'b1;
-          sess_port[s] = rand_range(0, NUM_PORTS - 1);
+          if (frames_open[s] == 0 && shrinks_waiting[s] == 0)
+            sess_port[s] = rand_range(0, NUM_PORTS - 1);
           stage_exposure(32'(rand_range(0, 3000)), 32'(rand_range(0, 3000)), chance(10
                          ) ? rand64() : 64'(rand_range(0, 10_000_000)));
           cfg_push(1, RREG_CMD, cmd_word(RCMD_WRITE_EXP, s, 0));
@@ -2176,6 +2212,7 @@ module tb_gsk_risk;
         test_saturation();
         test_grow();
         test_cut_in_flight();
+        test_shrink_meets_host();
         test_visibility();
         test_both_ports();
         final_readback();
