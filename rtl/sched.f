@@ -14,4 +14,5 @@ rtl/sched/gsk_sched_ready.sv
 rtl/sched/gsk_sched_stats.sv
 rtl/sched/gsk_sched_done_fifo.sv
 rtl/sched/gsk_sched_done.sv
+rtl/sched/gsk_sched_risk.sv
 rtl/sched/gsk_trigger_sched.sv

@@ -11,16 +11,17 @@ module gsk_sched_action
     // a takeover that needs the cycle
     input logic                  i_stall,
 
-    input node_t       [  NUM_QUEUES-1:0] i_head,
-    input qlen_t       [  NUM_QUEUES-1:0] i_len,
-    input head_info_t  [NUM_SESSIONS-1:0] i_head_info,
-    input head_kind_e                     i_backlog_kind,
-    input node_why_e   [ NUM_ENTRIES-1:0] i_why,
-    input logic        [NUM_SESSIONS-1:0] i_disturb,
-    input logic        [NUM_SESSIONS-1:0] i_disturb_now,
+    input node_t        [  NUM_QUEUES-1:0] i_head,
+    input qlen_t        [  NUM_QUEUES-1:0] i_len,
+    input head_info_t   [NUM_SESSIONS-1:0] i_head_info,
+    input head_kind_e                      i_backlog_kind,
+    input node_why_e    [ NUM_ENTRIES-1:0] i_why,
+    input risk_reason_e [ NUM_ENTRIES-1:0] i_risk_reason,
+    input logic         [NUM_SESSIONS-1:0] i_disturb,
+    input logic         [NUM_SESSIONS-1:0] i_disturb_now,
     // verilator lint_off UNUSEDSIGNAL
     // only the session and the active copy are read
-    input ent_status_t [ NUM_ENTRIES-1:0] i_ent_status,
+    input ent_status_t  [ NUM_ENTRIES-1:0] i_ent_status,
     // verilator lint_on UNUSEDSIGNAL
 
     input logic [NUM_SESSIONS-1:0] i_installed,
@@ -109,9 +110,13 @@ module gsk_sched_action
         case (i_why[choice_r.node[ENTRY_W-1:0]])
           WHY_MALFORMED: pick.outcome = OUT_MALFORMED;
           WHY_TPL_OFF: pick.outcome = OUT_TPL_DISABLED;
+          WHY_RISK: pick.outcome = OUT_RISK;
           default: pick.outcome = OUT_STALE;
         endcase
       end
+    end
+    if (pick.outcome == OUT_RISK) begin
+      pick.risk_reason = i_risk_reason[choice_r.node[ENTRY_W-1:0]];
     end
     pick.valid = choice_r.valid && (((pick.kind == HEAD_RETIRE || pick.kind == HEAD_UNLINK)
         && i_done_room) || pick.kind == HEAD_DROP)
@@ -142,6 +147,7 @@ module gsk_sched_action
     o_done.entry = action_r.node[ENTRY_W-1:0];
     o_done.copy = action_r.copy;
     o_done.outcome = action_r.outcome;
+    o_done.risk_reason = action_r.kind == HEAD_RETIRE ? action_r.risk_reason : RISK_NONE;
     o_done.port = action_r.port;
     o_done.ts_order = i_ns_time;
   end

@@ -6,6 +6,7 @@ module gsk_sched_head
     input logic i_rst_n,
 
     input logic i_spec_en,
+    input logic i_risk_en,
     input cyc_t i_cycle,
 
     input ent_status_t [  NUM_ENTRIES-1:0] i_ent_status,
@@ -24,6 +25,9 @@ module gsk_sched_head
     input logic     [   NUM_ENTRIES-1:0] i_age_wait,
     // entries whose earlier frame has not yet ended at a port
     input logic     [   NUM_ENTRIES-1:0] i_on_port,
+    // entries whose copy failed its risk check
+    input logic     [   NUM_ENTRIES-1:0] i_rejected,
+    input logic     [   NUM_ENTRIES-1:0] i_reject_copy,
 
     input logic [NUM_SESSIONS-1:0] i_installed,
     input logic [NUM_SESSIONS-1:0] i_closing,
@@ -64,6 +68,7 @@ module gsk_sched_head
   logic       [  NUM_ENTRIES-1:0]                  same_now;
   logic       [  NUM_ENTRIES-1:0]                  same_r;
   logic       [  NUM_ENTRIES-1:0]                  spec_ok_r;
+  logic       [  NUM_ENTRIES-1:0]                  risk_ok_r;
 
   node_sum_t  [    NUM_NODES-1:0]                  node_sum;
   head_info_t [ NUM_SESSIONS-1:0]                  head_info_reg;
@@ -220,15 +225,20 @@ module gsk_sched_head
   end
 
   // speculation test
+  // An order offered before its risk verdict needs that verdict in time as
+  // well, which the check's fixed latency gives for every length.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       same_r <= '0;
       spec_ok_r <= '0;
+      risk_ok_r <= '0;
     end else begin
       same_r <= same_now;
       for (int e = 0; e < NUM_ENTRIES; e++) begin
-        spec_ok_r[e] <= i_spec_en && cyc_before(verdict_r[e] + cyc_t'(SPEC_ABORT_CYCLES),
-                                                cycle_ahead_r + cyc_t'(fcs_cycles(len_now[e])));
+        spec_ok_r[e] <= i_spec_en && cyc_before(
+            verdict_r[e] + cyc_t'(SPEC_ABORT_CYCLES), cycle_ahead_r + cyc_t'(fcs_cycles(len_now[e]))
+        );
+        risk_ok_r[e] <= !i_spec_en || !i_risk_en || risk_in_time(len_now[e]);
       end
     end
   end
@@ -254,12 +264,14 @@ module gsk_sched_head
       good = active.vrd_known && active.vrd_good;
       hold = status.exact_pend || (active.vrd_known && !active.vrd_good) || !same_now[e];
       spec = !active.vrd_known && spec_ok_r[e] && same_r[e];
-      send = active.fields_in && (good || spec);
+      send = active.fields_in && (good || spec) && risk_ok_r[e];
 
       if (status.malformed || status.patch_cnt > slots_now[e]) begin
         why = WHY_MALFORMED;
       end else if (!tpl_on_r[e]) begin
         why = WHY_TPL_OFF;
+      end else if (i_rejected[e] && i_reject_copy[e] == status.active_copy) begin
+        why = WHY_RISK;
       end else if (i_stale[e]) begin
         why = WHY_STALE;
       end else begin

@@ -1,11 +1,15 @@
 module gsk_sched_pick
   import gsk_pkg::*;
+  import gsk_risk_pkg::*;
   import gsk_sched_pkg::*;
 #(
     parameter int PORT = 0
 ) (
     input logic i_clk,
     input logic i_rst_n,
+
+    input logic i_spec_en,
+    input logic i_risk_en,
 
     // registered per-session facts behind the ready bits
     input logic       [  NUM_SESSIONS-1:0] i_ready,
@@ -28,6 +32,10 @@ module gsk_sched_pick
     output logic    [NUM_SESSIONS-1:0] o_pick_block,
     output logic                       o_pick_try,
     output logic                       o_pick_fire,
+    output logic                       o_pick_check,
+
+    input logic      i_risk_vrd_valid,
+    input risk_vrd_t i_risk_vrd,
 
     output logic     o_tx_req_valid,
     output tx_req_t  o_tx_req,
@@ -46,6 +54,7 @@ module gsk_sched_pick
     output issue_slot_t                    o_end,
     output logic                           o_end_failed,
     output logic                           o_end_cancelled,
+    output logic                           o_end_dropped,
     output logic                           o_end_pair,
     output tx_req_t                        o_end_second,
     output logic                           o_end_second_issued,
@@ -62,6 +71,8 @@ module gsk_sched_pick
   logic          [$clog2(NUM_SESSIONS)-1:0] grant_idx;
   logic                                     pick_valid;
   logic                                     can_pick;
+  logic                                     offer_busy;
+  logic                                     held;
   logic                                     behind_failure;
   // verilator lint_off UNUSEDSIGNAL
   // the picked head is read field by field
@@ -106,9 +117,16 @@ module gsk_sched_pick
   assign o_pick_block = o_pick_grant & (i_failing | i_enq_kill | i_take_touch);
   assign behind_failure = |(o_pick_grant & i_failing);
 
-  assign can_pick = !o_tx_req_valid && int'(new_count) < ISSUE_SLOTS && !i_port_hold && i_done_room;
+  // A port holding a frame end for its verdict picks nothing, so it never
+  // holds more than the frames it has issued.
+  assign can_pick = !offer_busy && !held && int'(new_count) < ISSUE_SLOTS && !i_port_hold
+      && i_done_room;
   assign o_pick_try = pick_valid && can_pick;
   assign o_pick_fire = o_pick_try && !(|o_pick_block);
+
+  // CTRL.RISK_EN is sampled at the pick, and an order picked with SPEC_EN
+  // clear waits for its verdict
+  assign o_pick_check = i_risk_en && !info.is_hseg;
 
   always_comb begin
     o_pick = '0;
@@ -132,6 +150,11 @@ module gsk_sched_pick
       .i_rst_n            (i_rst_n),
       .i_pick_valid       (o_pick_fire),
       .i_pick             (o_pick),
+      .i_pick_check       (o_pick_check),
+      .i_pick_hide        (o_pick_check && !i_spec_en),
+      .o_offer_busy       (offer_busy),
+      .i_vrd_valid        (i_risk_vrd_valid),
+      .i_vrd              (i_risk_vrd),
       .o_tx_req_valid     (o_tx_req_valid),
       .o_tx_req           (o_tx_req),
       .i_grant_valid      (i_grant_valid),
@@ -149,11 +172,13 @@ module gsk_sched_pick
       .o_end_failed       (o_end_failed),
       .o_end_cancelled    (o_end_cancelled),
       .o_end_reason       (end_reason),
+      .o_end_dropped      (o_end_dropped),
       .o_end_pair         (o_end_pair),
       .o_end_second       (o_end_second),
       .o_end_second_issued(o_end_second_issued),
       .o_uncertain        (o_uncertain),
       .o_poisoned         (o_poisoned),
+      .o_held             (held),
       .o_wire_vrd         (o_wire_vrd)
   );
 
@@ -168,6 +193,7 @@ module gsk_sched_pick
     o_done.copy = o_end.req.copy;
     o_done.outcome = OUT_SENT;
     o_done.abort_reason = end_reason;
+    o_done.risk_reason = end_reason == ABORT_RISK ? o_end.risk.reason : RISK_NONE;
     o_done.port = 1'(PORT);
     o_done.seq = o_end.req.seq;
     o_done.ts_order = o_end.ts_order;

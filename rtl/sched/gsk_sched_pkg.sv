@@ -1,5 +1,6 @@
 package gsk_sched_pkg;
   import gsk_pkg::*;
+  import gsk_risk_pkg::*;
 
   // queue nodes: entries first, then the host-segment slots of each port
   localparam int NUM_HSEG_NODES = NUM_PORTS * HSEG_SLOTS;
@@ -41,6 +42,12 @@ package gsk_sched_pkg;
   localparam int FRAME_DONE_SPARE = NUM_PORTS * (ISSUE_SLOTS + 1);
   localparam int ACTION_DONE_DEPTH = 4;
   localparam int ACTION_DONE_SPARE = 2;
+
+  // Frames of a port whose end waits for their risk verdict. The port picks
+  // nothing while one waits, so these are at most the offer and two granted
+  // frames.
+  localparam int HELD_ENDS = ISSUE_SLOTS + 1;
+  localparam int SHRINK_DEPTH = 4;
 
   localparam int STAT_PEND_W = 3;
   localparam int TOKEN_W = 8;
@@ -103,11 +110,12 @@ package gsk_sched_pkg;
   } node_code_e;
 
   // why a good trigger is retired although its session can send
-  typedef enum logic [1:0] {
-    WHY_NONE      = 2'd0,
-    WHY_MALFORMED = 2'd1,
-    WHY_TPL_OFF   = 2'd2,
-    WHY_STALE     = 2'd3
+  typedef enum logic [2:0] {
+    WHY_NONE      = 3'd0,
+    WHY_MALFORMED = 3'd1,
+    WHY_TPL_OFF   = 3'd2,
+    WHY_STALE     = 3'd3,
+    WHY_RISK      = 3'd4
   } node_why_e;
 
   // Only what the ready bits need is read through the session heads. The
@@ -141,14 +149,28 @@ package gsk_sched_pkg;
 
   // head action, carried out in the cycle after its kind and outcome
   typedef struct packed {
-    logic       valid;
-    queue_t     queue_id;
-    node_t      node;
-    head_kind_e kind;
-    outcome_e   outcome;
-    logic       copy;
-    logic       port;
+    logic         valid;
+    queue_t       queue_id;
+    node_t        node;
+    head_kind_e   kind;
+    outcome_e     outcome;
+    risk_reason_e risk_reason;
+    logic         copy;
+    logic         port;
   } action_t;
+
+  // Risk record of a frame from its pick to its end. The amounts are those
+  // of the copy that was checked, whatever copy the entry holds later.
+  typedef struct packed {
+    logic         checked;
+    logic         known;
+    logic         pass;
+    risk_reason_e reason;
+    logic         added;
+    logic         sell;
+    qty_t         qty;
+    notional_t    notional;
+  } risk_rec_t;
 
   // every granted frame of a port, any class, in grant order
   typedef struct packed {
@@ -160,7 +182,17 @@ package gsk_sched_pkg;
     logic [LATE_W-1:0] late_wait;
     logic              started;
     ts_t               ts_order;
+    risk_rec_t         risk;
   } issue_slot_t;
+
+  // frame ended before its risk verdict, or an order dropped at its verdict
+  // before it was offered
+  typedef struct packed {
+    issue_slot_t   slot;
+    logic          cancelled;
+    abort_reason_e reason;
+    logic          dropped;
+  } held_end_t;
 
   function automatic node_t hseg_node(input logic port, input logic [HSEG_SLOT_W-1:0] slot);
     return node_t'(NUM_ENTRIES + int'(port) * HSEG_SLOTS + int'(slot));
@@ -209,6 +241,13 @@ package gsk_sched_pkg;
     seg_len_t payload;
     payload = (len < seg_len_t'(MIN_PAYLOAD_BYTES)) ? seg_len_t'(MIN_PAYLOAD_BYTES) : len;
     return fcs_cyc_t'((32'(payload) + FRAME_FIXED_BYTES + 32'd3) >> 2);
+  endfunction
+
+  // The risk verdict, one cycle after the request that follows the pick, and
+  // the abort latency come before the first fcs byte of a frame started at
+  // the earliest. It holds for every length, so it costs no logic.
+  function automatic logic risk_in_time(input seg_len_t len);
+    return RISK_VRD_CYCLES + 1 + SPEC_ABORT_CYCLES < SPEC_START_CYCLES + int'(fcs_cycles(len));
   endfunction
 
 endpackage

@@ -64,6 +64,9 @@ module gsk_sched_ready
     input block_cnt_t [NUM_SESSIONS-1:0]                   i_block_cap,
     input logic       [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] i_port_uncertain,
     input logic       [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] i_port_poisoned,
+    // registered: a check in flight, a shrink waiting
+    input logic       [NUM_SESSIONS-1:0]                   i_risk_busy,
+    input logic       [NUM_SESSIONS-1:0]                   i_shrink_wait,
     input seq_t       [NUM_SESSIONS-1:0]                   i_usable,
     input logic       [NUM_SESSIONS-1:0]                   i_token_ok,
     input block_cnt_t [   NUM_PORTS-1:0]                   i_free_blocks,
@@ -213,7 +216,7 @@ module gsk_sched_ready
 
       info = i_head_info_nxt[s];
       active = i_installed[s] && !i_closing[s] && !i_draining[s];
-      session_ok = !uncertain[s] && !poisoned[s] && !hold_r[s];
+      session_ok = !uncertain[s] && !poisoned[s] && !hold_r[s] && !i_risk_busy[s] && !i_shrink_wait[s];
       head_ok = i_head_send[s] && (info.is_hseg || i_token_ok[s]) && !event_now[s] &&
           fits_window(i_usable[s], info.len) &&
           fits_blocks(info.blocks, i_free_blocks[i_port[s]], i_sess_blocks[s], i_block_cap[s]);
@@ -228,14 +231,14 @@ module gsk_sched_ready
       last_port_room = block_cnt_t'(last.blocks) <= i_free_blocks[i_port[s]];
       last_blocks = (BLOCK_CNT_W + 1)'(i_sess_blocks[s]) + (BLOCK_CNT_W + 1)'(last.blocks);
       wnd_blocked[s] = last.kind == HEAD_SEND && active && !uncertain[s] && !poisoned[s]
-          && (last.is_hseg || i_token_ok[s]) && !last_window && last_port_room
+          && !i_risk_busy[s] && !i_shrink_wait[s] && (last.is_hseg || i_token_ok[s]) && !last_window && last_port_room
           && last_blocks <= (BLOCK_CNT_W + 1)'(i_block_cap[s]);
       cap_wait[s] = last.kind == HEAD_SEND && active && !uncertain[s] && !poisoned[s]
-          && (last.is_hseg || i_token_ok[s]) && last_window && last_port_room
+          && !i_risk_busy[s] && !i_shrink_wait[s] && (last.is_hseg || i_token_ok[s]) && last_window && last_port_room
           && last_blocks > (BLOCK_CNT_W + 1)'(i_block_cap[s]);
 
       act_nxt[s] = (info.kind == HEAD_RETIRE || info.kind == HEAD_UNLINK || info.kind == HEAD_DROP)
-          && !event_now[s] && !hold_r[s] && !poisoned[s] && flight_r[s] == '0;
+          && !event_now[s] && !hold_r[s] && !poisoned[s] && flight_r[s] == '0 && !i_risk_busy[s];
     end
     act_nxt[BACKLOG_QUEUE] = (i_backlog_kind == HEAD_RETIRE || i_backlog_kind == HEAD_UNLINK)
         && !backlog_event && !backlog_hold_r;

@@ -1,10 +1,12 @@
 module gsk_trigger_sched
   import gsk_pkg::*;
+  import gsk_risk_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
 
     input logic                            i_spec_en,
+    input logic                            i_risk_en,
     input logic [NUM_PORTS-1:0][ENTRY_W:0] i_port_entry_cap,
     input logic [  ENTRY_W-1:0]            i_entry_reserve,
     input cyc_t                            i_cycle,
@@ -66,6 +68,15 @@ module gsk_trigger_sched
     input  tx_done_t  [NUM_PORTS-1:0] i_tx_done,
     output wire_vrd_t [NUM_PORTS-1:0] o_wire_vrd,
 
+    // risk check per port
+    output logic         [NUM_PORTS-1:0] o_risk_chk_valid,
+    output risk_req_t    [NUM_PORTS-1:0] o_risk_chk,
+    input  logic         [NUM_PORTS-1:0] i_risk_vrd_valid,
+    input  risk_vrd_t    [NUM_PORTS-1:0] i_risk_vrd,
+    output logic         [NUM_PORTS-1:0] o_risk_shrink_valid,
+    output risk_shrink_t [NUM_PORTS-1:0] o_risk_shrink,
+    input  logic         [NUM_PORTS-1:0] i_risk_shrink_ready,
+
     output logic [SST_COUNT-1:0] o_stat
 );
 
@@ -74,141 +85,150 @@ module gsk_trigger_sched
   localparam int DONE_ACTION = NUM_PORTS;
 
   // session table
-  logic        [    NUM_SESSIONS-1:0]                   installed_r;
-  logic        [    NUM_SESSIONS-1:0]                   closing_r;
-  logic        [    NUM_SESSIONS-1:0]                   draining;
-  logic        [    NUM_SESSIONS-1:0]                   port_r;
-  ent_cnt_t    [    NUM_SESSIONS-1:0]                   entry_cap_r;
-  block_cnt_t  [    NUM_SESSIONS-1:0]                   block_cap_r;
-  cyc_t        [    NUM_SESSIONS-1:0]                   deadline_r;
-  logic                                                 install;
-  logic                                                 cmd_r;
-  sess_t                                                cmd_session_r;
+  logic         [    NUM_SESSIONS-1:0]                   installed_r;
+  logic         [    NUM_SESSIONS-1:0]                   closing_r;
+  logic         [    NUM_SESSIONS-1:0]                   draining;
+  logic         [    NUM_SESSIONS-1:0]                   port_r;
+  ent_cnt_t     [    NUM_SESSIONS-1:0]                   entry_cap_r;
+  block_cnt_t   [    NUM_SESSIONS-1:0]                   block_cap_r;
+  cyc_t         [    NUM_SESSIONS-1:0]                   deadline_r;
+  logic                                                  install;
+  logic                                                  cmd_r;
+  sess_t                                                 cmd_session_r;
 
   // host segment slots
-  seg_len_t    [  NUM_HSEG_NODES-1:0]                   hseg_len_r;
-  csum_t       [  NUM_HSEG_NODES-1:0]                   hseg_psum_r;
-  logic        [       NUM_PORTS-1:0]                   hseg_sent;
-  logic        [       NUM_PORTS-1:0][ HSEG_SLOT_W-1:0] hseg_sent_slot;
-  logic                                                 hseg_take;
+  seg_len_t     [  NUM_HSEG_NODES-1:0]                   hseg_len_r;
+  csum_t        [  NUM_HSEG_NODES-1:0]                   hseg_psum_r;
+  logic         [       NUM_PORTS-1:0]                   hseg_sent;
+  logic         [       NUM_PORTS-1:0][ HSEG_SLOT_W-1:0] hseg_sent_slot;
+  logic                                                  hseg_take;
 
   // entry bookkeeping
-  logic        [     NUM_ENTRIES-1:0]                   stale_r;
-  logic        [     NUM_ENTRIES-1:0]                   age_wait;
-  logic        [       NUM_PORTS-1:0]                   sent_valid;
+  logic         [     NUM_ENTRIES-1:0]                   stale_r;
+  logic         [     NUM_ENTRIES-1:0]                   age_wait;
+  logic         [       NUM_PORTS-1:0]                   sent_valid;
 
   // queues
-  logic                                                 append_valid;
-  node_t                                                append_node;
-  sess_t                                                append_session;
-  logic                                                 append_entry;
-  logic        [        NUM_POPS-1:0]                   pop_valid;
-  logic        [        NUM_POPS-1:0][  NUM_QUEUES-1:0] pop_select;
-  node_t       [        NUM_POPS-1:0]                   pop_node;
-  logic                                                 append_backlog;
-  logic        [    NUM_SESSIONS-1:0]                   over_cap;
-  logic        [      NUM_QUEUES-1:0]                   append_hit;
-  logic        [       NUM_PORTS-1:0]                   return_valid;
-  queue_t      [       NUM_PORTS-1:0]                   return_queue;
-  node_t       [      NUM_QUEUES-1:0]                   head;
-  qlen_t       [      NUM_QUEUES-1:0]                   queue_len;
-  queue_t      [       NUM_NODES-1:0]                   node_queue;
-  logic        [       NUM_NODES-1:0]                   linked;
-  logic        [       NUM_PORTS-1:0]                   return_valid_r;
-  sess_t       [       NUM_PORTS-1:0]                   return_session_r;
-  node_t       [       NUM_PORTS-1:0]                   return_second_r;
-  logic        [       NUM_PORTS-1:0]                   return_pair_r;
-  logic        [     NUM_ENTRIES-1:0]                   returning;
-  logic        [    NUM_SESSIONS-1:0]                   requeue_hit;
-  logic        [       NUM_PORTS-1:0]                   requeue_valid;
-  node_t       [       NUM_PORTS-1:0]                   requeue_first;
-  logic        [       NUM_PORTS-1:0]                   requeue_pair;
-  logic        [       NUM_PORTS-1:0][             1:0] requeue_drop;
+  logic                                                  append_valid;
+  node_t                                                 append_node;
+  sess_t                                                 append_session;
+  logic                                                  append_entry;
+  logic         [        NUM_POPS-1:0]                   pop_valid;
+  logic         [        NUM_POPS-1:0][  NUM_QUEUES-1:0] pop_select;
+  node_t        [        NUM_POPS-1:0]                   pop_node;
+  logic                                                  append_backlog;
+  logic         [    NUM_SESSIONS-1:0]                   over_cap;
+  logic         [      NUM_QUEUES-1:0]                   append_hit;
+  logic         [       NUM_PORTS-1:0]                   return_valid;
+  queue_t       [       NUM_PORTS-1:0]                   return_queue;
+  node_t        [      NUM_QUEUES-1:0]                   head;
+  qlen_t        [      NUM_QUEUES-1:0]                   queue_len;
+  queue_t       [       NUM_NODES-1:0]                   node_queue;
+  logic         [       NUM_NODES-1:0]                   linked;
+  logic         [       NUM_PORTS-1:0]                   return_valid_r;
+  sess_t        [       NUM_PORTS-1:0]                   return_session_r;
+  node_t        [       NUM_PORTS-1:0]                   return_second_r;
+  logic         [       NUM_PORTS-1:0]                   return_pair_r;
+  logic         [     NUM_ENTRIES-1:0]                   returning;
+  logic         [    NUM_SESSIONS-1:0]                   requeue_hit;
+  logic         [       NUM_PORTS-1:0]                   requeue_valid;
+  node_t        [       NUM_PORTS-1:0]                   requeue_first;
+  logic         [       NUM_PORTS-1:0]                   requeue_pair;
+  logic         [       NUM_PORTS-1:0][             1:0] requeue_drop;
 
   // takeovers to another session
-  logic        [     NUM_ENTRIES-1:0]                   on_port_r;
-  logic                                                 take_valid_r;
-  entry_t                                               take_entry_r;
-  queue_t                                               take_from_r;
-  logic                                                 take_ready;
-  logic                                                 take_go;
-  logic                                                 take_linked;
-  logic                                                 take_head;
-  logic        [    NUM_SESSIONS-1:0]                   take_touch;
-  logic                                                 take_late;
+  logic         [     NUM_ENTRIES-1:0]                   on_port_r;
+  logic                                                  take_valid_r;
+  entry_t                                                take_entry_r;
+  queue_t                                                take_from_r;
+  logic                                                  take_ready;
+  logic                                                  take_go;
+  logic                                                  take_linked;
+  logic                                                  take_head;
+  logic         [    NUM_SESSIONS-1:0]                   take_touch;
+  logic                                                  take_late;
 
   // heads, windows and readiness
-  head_info_t  [    NUM_SESSIONS-1:0]                   head_info;
-  pick_fact_t  [     NUM_ENTRIES-1:0]                   pick_fact;
-  head_kind_e                                           backlog_kind;
-  node_why_e   [     NUM_ENTRIES-1:0]                   node_why;
-  seq_t        [    NUM_SESSIONS-1:0]                   issue_nxt;
-  seq_t        [    NUM_SESSIONS-1:0]                   usable;
-  logic        [    NUM_SESSIONS-1:0]                   token_ok;
-  logic                                                 upd_valid;
-  sess_t                                                upd_session;
-  flight_t     [    NUM_SESSIONS-1:0]                   flight_r;
-  logic        [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_uncertain;
-  logic        [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_poisoned;
-  logic        [    NUM_SESSIONS-1:0]                   uncertain;
-  logic        [    NUM_SESSIONS-1:0]                   poisoned;
-  logic        [    NUM_SESSIONS-1:0]                   enq_kill;
-  logic                                                 enq_send;
-  logic        [    NUM_SESSIONS-1:0]                   head_send;
-  head_info_t                                           enq_info;
-  logic                                                 enq_stale;
-  head_info_t  [    NUM_SESSIONS-1:0]                   head_info_nxt;
-  logic        [    NUM_SESSIONS-1:0]                   disturb;
-  logic        [    NUM_SESSIONS-1:0]                   disturb_r;
-  logic        [    NUM_SESSIONS-1:0]                   wnd_blocked_r;
-  logic        [    NUM_SESSIONS-1:0]                   cap_wait_r;
-  logic        [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] ready_r;
-  logic        [      NUM_QUEUES-1:0]                   act_r;
+  head_info_t   [    NUM_SESSIONS-1:0]                   head_info;
+  pick_fact_t   [     NUM_ENTRIES-1:0]                   pick_fact;
+  head_kind_e                                            backlog_kind;
+  node_why_e    [     NUM_ENTRIES-1:0]                   node_why;
+  seq_t         [    NUM_SESSIONS-1:0]                   issue_nxt;
+  seq_t         [    NUM_SESSIONS-1:0]                   usable;
+  logic         [    NUM_SESSIONS-1:0]                   token_ok;
+  logic                                                  upd_valid;
+  sess_t                                                 upd_session;
+  flight_t      [    NUM_SESSIONS-1:0]                   flight_r;
+  logic         [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_uncertain;
+  logic         [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] port_poisoned;
+  logic         [    NUM_SESSIONS-1:0]                   uncertain;
+  logic         [    NUM_SESSIONS-1:0]                   poisoned;
+  logic         [    NUM_SESSIONS-1:0]                   enq_kill;
+  logic                                                  enq_send;
+  logic         [    NUM_SESSIONS-1:0]                   head_send;
+  head_info_t                                            enq_info;
+  logic                                                  enq_stale;
+  head_info_t   [    NUM_SESSIONS-1:0]                   head_info_nxt;
+  logic         [    NUM_SESSIONS-1:0]                   disturb;
+  logic         [    NUM_SESSIONS-1:0]                   disturb_r;
+  logic         [    NUM_SESSIONS-1:0]                   wnd_blocked_r;
+  logic         [    NUM_SESSIONS-1:0]                   cap_wait_r;
+  logic         [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] ready_r;
+  logic         [      NUM_QUEUES-1:0]                   act_r;
 
   // per port issue
-  logic        [       NUM_PORTS-1:0]                   pick_try;
-  logic        [       NUM_PORTS-1:0]                   pick_fire;
-  logic        [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] pick_block;
-  logic        [    NUM_SESSIONS-1:0]                   failing;
-  logic        [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] pick_grant;
-  sess_t       [       NUM_PORTS-1:0]                   pick_session;
-  node_t       [       NUM_PORTS-1:0]                   pick_node;
-  tx_req_t     [       NUM_PORTS-1:0]                   pick_req;
-  logic        [       NUM_PORTS-1:0]                   port_hold_r;
-  logic        [       NUM_PORTS-1:0]                   issue_valid;
-  logic        [       NUM_PORTS-1:0]                   issue_order;
-  logic        [       NUM_PORTS-1:0]                   end_valid;
-  issue_slot_t [       NUM_PORTS-1:0]                   end_slot;
-  logic        [       NUM_PORTS-1:0]                   end_failed;
-  logic        [       NUM_PORTS-1:0]                   end_cancelled;
-  logic        [       NUM_PORTS-1:0]                   end_pair;
-  logic        [       NUM_PORTS-1:0]                   end_second_issued;
-  tx_req_t     [       NUM_PORTS-1:0]                   end_second;
-  logic        [       NUM_PORTS-1:0]                   end_commit;
-  logic        [       NUM_PORTS-1:0]                   end_rollback;
-  sess_t       [       NUM_PORTS-1:0]                   end_session;
-  node_t       [       NUM_PORTS-1:0]                   end_node;
-  sess_t       [       NUM_PORTS-1:0]                   issue_session;
-  seq_t        [       NUM_PORTS-1:0]                   offer_seq;
-  seg_len_t    [       NUM_PORTS-1:0]                   offer_len;
-  seq_t        [       NUM_PORTS-1:0]                   end_seq;
-  entry_t      [       NUM_PORTS-1:0]                   end_entry;
+  logic         [       NUM_PORTS-1:0]                   pick_try;
+  logic         [       NUM_PORTS-1:0]                   pick_fire;
+  logic         [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] pick_block;
+  logic         [    NUM_SESSIONS-1:0]                   failing;
+  logic         [       NUM_PORTS-1:0][NUM_SESSIONS-1:0] pick_grant;
+  sess_t        [       NUM_PORTS-1:0]                   pick_session;
+  node_t        [       NUM_PORTS-1:0]                   pick_node;
+  tx_req_t      [       NUM_PORTS-1:0]                   pick_req;
+  logic         [       NUM_PORTS-1:0]                   port_hold_r;
+  logic         [       NUM_PORTS-1:0]                   issue_valid;
+  logic         [       NUM_PORTS-1:0]                   issue_order;
+  logic         [       NUM_PORTS-1:0]                   end_valid;
+  issue_slot_t  [       NUM_PORTS-1:0]                   end_slot;
+  logic         [       NUM_PORTS-1:0]                   end_failed;
+  logic         [       NUM_PORTS-1:0]                   end_cancelled;
+  logic         [       NUM_PORTS-1:0]                   end_pair;
+  logic         [       NUM_PORTS-1:0]                   end_second_issued;
+  tx_req_t      [       NUM_PORTS-1:0]                   end_second;
+  logic         [       NUM_PORTS-1:0]                   end_commit;
+  logic         [       NUM_PORTS-1:0]                   end_rollback;
+  sess_t        [       NUM_PORTS-1:0]                   end_session;
+  node_t        [       NUM_PORTS-1:0]                   end_node;
+  sess_t        [       NUM_PORTS-1:0]                   issue_session;
+  seq_t         [       NUM_PORTS-1:0]                   offer_seq;
+  seg_len_t     [       NUM_PORTS-1:0]                   offer_len;
+  seq_t         [       NUM_PORTS-1:0]                   end_seq;
+  entry_t       [       NUM_PORTS-1:0]                   end_entry;
+
+  // risk check
+  logic         [       NUM_PORTS-1:0]                   pick_check;
+  logic         [       NUM_PORTS-1:0]                   end_dropped;
+  logic         [    NUM_SESSIONS-1:0]                   risk_busy;
+  logic         [    NUM_SESSIONS-1:0]                   shrink_wait;
+  logic         [     NUM_ENTRIES-1:0]                   rejected;
+  logic         [     NUM_ENTRIES-1:0]                   reject_copy;
+  risk_reason_e [     NUM_ENTRIES-1:0]                   reject_reason;
 
   // head actions, chosen in one cycle and carried out in the next
-  logic        [      NUM_QUEUES-1:0]                   action_grant;
-  logic                                                 action_take;
+  logic         [      NUM_QUEUES-1:0]                   action_grant;
+  logic                                                  action_take;
   // verilator lint_off UNUSEDSIGNAL
   // the session and port of an action are read inside its module
-  action_t                                              action_r;
+  action_t                                               action_r;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                                 action_fire;
-  logic                                                 action_counted;
+  logic                                                  action_fire;
+  logic                                                  action_counted;
 
   // done events
-  logic        [NUM_DONE_SOURCES-1:0]                   done_push;
-  done_t       [NUM_DONE_SOURCES-1:0]                   done_data;
-  logic                                                 frame_done_room;
-  logic                                                 action_done_room;
+  logic         [NUM_DONE_SOURCES-1:0]                   done_push;
+  done_t        [NUM_DONE_SOURCES-1:0]                   done_data;
+  logic                                                  frame_done_room;
+  logic                                                  action_done_room;
 
   assign install = i_sess_cmd_valid && i_sess_cmd.op == SCMD_INSTALL;
 
@@ -417,6 +437,7 @@ module gsk_trigger_sched
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_spec_en      (i_spec_en),
+      .i_risk_en      (i_risk_en),
       .i_cycle        (i_cycle),
       .i_ent_status   (i_ent_status),
       .i_tpl_info     (i_tpl_info),
@@ -430,6 +451,8 @@ module gsk_trigger_sched
       .i_stale        (stale_r),
       .i_age_wait     (age_wait),
       .i_on_port      (on_port_r),
+      .i_rejected     (rejected),
+      .i_reject_copy  (reject_copy),
       .i_installed    (installed_r),
       .i_closing      (closing_r),
       .i_draining     (draining),
@@ -457,7 +480,7 @@ module gsk_trigger_sched
       .i_issue_session   (issue_session),
       .i_issue_seq       (offer_seq),
       .i_issue_len       (offer_len),
-      .i_rollback_valid  (return_valid),
+      .i_rollback_valid  (return_valid & ~end_dropped),
       .i_rollback_session(end_session),
       .i_rollback_seq    (end_seq),
       .o_upd_valid       (upd_valid),
@@ -521,6 +544,8 @@ module gsk_trigger_sched
       .i_block_cap       (block_cap_r),
       .i_port_uncertain  (port_uncertain),
       .i_port_poisoned   (port_poisoned),
+      .i_risk_busy       (risk_busy),
+      .i_shrink_wait     (shrink_wait),
       .i_usable          (usable),
       .i_token_ok        (token_ok),
       .i_free_blocks     (i_free_blocks),
@@ -548,6 +573,8 @@ module gsk_trigger_sched
     ) u_pick (
         .i_clk              (i_clk),
         .i_rst_n            (i_rst_n),
+        .i_spec_en          (i_spec_en),
+        .i_risk_en          (i_risk_en),
         .i_ready            (ready_r[p]),
         .i_head             (head[NUM_SESSIONS-1:0]),
         .i_head_info        (head_info),
@@ -566,6 +593,9 @@ module gsk_trigger_sched
         .o_pick_block       (pick_block[p]),
         .o_pick_try         (pick_try[p]),
         .o_pick_fire        (pick_fire[p]),
+        .o_pick_check       (pick_check[p]),
+        .i_risk_vrd_valid   (i_risk_vrd_valid[p]),
+        .i_risk_vrd         (i_risk_vrd[p]),
         .o_tx_req_valid     (o_tx_req_valid[p]),
         .o_tx_req           (o_tx_req[p]),
         .i_grant_valid      (i_grant_valid[p]),
@@ -581,6 +611,7 @@ module gsk_trigger_sched
         .o_end              (end_slot[p]),
         .o_end_failed       (end_failed[p]),
         .o_end_cancelled    (end_cancelled[p]),
+        .o_end_dropped      (end_dropped[p]),
         .o_end_pair         (end_pair[p]),
         .o_end_second       (end_second[p]),
         .o_end_second_issued(end_second_issued[p]),
@@ -618,6 +649,7 @@ module gsk_trigger_sched
       .i_head_info   (head_info),
       .i_backlog_kind(backlog_kind),
       .i_why         (node_why),
+      .i_risk_reason (reject_reason),
       .i_disturb     (disturb_r),
       .i_disturb_now (disturb),
       .i_ent_status  (i_ent_status),
@@ -668,6 +700,31 @@ module gsk_trigger_sched
       .o_free      (o_hseg_free)
   );
 
+  gsk_sched_risk u_risk (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_pick_fire   (pick_fire),
+      .i_pick_check  (pick_check),
+      .i_pick        (pick_req),
+      .o_chk_valid   (o_risk_chk_valid),
+      .o_chk         (o_risk_chk),
+      .i_vrd_valid   (i_risk_vrd_valid),
+      .i_vrd         (i_risk_vrd),
+      .i_end_valid   (end_valid),
+      .i_end_failed  (end_failed),
+      .i_end         (end_slot),
+      .i_enq_valid   (i_enq_valid),
+      .i_enq_entry   (i_enq.entry),
+      .o_shrink_valid(o_risk_shrink_valid),
+      .o_shrink      (o_risk_shrink),
+      .i_shrink_ready(i_risk_shrink_ready),
+      .o_busy        (risk_busy),
+      .o_shrink_wait (shrink_wait),
+      .o_rejected    (rejected),
+      .o_reject_copy (reject_copy),
+      .o_reason      (reject_reason)
+  );
+
   gsk_sched_stats u_stats (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -675,7 +732,7 @@ module gsk_trigger_sched
       .i_issue_valid   (issue_valid),
       .i_issue_order   (issue_order),
       .i_commit        (end_commit),
-      .i_rollback      (end_rollback),
+      .i_rollback      (end_rollback & ~end_dropped),
       .i_retire_valid  (done_push[DONE_ACTION] && done_data[DONE_ACTION].kind == DONE_RETIRE),
       .i_retire_outcome(done_data[DONE_ACTION].outcome),
       .i_wnd_blocked   (wnd_blocked_r),
@@ -691,6 +748,21 @@ module gsk_trigger_sched
 
   take_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take_go && action_fire));
+
+  // a rejected copy is never offered again
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_reject_check
+    rejected_copy_not_picked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_fire[p] && !pick_req[p].is_hseg
+        |-> !(rejected[pick_req[p].entry] && reject_copy[pick_req[p].entry] == pick_req[p].copy));
+  end
+
+  risk_retire_has_reason :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_push[DONE_ACTION] && done_data[DONE_ACTION].kind == DONE_RETIRE
+      && done_data[DONE_ACTION].outcome == OUT_RISK
+      |-> done_data[DONE_ACTION].risk_reason != RISK_NONE
+        && rejected[done_data[DONE_ACTION].entry]);
 
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session_check
     head_send_is_send_kind :
@@ -723,8 +795,23 @@ module gsk_trigger_sched
     // granted behind it, can roll back
     rollback_by_aborted_length :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      return_valid[p] |-> issue_nxt[end_session[p]] == end_seq[p] + seq_t'(end_slot[p].req.len)
-        + (end_second_issued[p] ? seq_t'(end_second[p].len) : '0));
+      return_valid[p] && !end_dropped[p] |-> issue_nxt[end_session[p]] == end_seq[p]
+        + seq_t'(end_slot[p].req.len) + (end_second_issued[p] ? seq_t'(end_second[p].len) : '0));
+
+    // an order dropped at its verdict was never issued
+    dropped_order_not_issued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      return_valid[p] && end_dropped[p] |-> issue_nxt[end_session[p]] == end_seq[p]);
+
+    // a session with a check in flight is held back
+    check_in_flight_holds_session :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_fire[p] |-> !risk_busy[pick_session[p]]);
+
+    no_action_during_check :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      action_fire && action_r.queue_id != queue_t'(BACKLOG_QUEUE)
+        |-> !risk_busy[action_r.queue_id[SESS_W-1:0]]);
 
     // no take, head action or pick meets a requeue on its queue
     requeue_alone_on_queue :
