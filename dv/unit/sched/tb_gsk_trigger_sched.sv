@@ -1,5 +1,6 @@
 module tb_gsk_trigger_sched;
   import gsk_pkg::*;
+  import gsk_risk_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 800000;
   localparam int NS_STEP = 3;
@@ -109,11 +110,20 @@ module tb_gsk_trigger_sched;
   tx_done_t [NUM_PORTS-1:0] tx_done;
   wire_vrd_t [NUM_PORTS-1:0] wire_vrd;
   logic [SST_COUNT-1:0] stat;
+  logic risk_en;
+  logic [NUM_PORTS-1:0] risk_chk_valid;
+  risk_req_t [NUM_PORTS-1:0] risk_chk;
+  logic [NUM_PORTS-1:0] risk_vrd_valid;
+  risk_vrd_t [NUM_PORTS-1:0] risk_vrd;
+  logic [NUM_PORTS-1:0] risk_shrink_valid;
+  risk_shrink_t [NUM_PORTS-1:0] risk_shrink;
+  logic [NUM_PORTS-1:0] risk_shrink_ready;
 
   gsk_trigger_sched dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_spec_en         (spec_en),
+      .i_risk_en         (risk_en),
       .i_port_entry_cap  (port_entry_cap),
       .i_entry_reserve   (entry_reserve),
       .i_cycle           (cyc),
@@ -156,6 +166,13 @@ module tb_gsk_trigger_sched;
       .i_tx_done_valid   (tx_done_valid),
       .i_tx_done         (tx_done),
       .o_wire_vrd        (wire_vrd),
+      .o_risk_chk_valid  (risk_chk_valid),
+      .o_risk_chk        (risk_chk),
+      .i_risk_vrd_valid  (risk_vrd_valid),
+      .i_risk_vrd        (risk_vrd),
+      .o_risk_shrink_valid(risk_shrink_valid),
+      .o_risk_shrink     (risk_shrink),
+      .i_risk_shrink_ready(risk_shrink_ready),
       .o_stat            (stat)
   );
 
@@ -270,6 +287,8 @@ module tb_gsk_trigger_sched;
   int take_cycle[NUM_ENTRIES];
   int end_cycle[NUM_ENTRIES];
   bit end_cancel[NUM_ENTRIES];
+
+  `include "tb_sched_risk.svh"
 
   initial begin
     clk = 1'b0;
@@ -416,6 +435,7 @@ module tb_gsk_trigger_sched;
     ent_aborts[e] = 0;
     first_grant[e] = -1;
     ent_arrival[e] = cycle;
+    risk_new_trigger(e);
     predict(e, 1'b0, 1'b0);
     enq_fifo.push_back(e);
     return e;
@@ -567,6 +587,7 @@ module tb_gsk_trigger_sched;
     abort_count = 0;
     hseg_sent = 0;
     retire_count.delete();
+    risk_reset();
   endtask
 
   task automatic do_reset();
@@ -704,7 +725,8 @@ module tb_gsk_trigger_sched;
         idle = 0;
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (frames[p].size() != 0 || tx_req_valid[p]) begin
+        if (frames[p].size() != 0 || tx_req_valid[p] || risk_wait[p].size() != 0
+            || risk_shrink_valid[p]) begin
           idle = 0;
         end
       end
@@ -795,6 +817,7 @@ module tb_gsk_trigger_sched;
       if (done_valid && done_ready) begin
         int e;
         e = int'(done.entry);
+        risk_done_seen(done);
         check(ent_busy[e] && !ent_final[e], $sformatf("done for idle entry %0d", e));
         check(commit_wait[e] == (done.kind inside {DONE_SENT, DONE_RETIRE}),
               $sformatf("entry %0d commit wait %0b at a done of kind %0d", e, commit_wait[e],
@@ -977,8 +1000,9 @@ module tb_gsk_trigger_sched;
               check(ent_busy[e] && !ent_final[e], "offer of an idle entry");
               check(int'(r.len) == int'(tpl_info[r.copy?plan[e].tpl1 : plan[e].tpl].len),
                     "order length is not the template's");
-              check(int'(r.tpl) == (r.copy ? plan[e].tpl1 : plan[e].tpl) && r.copy == ent_active[e],
-                    "order template or copy");
+              // the active copy may switch between the pick and the grant
+              check(int'(r.tpl) == (r.copy ? plan[e].tpl1 : plan[e].tpl)
+                    && (r.copy == ent_active[e] || ent_switched[e]), "order template or copy");
               check(spec_en || copy_view(e, int'(r.copy)).vrd_good,
                     "store-and-forward issue before a good verdict");
 
@@ -1015,6 +1039,7 @@ module tb_gsk_trigger_sched;
             s = int'(f.req.session);
             check(f.fail || !f.doomed, "frame behind a failed frame of its session was sent");
             if (f.fail && !f.doomed) begin
+              risk_log_fail(s, f.req.is_hseg ? -1 : int'(f.req.entry));
               if (f.started) begin
                 fail_end[s] = f.end_plan;
               end
@@ -1045,6 +1070,7 @@ module tb_gsk_trigger_sched;
               end
               session_sends[s]++;
               if (!f.req.is_hseg) begin
+                risk_frame_sent(p, int'(f.req.entry));
                 sent_seq[f.req.entry]  = f.req.seq;
                 sent_ts[f.req.entry]   = f.ts;
                 sent_port[f.req.entry] = p;
@@ -1073,12 +1099,15 @@ module tb_gsk_trigger_sched;
                   class_id: CLS_NEW,
                   aborted: 1'b0,
                   cancelled: 1'b1,
-                  reason: ABORT_VERDICT
+                  reason: wire_vrd[p].risk ? ABORT_RISK : ABORT_VERDICT
               };
               f.fail   = 1'b1;
               f.end_at = cycle;
             end else begin
               tx_start[p] <= 1'b1;
+              if (f.is_new) begin
+                risk_start_seen(p, f.req);
+              end
               if (f.is_new && !f.req.is_hseg && !copy_view(
                       int'(f.req.entry), int'(f.req.copy)
                   ).vrd_known) begin
@@ -1103,18 +1132,23 @@ module tb_gsk_trigger_sched;
             end
             frames[p][0] = f;
           end else if (f.started && cycle >= f.end_at && !tx_done_valid[p]) begin
+            abort_reason_e reason;
+            bit risk_abort;
+            risk_abort = 1'b0;
             if (f.is_new) begin
               check(wire_vrd[p].known || f.fail || spec_en, "verdict unknown at the fcs");
               if (!(wire_vrd[p].known && wire_vrd[p].good)) begin
                 f.fail = 1'b1;
+                risk_abort = wire_vrd[p].risk;
               end
             end
+            reason = risk_abort ? ABORT_RISK : f.fail ? ABORT_UNDERRUN : ABORT_VERDICT;
             tx_done_valid[p] <= 1'b1;
             tx_done[p] <= '{
                 class_id: f.is_new ? CLS_NEW : CLS_RETX,
                 aborted: f.fail,
                 cancelled: 1'b0,
-                reason: f.fail ? ABORT_UNDERRUN : ABORT_VERDICT
+                reason: reason
             };
             f.end_at = NO_CYCLE;
             frames[p][0] = f;
@@ -1130,6 +1164,7 @@ module tb_gsk_trigger_sched;
           bit behind;
           r = tx_req[p];
           offer_seen[p] = 1'b1;
+          risk_offer_seen(p, r);
           if (!r.is_hseg && sess_deadline[r.session] != 0) begin
             int age;
             age = int'(cyc - cyc_t'(copy_arrival(int'(r.entry), int'(r.copy))));

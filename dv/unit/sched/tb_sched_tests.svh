@@ -1,5 +1,6 @@
 task automatic set_defaults();
   spec_en <= 1'b0;
+  risk_defaults();
   port_entry_cap <= '{default: (ENTRY_W + 1)'(NUM_ENTRIES)};
   entry_reserve <= '0;
   grant_pct = 100;
@@ -1357,6 +1358,9 @@ task automatic run_named(input string name);
     "take_at_end": test_take_at_end();
     "remove_after_take": test_remove_after_take();
     "remove_late_take": test_remove_late_take();
+    "risk": test_risk();
+    "risk_directed": test_risk_directed();
+    "risk_random": test_risk_random();
     default: check(1'b0, {"unknown test ", name});
   endcase
 endtask
