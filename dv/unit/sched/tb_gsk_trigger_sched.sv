@@ -1123,6 +1123,10 @@ module tb_gsk_trigger_sched;
               f.end_at = cycle + (f.is_new ? frame_cycles(int'(f.req.len)) : 20);
               f.end_plan = f.end_at;
               f.fail   = f.is_new && $urandom_range(99, 0) < abort_pct;
+              if (f.is_new && !f.req.is_hseg && risk_abort_once[f.req.entry]) begin
+                f.fail = 1'b1;
+                risk_abort_once[f.req.entry] = 1'b0;
+              end
               // a planned failure with more orders of the session queued, so
               // the next frame is offered or granted behind it by its end
               if (f.is_new && fail_pairs > 0 && order_list[f.req.session].size() > 2) begin

@@ -26,12 +26,15 @@ int risk_reject_pct;
 int risk_shrink_ready_pct;
 bit risk_reject_tpl[NUM_TEMPLATES];
 bit risk_reject_entry[NUM_ENTRIES];
+bit risk_reject_once[NUM_ENTRIES];
+bit risk_abort_once[NUM_ENTRIES];
 
 risk_chk_t risk_chks[$];
 ent_status_t [NUM_ENTRIES-1:0] risk_status_d1;
 ent_status_t [NUM_ENTRIES-1:0] risk_status_d2;
 int risk_wait[NUM_PORTS][$];
 int risk_busy[NUM_SESSIONS];
+bit risk_closed[NUM_SESSIONS];
 int risk_last_vrd[NUM_SESSIONS];
 int risk_fail_at[NUM_SESSIONS][$];
 int risk_fail_entry[NUM_SESSIONS][$];
@@ -65,6 +68,7 @@ function automatic void risk_reset();
   end
   for (int s = 0; s < NUM_SESSIONS; s++) begin
     risk_busy[s] = -1;
+    risk_closed[s] = 1'b0;
     risk_last_vrd[s] = -1;
     risk_fail_at[s].delete();
     risk_fail_entry[s].delete();
@@ -73,6 +77,8 @@ function automatic void risk_reset();
     risk_rej_copy[e] = -1;
     risk_void_open[e] = 1'b0;
     risk_reject_entry[e] = 1'b0;
+    risk_reject_once[e] = 1'b0;
+    risk_abort_once[e] = 1'b0;
   end
   for (int t = 0; t < NUM_TEMPLATES; t++) begin
     risk_reject_tpl[t] = 1'b0;
@@ -86,6 +92,7 @@ function automatic void risk_reset();
   risk_held_ends = 0;
   risk_risk_retires = 0;
   risk_hidden_offers = 0;
+  risk_hidden_marks = 0;
 endfunction
 
 function automatic void risk_new_trigger(input int e);
@@ -179,7 +186,7 @@ function automatic void risk_frame_end(input int p, input int e, input bit faile
   risk_rej_reason[e] = c.reason;
   if (int'(c.copy) == final_copy(e) && plan[e].fate == FATE_SENT) begin
     plan[e].fate = FATE_RETIRE;
-    plan[e].outcome = OUT_RISK;
+    plan[e].outcome = risk_closed[c.session] ? OUT_CLOSING : OUT_RISK;
     if (!plan[e].unordered) begin
       for (int k = 0; k < order_list[c.session].size(); k++) begin
         if (order_list[c.session][k] == e) begin
@@ -254,7 +261,8 @@ always @(posedge clk) begin
         c.pick = cycle - 1;
         c.vrd_at = cycle + RISK_VRD_CYCLES;
         c.pass = risk_exempt(c.tpl) || !(risk_reject_tpl[c.tpl] || risk_reject_entry[e]
-            || $urandom_range(99, 0) < risk_reject_pct);
+            || risk_reject_once[e] || $urandom_range(99, 0) < risk_reject_pct);
+        risk_reject_once[e] = 1'b0;
         c.reason = c.pass ? RISK_NONE : risk_reason_e'($urandom_range(7, 1));
         c.added = c.pass && !risk_exempt(c.tpl);
         if (c.added) begin
@@ -332,6 +340,20 @@ always @(posedge clk) begin
     end
     risk_status_d2 = risk_status_d1;
     risk_status_d1 = ent_status;
+  end
+end
+
+// orders marked failed while they wait unseen for their verdict
+int risk_hidden_marks;
+
+always @(posedge clk) begin
+  if (rst_n && ((dut.g_port[0].u_pick.u_port.poison_offer
+                 && dut.g_port[0].u_pick.u_port.offer_hide_r)
+                || dut.g_port[0].u_pick.u_port.poison_held != '0
+                || (dut.g_port[1].u_pick.u_port.poison_offer
+                    && dut.g_port[1].u_pick.u_port.offer_hide_r)
+                || dut.g_port[1].u_pick.u_port.poison_held != '0)) begin
+    risk_hidden_marks++;
   end
 end
 
@@ -573,7 +595,107 @@ task automatic test_risk_random();
         voids, held));
 endtask
 
+// A close or a halt does not stop a check in flight: a passing order is
+// still sent, and a rejected one waits for the frame's end and is then
+// retired with the session's outcome.
+task automatic test_risk_close();
+  int a;
+  int b;
+  int requests;
+  for (int spec = 0; spec < 2; spec++) begin
+    for (int halted = 0; halted < 2; halted++) begin
+      do_reset();
+      set_defaults();
+      spec_en <= 1'(spec);
+      risk_en <= 1'b1;
+      install(6, 1'b0, 60000, 64, 0, 0, 0);
+      install(7, 1'b1, 60000, 64, 0, 0, 0);
+      tpl_info[1].enabled <= 1'b1;
+      tpl_info[2].enabled <= 1'b1;
+      @(posedge clk);
+      requests = risk_requests;
+      a = add_trigger(simple_plan(6, 1));
+      risk_reject_tpl[2] = 1'b1;
+      b = add_trigger(simple_plan(7, 2));
+      while (risk_requests < requests + 2) begin
+        @(posedge clk);
+      end
+      risk_closed[6] = 1'b1;
+      risk_closed[7] = 1'b1;
+      @(negedge clk);
+      if (halted == 1) begin
+        halt_valid = 1'b1;
+        halt = sess_t'(6);
+        @(negedge clk);
+        halt = sess_t'(7);
+        @(negedge clk);
+        halt_valid = 1'b0;
+      end else begin
+        sess_close_valid = 1'b1;
+        sess_close = sess_t'(6);
+        @(negedge clk);
+        sess_close = sess_t'(7);
+        @(negedge clk);
+        sess_close_valid = 1'b0;
+      end
+      check(risk_wait[0].size() != 0 || risk_wait[1].size() != 0,
+            "risk close: the checks ended before the close");
+      wait_quiet(4000);
+      check(ent_final[a] && sent_count == 1 && ent_final[b] && retire_count[OUT_CLOSING] == 1,
+            $sformatf("risk close: %0d sent, %0d retired as closing", sent_count,
+                      retire_count[OUT_CLOSING]));
+      risk_check_final();
+      check_all_final();
+    end
+  end
+endtask
+
+// An order is rejected once while the certain order ahead of it in its
+// session is aborted at its fcs. The second order's enqueue is moved so
+// that the abort falls before, during and after its check, and with SPEC_EN
+// clear before and after its offer.
+task automatic test_risk_void();
+  int a;
+  int b;
+  for (int spec = 0; spec < 2; spec++) begin
+    int voids;
+    voids = 0;
+    do_reset();
+    set_defaults();
+    spec_en <= 1'(spec);
+    risk_en <= 1'b1;
+    window_bytes = 60000;
+    install(8, 1'b0, 60000, 64, 0, 0, 0);
+    tpl_info[1].enabled <= 1'b1;
+    tpl_info[1].len <= TPL_LEN_W'(8);
+    tpl_info[3].enabled <= 1'b1;
+    tpl_info[3].len <= TPL_LEN_W'(40);
+    @(posedge clk);
+    for (int offset = 0; offset < 40; offset++) begin
+      a = add_trigger(simple_plan(8, 1));
+      risk_abort_once[a] = 1'b1;
+      repeat (offset) @(posedge clk);
+      b = add_trigger(simple_plan(8, 3));
+      risk_reject_once[b] = 1'b1;
+      wait_quiet(4000);
+      voids = risk_voids;
+    end
+    check(voids > 0 && risk_rechecks == voids, $sformatf(
+          "risk void: %0d void rejects, %0d checked again, SPEC_EN %0d", voids, risk_rechecks,
+          spec));
+    $display("risk void: SPEC_EN %0d, %0d void of %0d rejects, %0d OUT_RISK, %0d unseen orders marked failed",
+             spec, voids, risk_rejects, risk_risk_retires, risk_hidden_marks);
+    if (spec == 0) begin
+      check(risk_hidden_marks > 0, "risk void: no unseen order marked failed");
+    end
+    risk_check_final();
+    check_all_final();
+  end
+endtask
+
 task automatic test_risk();
   test_risk_directed();
+  test_risk_close();
+  test_risk_void();
   test_risk_random();
 endtask

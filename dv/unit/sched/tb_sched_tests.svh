@@ -1361,6 +1361,8 @@ task automatic run_named(input string name);
     "risk": test_risk();
     "risk_directed": test_risk_directed();
     "risk_random": test_risk_random();
+    "risk_close": test_risk_close();
+    "risk_void": test_risk_void();
     default: check(1'b0, {"unknown test ", name});
   endcase
 endtask
