@@ -30,8 +30,12 @@ Structure
    * - ``gsk_sched_window``
      - right edge, ``issue_nxt``, usable window and token credit per session
    * - ``gsk_sched_port``
-     - offer register, two issue slots, start stamps, sessions with an open
-       or failed frame, ``o_wire_vrd``
+     - offer register, two issue slots, start stamps, risk records, frame
+       ends held for their risk verdict, sessions with an open or failed
+       frame, ``o_wire_vrd``
+   * - ``gsk_sched_risk``
+     - risk check requests, sessions with a check in flight, reject marks of
+       the entries, shrink queues
    * - ``gsk_sched_action``
      - head-action arbiter, action register and its done event
    * - ``gsk_sched_hseg``
@@ -187,7 +191,8 @@ Retire outcomes have this priority: ``OUT_REMOVED`` (entries queued or on the
 wire at the remove, and heads reached while the removal is in progress),
 ``OUT_NO_SESSION``, ``OUT_CLOSING`` (after
 ``i_sess_close`` or ``i_halt``), ``OUT_MALFORMED`` (malformed, or a patch
-count above the template's slots), ``OUT_TPL_DISABLED``, ``OUT_STALE``. A host segment whose
+count above the template's slots), ``OUT_TPL_DISABLED``, ``OUT_RISK`` (the
+active copy was rejected by its risk check), ``OUT_STALE``. A host segment whose
 session is removed, closing or on another port is dropped and its slot is
 released on ``o_hseg_free``.
 
@@ -244,8 +249,8 @@ is at least the segment length, the retransmit blocks fit
 (ceil((len + 16) / 64) at most ``i_free_blocks`` of the port, and
 ``i_sess_blocks`` plus these at most the block cap), for an order a token is
 left, and every frame of the session that is offered or granted has a certain
-outcome. A frame is certain when it is a host segment or the verdict of its
-copy is known good. A session therefore issues its next head while the
+outcome. A frame is certain when it is a host segment, or the verdict of its
+copy is known good and its risk check, if it has one, has passed. A session therefore issues its next head while the
 previous frame is on the wire, but never behind a frame that can still roll
 back, so only the last issued frame of a session can be uncertain. The segment
 length is the template length for an order and the staged length for a host
@@ -342,6 +347,53 @@ moves the hold with the live status. ``o_tpl_held`` is the OR of the held
 templates, registered, so it follows an append by two cycles. Entries on the
 backlog hold nothing. A disable still takes effect at once, and the head is
 then retired with ``OUT_TPL_DISABLED``.
+
+Risk check
+----------
+
+With ``i_risk_en`` (``CTRL.RISK_EN``) set at the pick, every order asks
+``gsk_risk`` for a check (:doc:`risk`). The request leaves a register loaded
+at the pick on ``o_risk_chk_valid`` in the next cycle, and the verdict
+arrives on ``i_risk_vrd_valid`` seven cycles later. Host segments are never
+checked. Each port applies a verdict to its oldest frame that waits for one,
+and the offer, the issue slots and the held ends carry the frame's risk
+record: whether it was checked, the verdict, the reason, the added bit, the
+side and the amounts. A session with a check in flight is neither picked nor
+chosen for a head action until the cycle after its verdict, and it is not
+picked while a shrink of its own waits, so it has at most one check in
+flight. The next order of a session is picked at the earliest two cycles
+after the verdict of the one before.
+
+With ``i_spec_en`` set the order is offered in the cycle after its pick and
+``o_wire_vrd`` stays unknown until the verdict. A reject makes it known bad
+with its ``risk`` bit set, so the MAC cancels the frame or aborts it with
+``ABORT_RISK``. With ``i_spec_en`` clear the picked order waits in the offer
+register unseen, the port picks nothing else, and the order is offered in
+the cycle after a passing verdict. After any other verdict it is dropped as
+a cancelled frame that was never issued, so ``issue_nxt`` does not move and
+``SST_ROLLBACK`` does not count it.
+
+The end of a checked frame waits for its verdict. A frame that the MAC ends
+before its verdict, and an order dropped at its verdict, is held at the port
+until the verdict is in and is then ended in a cycle in which the MAC ends
+no frame of that port. The port picks nothing while it holds such an end, so
+it never holds more than the three frames it had. A held frame counts as
+uncertain for its session. An order dropped at its verdict is marked failed
+like an offer when an earlier frame of its session fails before its end.
+
+At the end of a frame that failed, the record decides the rest. With
+``added`` set, one shrink with the record's session, side and amounts is
+queued on ``o_risk_shrink`` (four places a port, held until
+``i_risk_shrink_ready``), whether the frame was aborted, cancelled, marked
+failed or dropped. A reject of a frame that was not marked failed marks the
+entry with the rejected copy and the reason. The entry then waits at its
+head until the copy's verdict: good retires it with ``OUT_RISK`` and the
+reason in ``done_t.risk_reason``, bad switches the active copy, and the
+mark no longer applies to the copy that takes over, which is checked at its
+own pick. A reject of a frame that was marked failed is void, and the order
+returns behind the failed frame and is checked again. A new enqueue of the
+entry clears its mark. A remove, close or halt does not stop a check in
+flight, because the frame is still at its port.
 
 Issue and done events
 ---------------------
@@ -460,6 +512,27 @@ stale while its speculative order is on the wire, and, in ``action_stall``,
 twelve orders sent and their dones taken, and a takeover copy moved to its
 new session and sent, while eight retires wait on a stopped action ready. The testbench checks on every cycle that a waiting done
 is withdrawn only when it is a retire or unlink replaced by a frame done.
+
+In ``risk`` (test ``sched_risk``) a responder in the testbench answers each
+check seven cycles after its request, rejecting by template, by entry or at
+random, and gives random amounts to every pass of a template that is not
+exempt. It checks that a session has at most one check in flight and is
+picked no earlier than the verdict of its last check and never while its
+shrink waits, that no frame ends before its verdict, that every added check
+is either committed or shrunk exactly once and never shrunk before its frame
+rolled back, that no rejected copy is checked again, that a rejected good
+trigger retires as ``OUT_RISK`` with its reason, and that with ``i_spec_en``
+clear an order is offered exactly one cycle after a passing verdict. A reject
+counts as void when a frame of the same session failed between the pick and
+the frame's end, and such an order must be checked again. The directed part
+runs with ``i_spec_en`` set and clear and moves a bad verdict over the
+cycles around a speculative pick, so that frame ends wait for their
+verdict. Further cases close or halt both sessions while a passing and a
+rejected check are in flight, and abort a certain order at 40 offsets from
+the enqueue of a second order of its session that is rejected once, so that
+some rejects are void, with ``i_spec_en`` clear also for orders not yet
+offered. The random part runs four rounds of 3,000 cycles with rejects,
+aborts and slow shrinks.
 
 In ``takeover_join`` a speculative order of 256 bytes fails on port 0 and
 its standby copy takes over for a session on port 1, and a trigger of that
