@@ -38,6 +38,7 @@ rtl/sched/gsk_sched_requeue.sv
 rtl/sched/gsk_sched_append.sv
 rtl/sched/gsk_sched_ready.sv
 rtl/sched/gsk_sched_stats.sv
+rtl/sched/gsk_sched_risk.sv
 rtl/sched/gsk_trigger_sched.sv
 rtl/build/gsk_build_pkg.sv
 rtl/build/gsk_build_sum.sv
