@@ -17,7 +17,7 @@ jobs=$(nproc)
 flags="-std=c++17 -O2"
 
 model_sources=("$here"/model/gsk_net.cpp "$here"/model/gsk_model.cpp
-  "$here"/model/gsk_pcap.cpp "$here"/model/gsk_records.cpp)
+  "$here"/model/gsk_pcap.cpp "$here"/model/gsk_records.cpp "$here"/model/gsk_risk.cpp)
 harness_sources=()
 for source in "$here"/tb/*.cpp; do
   [ "$(basename "$source")" = harness_check.cpp ] || harness_sources+=("$source")

@@ -19,6 +19,7 @@ const char* outcome_name(Outcome outcome) {
     case Outcome::kOverload: return "overload";
     case Outcome::kExactFull: return "exact_full";
     case Outcome::kPossibleDuplicate: return "possible_duplicate";
+    case Outcome::kRisk: return "risk";
   }
   return "unknown";
 }

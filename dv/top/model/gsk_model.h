@@ -34,6 +34,7 @@ enum class Outcome : uint8_t {
   kOverload = 8,
   kExactFull = 9,
   kPossibleDuplicate = 10,
+  kRisk = 11,
 };
 
 enum class VerdictReason : uint8_t {

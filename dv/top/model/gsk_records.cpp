@@ -59,7 +59,8 @@ bool parse_trigger_report(const HostRecord& record, TriggerReport& report) {
     report.seq = record.word(3);
     report.arrival_ns = (static_cast<uint64_t>(record.word(4)) << 32) | record.word(5);
     report.order_ns = (static_cast<uint64_t>(record.word(6)) << 32) | record.word(7);
-    return (info & ~0x30Fu) == 0 && record.flags == 0;
+    report.risk_reason = (info >> 12) & 7;
+    return (info & ~0x730Fu) == 0 && record.flags == 0;
   }
   if (record.type == static_cast<int>(RecordType::kTriggerCompact)) {
     if (record.length != 16) return false;
@@ -86,7 +87,8 @@ bool parse_abort_report(const HostRecord& record, AbortReport& report) {
   report.port = (info >> 9) & 1;
   report.seq = record.word(3);
   report.order_ns = (static_cast<uint64_t>(record.word(4)) << 32) | record.word(5);
-  return (info & ~0x3F7u) == 0;
+  report.risk_reason = (info >> 12) & 7;
+  return (info & ~0x73F7u) == 0;
 }
 
 uint64_t counter_ns(uint64_t cycles, uint32_t increment) {

@@ -44,6 +44,8 @@ struct TriggerReport {
   uint64_t order_ns = 0;
   uint32_t latency_ns = 0;
   bool compact = false;
+  // INFO bits 14:12, the reject reason of OUT_RISK
+  int risk_reason = 0;
 };
 
 bool parse_trigger_report(const HostRecord& record, TriggerReport& report);
@@ -57,6 +59,8 @@ struct AbortReport {
   int port = 0;
   uint32_t seq = 0;
   uint64_t order_ns = 0;
+  // INFO bits 14:12, the reject reason of ABORT_RISK
+  int risk_reason = 0;
 };
 
 bool parse_abort_report(const HostRecord& record, AbortReport& report);

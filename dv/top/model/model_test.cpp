@@ -5,6 +5,8 @@
 
 #include "gsk_model.h"
 #include "gsk_pcap.h"
+#include "gsk_records.h"
+#include "gsk_risk.h"
 
 using namespace gsk;
 
@@ -610,6 +612,359 @@ void test_order_length() {
   EXPECT(!order_frame_good(true, 100, line));
 }
 
+
+// risk check: a buy template with quantity in slot 0 and price in slot 1
+TemplateConfig risk_template(int quantity_width, int price_width) {
+  TemplateConfig tpl;
+  tpl.enabled = true;
+  tpl.payload.assign(24, 0);
+  tpl.slot_count = 3;
+  tpl.slots[0] = {0, static_cast<uint8_t>(quantity_width)};
+  tpl.slots[1] = {8, static_cast<uint8_t>(price_width)};
+  tpl.slots[2] = {16, 8};
+  return tpl;
+}
+
+Trigger risk_trigger(uint64_t quantity, uint64_t price, int count = 2) {
+  Trigger trigger;
+  trigger.patch_count = static_cast<uint8_t>(count);
+  trigger.patches[0] = quantity;
+  trigger.patches[1] = price;
+  trigger.patches[2] = 0x1122334455667788ull;
+  return trigger;
+}
+
+RiskDescriptor buy_descriptor() {
+  RiskDescriptor descriptor;
+  descriptor.risk_class = RiskClass::kBuy;
+  descriptor.quantity_slot = 0;
+  descriptor.price_slot = 1;
+  descriptor.price_min = 100;
+  descriptor.price_max = 200;
+  return descriptor;
+}
+
+RiskLimits open_limits() {
+  RiskLimits limits;
+  limits.order_quantity = 50;
+  limits.order_notional = 5000;
+  limits.open_buy = 120;
+  limits.open_sell = 80;
+  limits.open_notional = 20000;
+  return limits;
+}
+
+void test_risk_values() {
+  RiskDescriptor descriptor = buy_descriptor();
+
+  // low width bytes, big-endian as written into the payload
+  RiskValues values = risk_values(risk_template(2, 4), descriptor, risk_trigger(0xABCD0012, 0xFF000096));
+  EXPECT(!values.missing && !values.out_of_range);
+  EXPECT(values.quantity == 0x12 && values.price == 0xFF000096u);
+  EXPECT(values.notional == 0x12ull * 0xFF000096ull);
+
+  // a width of 8 with a byte above the low four is out of range
+  values = risk_values(risk_template(8, 4), descriptor, risk_trigger(0x100000000ull, 150));
+  EXPECT(values.out_of_range);
+  values = risk_values(risk_template(8, 8), descriptor, risk_trigger(0xFFFFFFFFull, 0xFFFFFFFFull));
+  EXPECT(!values.out_of_range && values.notional == 0xFFFFFFFE00000001ull);
+  values = risk_values(risk_template(5, 4), descriptor, risk_trigger(0x0100000000ull, 150));
+  EXPECT(values.out_of_range);
+
+  // a slot at or above the patch count is missing
+  values = risk_values(risk_template(4, 4), descriptor, risk_trigger(5, 150, 1));
+  EXPECT(values.missing);
+  values = risk_values(risk_template(4, 4), descriptor, risk_trigger(5, 150, 0));
+  EXPECT(values.missing);
+
+  // both values from one slot
+  RiskDescriptor same = descriptor;
+  same.price_slot = 0;
+  values = risk_values(risk_template(2, 4), same, risk_trigger(150, 7, 1));
+  EXPECT(!values.missing && values.quantity == 150 && values.price == 150 && values.notional == 22500);
+}
+
+void test_risk_reasons() {
+  RiskDescriptor descriptor = buy_descriptor();
+  RiskLimits limits = open_limits();
+  RiskExposure exposure;
+  auto reason = [&](uint32_t quantity, uint32_t price, bool kill = false) {
+    RiskValues values;
+    values.quantity = quantity;
+    values.price = price;
+    values.notional = static_cast<uint64_t>(quantity) * price;
+    return risk_reason(descriptor, values, limits, exposure, kill);
+  };
+
+  // each limit: equal passes, one more fails
+  EXPECT(reason(10, 100) == RiskReason::kNone);
+  EXPECT(reason(10, 99) == RiskReason::kBand);
+  EXPECT(reason(10, 200) == RiskReason::kNone);
+  EXPECT(reason(10, 201) == RiskReason::kBand);
+  EXPECT(reason(25, 200) == RiskReason::kNone);
+  limits.order_notional = 10000;
+  EXPECT(reason(50, 200) == RiskReason::kNone);
+  EXPECT(reason(51, 100) == RiskReason::kOrderQuantity);
+  limits.order_notional = 4999;
+  EXPECT(reason(25, 200) == RiskReason::kOrderNotional);
+  limits = open_limits();
+  exposure.buy = 70;
+  EXPECT(reason(50, 100) == RiskReason::kNone);
+  exposure.buy = 71;
+  EXPECT(reason(50, 100) == RiskReason::kOpenQuantity);
+  exposure.buy = 0;
+  exposure.notional = 15000;
+  EXPECT(reason(50, 100) == RiskReason::kNone);
+  exposure.notional = 15001;
+  EXPECT(reason(50, 100) == RiskReason::kOpenNotional);
+
+  // precedence
+  EXPECT(reason(60, 300, true) == RiskReason::kKill);
+  exposure.buy = 200;
+  EXPECT(reason(60, 300) == RiskReason::kBand);
+  EXPECT(reason(60, 150) == RiskReason::kOrderQuantity);
+  EXPECT(reason(40, 150) == RiskReason::kOrderNotional);
+
+  // a counter above its limit rejects even a zero quantity
+  descriptor.price_min = 0;
+  EXPECT(reason(0, 150) == RiskReason::kOpenQuantity);
+  exposure.buy = 0;
+  exposure.notional = 20001;
+  EXPECT(reason(0, 150) == RiskReason::kOpenNotional);
+
+  // an inverted band rejects every order
+  descriptor.price_min = 201;
+  exposure = {};
+  EXPECT(reason(1, 200) == RiskReason::kBand && reason(1, 201) == RiskReason::kBand);
+
+  // a sell template counts against the sell side only
+  descriptor = buy_descriptor();
+  descriptor.risk_class = RiskClass::kSell;
+  exposure.buy = 1000;
+  EXPECT(reason(50, 100) == RiskReason::kNone);
+  exposure = {};
+  exposure.sell = 30;
+  EXPECT(reason(50, 100) == RiskReason::kNone);
+  exposure.sell = 31;
+  EXPECT(reason(50, 100) == RiskReason::kOpenQuantity);
+
+  // sums at full width never wrap
+  descriptor = buy_descriptor();
+  descriptor.price_max = 0xFFFFFFFFu;
+  limits.order_quantity = 0xFFFFFFFFu;
+  limits.order_notional = ~0ull;
+  limits.open_buy = 0xFFFFFFFFu;
+  limits.open_notional = ~0ull;
+  exposure = {};
+  exposure.buy = 0xFFFFFFFFu;
+  EXPECT(reason(1, 100) == RiskReason::kOpenQuantity);
+  exposure.buy = 0;
+  EXPECT(reason(0xFFFFFFFFu, 0xFFFFFFFFu) == RiskReason::kNone);
+  exposure.notional = 0x1FFFFFFFEull;
+  EXPECT(reason(0xFFFFFFFFu, 0xFFFFFFFFu) == RiskReason::kNone);
+  exposure.notional = 0x1FFFFFFFFull;
+  EXPECT(reason(0xFFFFFFFFu, 0xFFFFFFFFu) == RiskReason::kOpenNotional);
+  EXPECT(reason(0, 0xFFFFFFFFu) == RiskReason::kNone);
+
+  // limits all zero after reset reject any nonzero quantity
+  limits = RiskLimits{};
+  exposure = {};
+  descriptor.price_min = 0;
+  EXPECT(reason(0, 0) == RiskReason::kNone);
+  EXPECT(reason(1, 0) == RiskReason::kOrderQuantity);
+}
+
+void test_risk_commands() {
+  EXPECT(risk_command_word(RiskOp::kAdjust, 5, 2) == 0x2305u);
+  EXPECT(risk_command_word(RiskOp::kCommitDescriptor, 127) == 0x017Fu);
+  EXPECT(risk_command_accepted(risk_command_word(RiskOp::kCommitLimits, 63), RiskClass::kBuy, true));
+  EXPECT(!risk_command_accepted(risk_command_word(RiskOp::kCommitLimits, 64), RiskClass::kBuy, false));
+  EXPECT(risk_command_accepted(risk_command_word(RiskOp::kCommitDescriptor, 100), RiskClass::kSell, false));
+  EXPECT(!risk_command_accepted(risk_command_word(RiskOp::kCommitDescriptor, 100),
+                                static_cast<RiskClass>(3), false));
+  EXPECT(!risk_command_accepted(risk_command_word(RiskOp::kWriteExposure, 3), RiskClass::kExempt, true));
+  EXPECT(risk_command_accepted(risk_command_word(RiskOp::kWriteExposure, 3), RiskClass::kExempt, false));
+  EXPECT(!risk_command_accepted(risk_command_word(RiskOp::kAdjust, 3, 3), RiskClass::kExempt, false));
+  EXPECT(!risk_command_accepted(0x400u | 3, RiskClass::kExempt, false));
+  EXPECT(!risk_command_accepted(0x700u, RiskClass::kExempt, false));
+  RiskDescriptor descriptor = buy_descriptor();
+  descriptor.risk_class = RiskClass::kSell;
+  descriptor.quantity_slot = 2;
+  descriptor.price_slot = 3;
+  EXPECT(risk_class_word(descriptor) == 0x322u);
+}
+
+void test_risk_state() {
+  RiskState state;
+  TemplateConfig tpl = risk_template(4, 4);
+  state.descriptors[9] = buy_descriptor();
+  state.limits[3] = open_limits();
+
+  // exempt templates are never checked
+  RiskVerdict verdict = state.evaluate(3, tpl, 8, risk_trigger(1000, 1));
+  EXPECT(!verdict.checked && verdict.pass && !verdict.added);
+  state.count(verdict);
+  EXPECT(state.stats[kRiskStatChecks] == 0);
+  state.kill_all = true;
+  EXPECT(state.evaluate(3, tpl, 8, risk_trigger(1000, 1)).pass);
+  verdict = state.evaluate(3, tpl, 9, risk_trigger(10, 150));
+  EXPECT(verdict.checked && !verdict.pass && verdict.reason == RiskReason::kKill && !verdict.added);
+  EXPECT(verdict.quantity == 0 && verdict.notional == 0);
+  state.count(verdict);
+  EXPECT(state.stats[kRiskStatChecks] == 1 && state.stats[1] == 1 && state.rejects[3] == 1);
+  state.kill_all = false;
+
+  // grow, shrink by exactly the amounts added
+  verdict = state.evaluate(3, tpl, 9, risk_trigger(10, 150));
+  EXPECT(verdict.pass && verdict.added && !verdict.sell && verdict.quantity == 10 &&
+         verdict.notional == 1500);
+  state.count(verdict);
+  state.grow(verdict);
+  EXPECT(state.exposure[3].buy == 10 && state.exposure[3].notional == 1500);
+  state.adjust(3, RiskCounter::kOpenBuy, 4);
+  state.shrink(verdict);
+  EXPECT(state.exposure[3].buy == 0 && state.exposure[3].notional == 0);
+  EXPECT(state.stats[kRiskStatChecks] == 2 && state.rejects[3] == 1);
+
+  // adjusts saturate, and an amount above 32 bits clears a quantity counter
+  state.exposure[3] = {0xFFFFFFFFu, 7, 9};
+  state.adjust(3, RiskCounter::kOpenBuy, 0x100000000ull);
+  state.adjust(3, RiskCounter::kOpenSell, 8);
+  state.adjust(3, RiskCounter::kOpenNotional, 5);
+  EXPECT(state.exposure[3].buy == 0 && state.exposure[3].sell == 0 && state.exposure[3].notional == 4);
+}
+
+// the adjust cycle A against a check picked in P, from the visibility table
+void test_risk_visibility() {
+  TemplateConfig tpl = risk_template(4, 4);
+  const uint64_t pick = 1000;
+  for (int64_t offset = -3; offset <= 10; offset++) {
+    // counter at its limit: the check passes only if it sees the adjust
+    RiskTimeline timeline;
+    timeline.commit_descriptor(10, 9, buy_descriptor());
+    timeline.commit_limits(10, 3, open_limits());
+    timeline.write_exposure(10, 3, {120, 0, 0});
+    timeline.adjust(pick + offset, 3, RiskCounter::kOpenBuy, 10);
+    int check = timeline.check(pick, 3, 9, tpl, risk_trigger(10, 100));
+    timeline.run();
+    const RiskVerdict& verdict = timeline.verdict(check);
+    if (offset <= 0) {
+      EXPECT(verdict.pass && timeline.state().exposure[3].buy == 120);
+    } else {
+      EXPECT(!verdict.pass && verdict.reason == RiskReason::kOpenQuantity);
+      EXPECT(timeline.state().exposure[3].buy == 110);
+    }
+
+    // an adjust larger than the counter: only the order of adjust and grow matters
+    RiskTimeline order;
+    order.commit_descriptor(10, 9, buy_descriptor());
+    order.commit_limits(10, 3, open_limits());
+    order.write_exposure(10, 3, {5, 0, 0});
+    order.adjust(pick + offset, 3, RiskCounter::kOpenBuy, 20);
+    order.check(pick, 3, 9, tpl, risk_trigger(10, 100));
+    order.run();
+    uint32_t expected = offset <= static_cast<int64_t>(kRiskVerdictCycles) ? 10 : 0;
+    EXPECT(order.state().exposure[3].buy == expected);
+    EXPECT(order.errors().empty());
+
+    // the grow lands in P + 7
+    RiskState during = order.state_at(pick + kRiskVerdictCycles - 1);
+    RiskState after = order.state_at(pick + kRiskVerdictCycles);
+    EXPECT(during.stats[kRiskStatChecks] == 0 && after.stats[kRiskStatChecks] == 1);
+  }
+
+  // a limit commit in the pick cycle is seen, one a cycle later is not
+  for (int64_t offset = -1; offset <= 1; offset++) {
+    RiskTimeline timeline;
+    timeline.commit_descriptor(10, 9, buy_descriptor());
+    timeline.commit_limits(10, 3, open_limits());
+    RiskLimits cut = open_limits();
+    cut.order_quantity = 9;
+    timeline.commit_limits(pick + offset, 3, cut);
+    int check = timeline.check(pick, 3, 9, tpl, risk_trigger(10, 100));
+    timeline.run();
+    EXPECT(timeline.verdict(check).pass == (offset > 0));
+    // a cut after the read keeps the grow the check allowed
+    EXPECT(timeline.state().exposure[3].buy == (offset > 0 ? 10u : 0u));
+  }
+
+  // kill written in the pick cycle is seen
+  RiskTimeline kill;
+  kill.commit_descriptor(10, 9, buy_descriptor());
+  kill.commit_limits(10, 3, open_limits());
+  kill.set_kill_all(pick, true);
+  int killed = kill.check(pick, 3, 9, tpl, risk_trigger(10, 100));
+  kill.set_kill_all(pick + 1, false);
+  int free = kill.check(pick + 1, 4, 9, tpl, risk_trigger(10, 100));
+  kill.run();
+  EXPECT(kill.verdict(killed).reason == RiskReason::kKill);
+  EXPECT(kill.verdict(free).reason == RiskReason::kOrderQuantity);
+}
+
+// orders of one session in sequence, with a rollback between them
+void test_risk_sequence() {
+  TemplateConfig tpl = risk_template(4, 4);
+  RiskTimeline timeline;
+  timeline.commit_descriptor(1, 9, buy_descriptor());
+  timeline.commit_limits(1, 3, open_limits());
+
+  // the next check of the session sees the grow of the last one in its verdict cycle
+  int first = timeline.check(100, 3, 9, tpl, risk_trigger(50, 100));
+  int second = timeline.check(107, 3, 9, tpl, risk_trigger(50, 100));
+  int third = timeline.check(114, 3, 9, tpl, risk_trigger(50, 100));
+  timeline.rollback(130, second);
+  int fourth = timeline.check(131, 3, 9, tpl, risk_trigger(50, 100));
+  timeline.run();
+  EXPECT(timeline.verdict(first).pass && timeline.verdict(second).pass);
+  EXPECT(timeline.verdict(third).reason == RiskReason::kOpenQuantity);
+  EXPECT(timeline.verdict(fourth).pass);
+  EXPECT(timeline.state().exposure[3].buy == 100 && timeline.state().exposure[3].notional == 10000);
+  EXPECT(timeline.state().stats[kRiskStatChecks] == 4 && timeline.state().stats[6] == 1);
+  EXPECT(timeline.state().rejects[3] == 1 && timeline.errors().empty());
+
+  // the rollback of a reject takes nothing off
+  timeline.rollback(200, third);
+  timeline.run();
+  EXPECT(timeline.state().exposure[3].buy == 100);
+
+  // a rollback before its verdict is a harness error
+  timeline.rollback(105, first);
+  timeline.run();
+  EXPECT(timeline.errors().size() == 1);
+
+  // the shrink of a frame after the host took its amounts off saturates
+  RiskTimeline taken;
+  taken.commit_descriptor(1, 9, buy_descriptor());
+  taken.commit_limits(1, 3, open_limits());
+  int order = taken.check(100, 3, 9, tpl, risk_trigger(50, 100));
+  taken.adjust(120, 3, RiskCounter::kOpenBuy, 45);
+  taken.adjust(120, 3, RiskCounter::kOpenNotional, 6000);
+  taken.rollback(121, order);
+  taken.run();
+  EXPECT(taken.state().exposure[3] == RiskExposure{});
+}
+
+// INFO bits 14:12 of the two reports
+void test_risk_reports() {
+  Bytes body;
+  put_word_le(body, 0x01020304);
+  put_word_le(body, 0x05060708);
+  put_word_le(body, 11 | (6u << 12));
+  for (int i = 0; i < 5; i++) put_word_le(body, 0);
+  TriggerReport report;
+  EXPECT(parse_trigger_report(decode_record(encode_record(RecordType::kTriggerFull, 5, body)), report));
+  EXPECT(report.outcome == Outcome::kRisk && report.risk_reason == 6 && report.session == 5);
+
+  Bytes abort;
+  put_word_le(abort, 0);
+  put_word_le(abort, 9);
+  put_word_le(abort, static_cast<uint32_t>(kAbortRisk) | (1u << 9) | (3u << 12));
+  for (int i = 0; i < 3; i++) put_word_le(abort, 0);
+  AbortReport aborted;
+  EXPECT(parse_abort_report(decode_record(encode_record(RecordType::kAbort, 2, abort)), aborted));
+  EXPECT(aborted.reason == kAbortRisk && aborted.risk_reason == 3 && aborted.port == 1);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -629,6 +984,13 @@ int main(int argc, char** argv) {
   test_session();
   test_stores();
   test_order_length();
+  test_risk_values();
+  test_risk_reasons();
+  test_risk_commands();
+  test_risk_state();
+  test_risk_visibility();
+  test_risk_sequence();
+  test_risk_reports();
   pcap.close();
   std::printf("model self-check: %d checks, %d failed\n", checks, failures);
   std::printf("%s\n", failures == 0 && checks > 0 ? "PASS" : "FAIL");
