@@ -115,6 +115,8 @@ struct BlockConfig {
   bool raw_forward[kNumFeeds] = {false, false};
   bool sent_reports = true;
   bool compact_reports = false;
+  bool risk_enable = false;
+  bool risk_kill = false;
   FeedVlanConfig feed_vlan[kNumFeeds];
   PortConfig ports[kNumPorts];
   uint8_t ip_ttl = 64;

@@ -197,16 +197,16 @@ int RiskTimeline::check(uint64_t pick, int session, int tpl_index, const Templat
   event.trigger = trigger;
   event.check = static_cast<int>(verdicts_.size());
   verdicts_.emplace_back();
-  add(event);
+  check_events_.push_back(add(event));
   return event.check;
 }
 
-void RiskTimeline::rollback(uint64_t cycle, int check) {
+int RiskTimeline::rollback(uint64_t cycle, int check) {
   Event event;
   event.cycle = cycle;
   event.kind = Kind::kShrink;
   event.check = check;
-  add(event);
+  return add(event);
 }
 
 int RiskTimeline::commit_limits(uint64_t cycle, int session, const RiskLimits& limits) {

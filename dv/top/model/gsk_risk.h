@@ -123,7 +123,8 @@ class RiskTimeline {
   int check(uint64_t pick, int session, int tpl_index, const TemplateConfig& tpl,
             const Trigger& trigger);
   // rollback of the frame of a check, a shrink when the check added
-  void rollback(uint64_t cycle, int check);
+  int rollback(uint64_t cycle, int check);
+  int check_event(int check) const { return check_events_[check]; }
 
   int commit_limits(uint64_t cycle, int session, const RiskLimits& limits);
   int commit_descriptor(uint64_t cycle, int tpl, const RiskDescriptor& descriptor);
@@ -168,6 +169,7 @@ class RiskTimeline {
                    std::vector<std::string>& errors) const;
 
   std::vector<Event> events_;
+  std::vector<int> check_events_;
   std::vector<RiskVerdict> verdicts_;
   RiskState final_;
   std::vector<std::string> errors_;

@@ -85,6 +85,7 @@ void AxilMaster::sample(uint64_t cycle) {
     }
     if (top_.i_axil_wvalid && top_.o_axil_wready) front.data_done = true;
     if (front.address_done && front.data_done) {
+      complete_cycles[front.id] = cycle;
       issued_[front.id] = front;
       write_responses_.push_back(front.id);
       writes_.pop_front();

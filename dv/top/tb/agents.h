@@ -37,8 +37,10 @@ class AxilMaster {
   int max_delay = 3;
   double ready_probability = 0.7;
   std::vector<std::string> errors;
-  // cycle in which each request's address was accepted
+  // cycle in which each request's address was accepted, and for a write the
+  // cycle in which its address and data had both been accepted
   std::map<int, uint64_t> address_cycles;
+  std::map<int, uint64_t> complete_cycles;
 
  private:
   struct Pending {

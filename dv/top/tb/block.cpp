@@ -29,6 +29,8 @@ uint32_t BlockDriver::ctrl_value() const {
   if (config.raw_forward[1]) value |= reg::kCtrlRawForwardB;
   if (config.sent_reports) value |= reg::kCtrlSentReports;
   if (config.compact_reports) value |= reg::kCtrlCompactReports;
+  if (config.risk_enable) value |= reg::kCtrlRiskEnable;
+  if (config.risk_kill) value |= reg::kCtrlRiskKill;
   return value;
 }
 
@@ -155,6 +157,65 @@ std::vector<int> BlockDriver::post_stage_session(const gsk::SessionConfig& sessi
 uint8_t BlockDriver::session_command(int session, int operation) {
   return env_.write(reg::kSessionCommand,
                     (session & 0x3F) | (static_cast<uint32_t>(operation & 3) << 8));
+}
+
+void BlockDriver::stage_limits(const gsk::RiskLimits& limits) {
+  expect_ok(env_.write(reg::kLimitOrderQuantity, limits.order_quantity), "L_ORDER_QTY");
+  expect_ok(env_.write(reg::kLimitOrderNotionalLo, static_cast<uint32_t>(limits.order_notional)),
+            "L_ORDER_NOTIONAL_LO");
+  expect_ok(env_.write(reg::kLimitOrderNotionalHi,
+                       static_cast<uint32_t>(limits.order_notional >> 32)),
+            "L_ORDER_NOTIONAL_HI");
+  expect_ok(env_.write(reg::kLimitOpenBuy, limits.open_buy), "L_OPEN_BUY");
+  expect_ok(env_.write(reg::kLimitOpenSell, limits.open_sell), "L_OPEN_SELL");
+  expect_ok(env_.write(reg::kLimitOpenNotionalLo, static_cast<uint32_t>(limits.open_notional)),
+            "L_OPEN_NOTIONAL_LO");
+  expect_ok(env_.write(reg::kLimitOpenNotionalHi, static_cast<uint32_t>(limits.open_notional >> 32)),
+            "L_OPEN_NOTIONAL_HI");
+}
+
+void BlockDriver::stage_descriptor(const gsk::RiskDescriptor& descriptor) {
+  expect_ok(env_.write(reg::kDescriptorClass, gsk::risk_class_word(descriptor)), "D_CLASS");
+  expect_ok(env_.write(reg::kDescriptorPriceMin, descriptor.price_min), "D_PRICE_MIN");
+  expect_ok(env_.write(reg::kDescriptorPriceMax, descriptor.price_max), "D_PRICE_MAX");
+}
+
+void BlockDriver::stage_exposure(const gsk::RiskExposure& exposure) {
+  expect_ok(env_.write(reg::kExposureBuy, exposure.buy), "X_BUY");
+  expect_ok(env_.write(reg::kExposureSell, exposure.sell), "X_SELL");
+  expect_ok(env_.write(reg::kExposureNotionalLo, static_cast<uint32_t>(exposure.notional)),
+            "X_NOTIONAL_LO");
+  expect_ok(env_.write(reg::kExposureNotionalHi, static_cast<uint32_t>(exposure.notional >> 32)),
+            "X_NOTIONAL_HI");
+}
+
+void BlockDriver::stage_adjust(uint64_t amount) {
+  expect_ok(env_.write(reg::kAdjustAmountLo, static_cast<uint32_t>(amount)), "A_AMOUNT_LO");
+  expect_ok(env_.write(reg::kAdjustAmountHi, static_cast<uint32_t>(amount >> 32)), "A_AMOUNT_HI");
+}
+
+uint8_t BlockDriver::risk_command(gsk::RiskOp op, int index, int counter) {
+  return env_.write(reg::kRiskCommand, gsk::risk_command_word(op, index, counter));
+}
+
+int BlockDriver::post_risk_command(gsk::RiskOp op, int index, int counter) {
+  return env_.axil->post_write(reg::kRiskCommand, gsk::risk_command_word(op, index, counter));
+}
+
+void BlockDriver::write_kill_bits(uint64_t bits) {
+  expect_ok(env_.write(reg::kRiskKillLo, static_cast<uint32_t>(bits)), "RISK_KILL_LO");
+  expect_ok(env_.write(reg::kRiskKillHi, static_cast<uint32_t>(bits >> 32)), "RISK_KILL_HI");
+}
+
+// the low notional word holds the high one for the read that follows
+gsk::RiskExposure BlockDriver::read_exposure(int session) {
+  gsk::RiskExposure exposure;
+  exposure.buy = env_.read(reg::exposure_word(session, reg::kExposureReadBuy));
+  exposure.sell = env_.read(reg::exposure_word(session, reg::kExposureReadSell));
+  uint64_t low = env_.read(reg::exposure_word(session, reg::kExposureReadNotionalLo));
+  uint64_t high = env_.read(reg::exposure_word(session, reg::kExposureReadNotionalHi));
+  exposure.notional = high << 32 | low;
+  return exposure;
 }
 
 bool BlockDriver::install_session(int session) {

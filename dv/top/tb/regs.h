@@ -25,6 +25,8 @@ constexpr uint32_t kCtrlRawForwardA = 1u << 2;
 constexpr uint32_t kCtrlRawForwardB = 1u << 3;
 constexpr uint32_t kCtrlSentReports = 1u << 4;
 constexpr uint32_t kCtrlCompactReports = 1u << 5;
+constexpr uint32_t kCtrlRiskEnable = 1u << 6;
+constexpr uint32_t kCtrlRiskKill = 1u << 7;
 
 constexpr uint32_t kStatusInitDone = 1u << 0;
 constexpr uint32_t kStatusCommandBusy = 1u << 1;
@@ -53,6 +55,8 @@ constexpr uint32_t retx_counter(int index) { return 0x780 + 4 * index; }
 constexpr uint32_t port_rx_counter(int port, int index) { return 0x800 + 0x80 * port + 4 * index; }
 constexpr uint32_t port_tx_counter(int port, int index) { return 0x900 + 0x80 * port + 4 * index; }
 constexpr uint32_t host_counter(int index) { return 0xA00 + 4 * index; }
+constexpr uint32_t risk_counter(int index) { return 0xA80 + 4 * index; }
+constexpr uint32_t session_rejects(int session) { return 0xB00 + 4 * session; }
 
 // counter indices used by the tests
 constexpr int kFeedFrames = 0;
@@ -106,6 +110,32 @@ constexpr uint32_t kTemplateLength = 0x0;
 constexpr uint32_t kTemplateSlot01 = 0x4;
 constexpr uint32_t kTemplateSlot23 = 0x8;
 constexpr uint32_t kTemplateControl = 0xC;
+
+// risk window
+constexpr uint32_t kRiskCommand = 0x4000;
+constexpr uint32_t kRiskKillLo = 0x4004;
+constexpr uint32_t kRiskKillHi = 0x4008;
+constexpr uint32_t kLimitOrderQuantity = 0x4010;
+constexpr uint32_t kLimitOrderNotionalLo = 0x4014;
+constexpr uint32_t kLimitOrderNotionalHi = 0x4018;
+constexpr uint32_t kLimitOpenBuy = 0x401C;
+constexpr uint32_t kLimitOpenSell = 0x4020;
+constexpr uint32_t kLimitOpenNotionalLo = 0x4024;
+constexpr uint32_t kLimitOpenNotionalHi = 0x4028;
+constexpr uint32_t kDescriptorClass = 0x4030;
+constexpr uint32_t kDescriptorPriceMin = 0x4034;
+constexpr uint32_t kDescriptorPriceMax = 0x4038;
+constexpr uint32_t kExposureBuy = 0x4040;
+constexpr uint32_t kExposureSell = 0x4044;
+constexpr uint32_t kExposureNotionalLo = 0x4048;
+constexpr uint32_t kExposureNotionalHi = 0x404C;
+constexpr uint32_t kAdjustAmountLo = 0x4050;
+constexpr uint32_t kAdjustAmountHi = 0x4054;
+constexpr uint32_t exposure_word(int session, int word) { return 0x4400 + 16 * session + 4 * word; }
+constexpr int kExposureReadBuy = 0;
+constexpr int kExposureReadSell = 1;
+constexpr int kExposureReadNotionalLo = 2;
+constexpr int kExposureReadNotionalHi = 3;
 
 constexpr uint8_t kOkay = 0;
 constexpr uint8_t kSlaveError = 2;

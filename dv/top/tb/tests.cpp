@@ -1013,17 +1013,24 @@ bool tm_bloom_fp(Env& env) {
   return ok && env.check.failures.empty();
 }
 
-bool tm_throughput(Env& env) {
+bool tm_throughput(Env& env) { return throughput_test(env, LoadOptions{}); }
+
+bool throughput_test(Env& env, const LoadOptions& options) {
   TopTest test(env);
   test.default_config(8);
   env.watchdog_cycles = 600000;
+  if (options.configure) options.configure(test);
   if (!test.bring_up()) return false;
+  if (options.prepare && !options.prepare(test)) return false;
   test.check_feed_pcaps = false;
 
   constexpr uint64_t kWindow = 200000;
   constexpr int kQueued = 14;
   std::vector<int> by_port[gsk::kNumPorts];
-  for (int session : test.sessions) by_port[env.config.sessions[session].port].push_back(session);
+  for (int session : test.sessions) {
+    std::vector<int>& list = by_port[env.config.sessions[session].port];
+    if (!options.one_session_per_port || list.empty()) list.push_back(session);
+  }
   uint64_t requested[gsk::kNumPorts] = {0, 0};
   uint64_t start = 0;
   while (start == 0 || env.cycle < start + kWindow + 1000) {
@@ -1032,6 +1039,7 @@ bool tm_throughput(Env& env) {
       if (requested[p] < carried + kQueued && env.feeds[0]->next_free() <= env.cycle + 30) {
         int session = by_port[p][env.random() % by_port[p].size()];
         gsk::Trigger trigger = test.random_trigger(session, 3);
+        if (options.shape) options.shape(test, trigger);
         test.send_pair(trigger, 0);
         requested[p]++;
       }
@@ -1063,6 +1071,7 @@ bool tm_throughput(Env& env) {
                      "port " + std::to_string(p) + ": no full window under load");
     env.check.expect(percent >= 98.0, "port " + std::to_string(p) + " below 98% of line rate");
   }
+  if (options.check) ok &= options.check(test);
   return ok && env.check.failures.empty();
 }
 
@@ -1072,12 +1081,15 @@ struct LatencyCase {
   int feed = 0;
   bool tagged = false;
   size_t last_byte = 0;
+  uint64_t planned = 0;
   uint64_t orders = 0;
   uint64_t least = ~0ull;
   uint64_t most = 0;
 };
 
-bool tm_latency(Env& env) {
+bool tm_latency(Env& env) { return latency_test(env, LoadOptions{}); }
+
+bool latency_test(Env& env, const LoadOptions& options) {
   TopTest test(env);
   test.default_config(4);
   env.config.speculation = true;
@@ -1085,7 +1097,9 @@ bool tm_latency(Env& env) {
   env.config.feed_vlan[1].tag_required = false;
   env.config.feed_vlan[1].untagged_ok = true;
   env.watchdog_cycles = 500000;
+  if (options.configure) options.configure(test);
   if (!test.bring_up()) return false;
+  if (options.prepare && !options.prepare(test)) return false;
 
   constexpr uint64_t kTarget = 12;
   constexpr uint64_t kGap = 1000;
@@ -1112,14 +1126,17 @@ bool tm_latency(Env& env) {
   std::map<uint64_t, size_t> case_of;
   size_t next_session = 0;
   for (size_t index = 0; index < cases.size(); index++) {
-    const LatencyCase& latency_case = cases[index];
-    for (int tpl : test.templates) {
+    LatencyCase& latency_case = cases[index];
+    const std::vector<int>& templates = options.templates.empty() ? test.templates : options.templates;
+    for (int tpl : templates) {
       if (env.config.templates[tpl].slot_count < latency_case.patches) continue;
+      if (options.take_case && !options.take_case(tpl, latency_case.patches)) continue;
       for (int tail : {0, 32}) {
         int session = test.sessions[next_session++ % test.sessions.size()];
         gsk::Trigger trigger = test.random_trigger(session, tpl);
         trigger.patch_count = static_cast<uint8_t>(latency_case.patches);
         trigger.trail.assign(tail, 0x6B);
+        if (options.shape) options.shape(test, trigger);
         int other = 1 - latency_case.feed;
         int tagged = latency_case.tagged ? 1 : 0;
         Bytes first = test.trigger_frame(latency_case.feed, trigger, -1, false, tagged);
@@ -1128,6 +1145,7 @@ bool tm_latency(Env& env) {
         uint64_t header = env.sent_copies[sent].frame.start_cycle + header_word(first);
         test.send_one(other, second, header + kOtherSkew - header_word(second));
         case_of[trigger.id] = index;
+        latency_case.planned++;
       }
     }
   }
@@ -1171,6 +1189,7 @@ bool tm_latency(Env& env) {
     std::string name = "latency case " + std::to_string(latency_case.patches) + " patches, feed " +
                        (latency_case.feed == 0 ? "A" : "B") +
                        (latency_case.tagged ? ", tagged" : ", untagged");
+    if (latency_case.planned == 0) continue;
     if (latency_case.orders == 0) {
       env.check.fail(name + ": not measured");
       continue;
@@ -1188,6 +1207,7 @@ bool tm_latency(Env& env) {
     worst = std::max(worst, latency_case.most);
   }
   test.figure("trigger_to_order_latency", static_cast<double>(worst), "cycles", "<=12");
+  if (options.check) ok &= options.check(test);
   return ok && env.check.failures.empty();
 }
 

@@ -301,10 +301,22 @@ void TopTest::check_host_records() {
           check.fail(where + ": raw feed record from feed " + std::to_string(record.source));
         }
         break;
-      case gsk::RecordType::kAbort:
+      case gsk::RecordType::kAbort: {
         aborts++;
         if (!allow_aborts) check.fail(where + ": abort report with no abort expected");
+        gsk::AbortReport report;
+        if (!gsk::parse_abort_report(record, report)) {
+          check.fail(where + ": malformed abort report " + gsk::hex(records[i].bytes));
+        } else if (report.reason == gsk::kAbortRisk) {
+          check.expect(report.risk_reason != 0, where + ": ABORT_RISK with reason bits zero");
+        } else {
+          check.expect(report.risk_reason == 0, where + ": abort reason " +
+                                                    std::to_string(report.reason) +
+                                                    " with risk reason bits " +
+                                                    std::to_string(report.risk_reason));
+        }
         break;
+      }
       case gsk::RecordType::kUnacked:
         unacked_records.push_back(record);
         break;
@@ -368,6 +380,18 @@ void TopTest::check_host_records() {
                    what + ": report outcome " +
                        gsk::outcome_name(static_cast<gsk::Outcome>(report.outcome)) +
                        ", model " + gsk::outcome_name(commit.outcome));
+      int reason = 0;
+      if (commit.outcome == gsk::Outcome::kRisk) {
+        auto wanted_reason = risk_reasons.find(commit.id);
+        reason = wanted_reason == risk_reasons.end() ? -1 : static_cast<int>(wanted_reason->second);
+      }
+      if (reason < 0) {
+        check.expect(report.risk_reason != 0, what + ": OUT_RISK with reason bits zero");
+      } else {
+        check.expect(report.risk_reason == reason,
+                     what + ": risk reason bits " + std::to_string(report.risk_reason) +
+                         ", model " + std::to_string(reason));
+      }
       check.expect(report.arrival_ns == arrival,
                    what + ": arrival time " + std::to_string(report.arrival_ns) + ", expected " +
                        std::to_string(arrival));

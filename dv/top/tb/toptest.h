@@ -11,6 +11,7 @@
 #include "env.h"
 #include "../model/gsk_model.h"
 #include "../model/gsk_records.h"
+#include "../model/gsk_risk.h"
 #include "scoreboard.h"
 
 namespace tb {
@@ -81,6 +82,8 @@ class TopTest {
   std::vector<uint64_t> generation_closes;
   uint64_t close_margin = 1500;
   std::map<uint64_t, gsk::Outcome> outcome_override;
+  // reject reasons of the triggers retired with OUT_RISK
+  std::map<uint64_t, gsk::RiskReason> risk_reasons;
   std::map<uint64_t, gsk::Outcome> duplicate_report;
   std::vector<int> sessions;
   std::vector<int> templates;
