@@ -1285,6 +1285,22 @@ bool tc_risk_fields(Env& env) {
          "quantity and price at their maxima");
   single(bench, bench.order(session, kBuy, 1, 0xFFFFFFFFu), RiskReason::kOpenQuantity,
          "open buy at the top of its range");
+
+  // the high notional word is the one held by the last low read, of any session
+  int other = test.sessions[1];
+  uint64_t notional = bench.exposure(session).notional;
+  uint64_t other_notional = bench.exposure(other).notional;
+  env.read(reg::exposure_word(session, reg::kExposureReadNotionalLo));
+  env.read(reg::exposure_word(other, reg::kExposureReadNotionalLo));
+  uint32_t high = env.read(reg::exposure_word(session, reg::kExposureReadNotionalHi));
+  env.check.expect(high == static_cast<uint32_t>(other_notional >> 32),
+                   "E_NOTIONAL_HI reads " + std::to_string(high) + " after a low read of session " +
+                       std::to_string(other));
+  env.read(reg::exposure_word(session, reg::kExposureReadNotionalLo));
+  high = env.read(reg::exposure_word(other, reg::kExposureReadNotionalHi));
+  env.check.expect(high == static_cast<uint32_t>(notional >> 32),
+                   "E_NOTIONAL_HI reads " + std::to_string(high) + " after a low read of session " +
+                       std::to_string(session));
   bench.adjust(session, RiskCounter::kOpenBuy, 0xFFFFFFFFull);
   single(bench, bench.order(session, kBuy, 0xFFFFFFFFu, 0xFFFFFFFFu), RiskReason::kOpenNotional,
          "open notional sum above 64 bits");
@@ -1293,6 +1309,78 @@ bool tc_risk_fields(Env& env) {
   bench.adjust(session, RiskCounter::kOpenNotional, ~0ull);
   single(bench, bench.order(session, kBuy, 0xFFFFFFFFu, 0xFFFFFFFFu), RiskReason::kOrderNotional,
          "largest notional one above its limit");
+  return bench.finish();
+}
+
+// staging readback, refused commands, exposure writes and the command register
+bool tc_risk_registers(Env& env) {
+  TopTest test(env);
+  RiskBench bench(test);
+  if (!start(test, bench, 4, true)) return false;
+  int session = test.sessions[0];
+
+  // staging registers read back what was last written, and keep it after a command
+  std::vector<std::pair<uint32_t, uint32_t>> staged = {
+      {reg::kLimitOrderQuantity, 0x11223344u},  {reg::kLimitOrderNotionalLo, 0x55667788u},
+      {reg::kLimitOrderNotionalHi, 0x99AABBCCu}, {reg::kLimitOpenBuy, 0xDDEEFF00u},
+      {reg::kLimitOpenSell, 0x01020304u},       {reg::kLimitOpenNotionalLo, 0x05060708u},
+      {reg::kLimitOpenNotionalHi, 0x090A0B0Cu}, {reg::kDescriptorClass, 0x212u},
+      {reg::kDescriptorPriceMin, 0x0D0E0F10u},  {reg::kDescriptorPriceMax, 0x11121314u},
+      {reg::kExposureBuy, 0x15161718u},         {reg::kExposureSell, 0x191A1B1Cu},
+      {reg::kExposureNotionalLo, 0x1D1E1F20u},  {reg::kExposureNotionalHi, 0x21222324u},
+      {reg::kAdjustAmountLo, 0x25262728u},      {reg::kAdjustAmountHi, 0x292A2B2Cu}};
+  for (const auto& [address, value] : staged) {
+    test.driver.expect_ok(env.write(address, value), "staging write " + std::to_string(address));
+  }
+  for (const auto& [address, value] : staged) {
+    uint32_t read = env.read(address);
+    env.check.expect(read == value, "staging register " + std::to_string(address) + " reads " +
+                                        std::to_string(read) + ", written " + std::to_string(value));
+  }
+
+  // refused commands answer SLVERR and leave the last accepted one in RISK_CMD
+  bench.adjust(session, RiskCounter::kOpenBuy, 0);
+  uint32_t accepted = gsk::risk_command_word(RiskOp::kAdjust, session, 0);
+  for (uint32_t word : {0x400u | 1u, 0x700u | 1u, gsk::risk_command_word(RiskOp::kCommitLimits, 64 | 3),
+                        gsk::risk_command_word(RiskOp::kAdjust, 3, 3),
+                        gsk::risk_command_word(RiskOp::kWriteExposure, session)}) {
+    uint8_t response = env.write(reg::kRiskCommand, word);
+    env.check.expect(response == reg::kSlaveError, "RISK_CMD " + std::to_string(word) + " answered " +
+                                                       std::to_string(response) + ", not SLVERR");
+  }
+  uint8_t response = env.write(reg::kRiskCommand, gsk::risk_command_word(RiskOp::kAdjust, session, 0), 0x7);
+  env.check.expect(response == reg::kSlaveError, "RISK_CMD with a strobe clear answered " +
+                                                     std::to_string(response));
+  uint32_t last = env.read(reg::kRiskCommand);
+  env.check.expect(last == accepted, "RISK_CMD reads " + std::to_string(last) + ", last accepted " +
+                                         std::to_string(accepted));
+
+  // an exposure write for a session that is not installed, then its install
+  int spare = 0;
+  while (env.config.sessions[spare].installed) spare++;
+  RiskExposure written = {70, 30, 2100};
+  bench.write_exposure(spare, written);
+  RiskExposure read = test.driver.read_exposure(spare);
+  env.check.expect(read == written, "session " + std::to_string(spare) + " exposure reads " +
+                                        gsk::exposure_text(read) + " after a write of " +
+                                        gsk::exposure_text(written));
+  env.config.sessions[spare] = test.session_defaults(spare, 0);
+  test.sessions.push_back(spare);
+  test.driver.install_session(spare);
+  bench.watched.insert(spare);
+  RiskLimits limits = wide_limits();
+  limits.open_buy = 80;
+  bench.commit_limits(spare, limits);
+  single(bench, bench.order(spare, kBuy, 10, 10), RiskReason::kNone, "written counter at its limit");
+  single(bench, bench.order(spare, kBuy, 1, 10), RiskReason::kOpenQuantity, "written counter above");
+
+  // kill bits and CTRL read back
+  bench.set_kill(33, true);
+  env.check.expect(env.read(reg::kRiskKillHi) == 2u, "RISK_KILL_HI reads back wrong");
+  bench.set_kill(33, false);
+  uint32_t ctrl = env.read(reg::kCtrl);
+  env.check.expect((ctrl & (reg::kCtrlRiskEnable | reg::kCtrlRiskKill)) == reg::kCtrlRiskEnable,
+                   "CTRL reads " + std::to_string(ctrl) + " with RISK_EN set and RISK_KILL clear");
   return bench.finish();
 }
 
@@ -2060,6 +2148,7 @@ bool tm_throughput_risk_one_session(Env& env) { return throughput_risk(env, true
 const bool registered = [] {
   auto& tests = added_tests();
   tests["tc_risk_limits"] = tc_risk_limits;
+  tests["tc_risk_registers"] = tc_risk_registers;
   tests["tc_risk_exempt"] = tc_risk_exempt;
   tests["tc_risk_fields"] = tc_risk_fields;
   tests["tc_risk_kill_traffic"] = tc_risk_kill_traffic;
