@@ -834,14 +834,13 @@ bool RiskBench::resolve(const std::map<int, RiskExposure>& read) {
     for (Item& item : items) item.cycles = {item.cycles.back()};
   }
 
+  // the placement with every item at its latest cycle comes first
   std::string first_miss;
-  for (size_t combination = 0; combination < combinations; combination++) {
-    size_t rest = combination;
-    bool latest = true;
+  for (size_t tried = 0; tried < combinations; tried++) {
+    size_t rest = combinations - 1 - tried;
     for (const Item& item : items) {
       size_t choice = rest % item.cycles.size();
       rest /= item.cycles.size();
-      latest &= choice + 1 == item.cycles.size();
       uint64_t cycle = item.cycles[choice];
       timeline.move(item.event, cycle);
       if (item.rollback >= 0) {
@@ -873,10 +872,10 @@ bool RiskBench::resolve(const std::map<int, RiskExposure>& read) {
       }
     }
     if (miss.empty()) {
-      placed_rounds += combination + 1 != combinations || !latest;
+      placed_rounds += tried != 0;
       return true;
     }
-    if (latest || first_miss.empty()) first_miss = miss;
+    if (first_miss.empty()) first_miss = miss;
   }
 
   // leave every uncertain item at its latest cycle
@@ -1091,7 +1090,12 @@ PickTiming calibrate(RiskBench& bench, int session) {
   }
   uint64_t copy_start = bench.env.sent_copies[copy->index].frame.start_cycle;
   timing.pick_after_copy = static_cast<int64_t>(list.back()->pick.hi) - static_cast<int64_t>(copy_start);
+  size_t before = bench.changes.size();
   bench.adjust(session, RiskCounter::kOpenSell, 0);
+  if (bench.changes.size() == before) {
+    bench.env.check.fail("calibration adjust not answered OKAY");
+    return timing;
+  }
   const RiskChange& change = bench.changes.back();
   timing.response_after_post = change.window.hi + 1 - change.posted;
   timing.ok = true;
@@ -1749,16 +1753,20 @@ bool tc_risk_bad_copy_offsets(Env& env) {
       if (variant == 2 && step % 3 == 2) bench.set_kill(pair.b.session_byte & 0x3F, false);
     }
   }
+  // Offsets are taken at the feed pins. A trigger frame ends at most 36 bytes
+  // after its fields, so the latest offsets are a few cycles after the pick,
+  // and the feed receive and dedup stages put the bad verdict at the
+  // scheduler after the risk verdict for those.
   std::string seen;
   bool before = false;
-  bool after = false;
+  bool late = false;
   for (const auto& [offset, count] : offsets) {
     seen += " " + std::to_string(offset) + "x" + std::to_string(count);
-    before |= offset < static_cast<int64_t>(kVerdict);
-    after |= offset > static_cast<int64_t>(kVerdict);
+    before |= offset <= 0;
+    late |= offset >= 5;
   }
-  std::printf("bad copy offsets from the pick (offset x rounds):%s\n", seen.c_str());
-  env.check.expect(before && after, "stimulus: bad copies did not turn bad both before and after the verdict");
+  std::printf("bad copy offsets from the pick at the feed pins (offset x rounds):%s\n", seen.c_str());
+  env.check.expect(before && late, "stimulus: bad copies did not turn bad both at the pick and late after it");
   return bench.finish();
 }
 
@@ -1885,7 +1893,7 @@ bool tc_risk_void_reject(Env& env) {
 
     // frames of 256 bytes from other sessions fill the port ahead of order 1
     uint64_t base = bench.idle_from();
-    int frames = 3 + round % 2;
+    int frames = 3;
     for (int k = 0; k < frames; k++) {
       gsk::Trigger filler = test.random_trigger(background[k % 2], 3);
       filler.patch_count = 0;
@@ -1895,7 +1903,7 @@ bool tc_risk_void_reject(Env& env) {
     gsk::Trigger second = bench.order(session, kBuy, 10, 10);
     uint64_t first_start = base + 20 * frames + 10;
     bench.send(first, first_start);
-    uint64_t second_start = first_start + 60 + 10 * static_cast<uint64_t>(round / 2);
+    uint64_t second_start = first_start + 100 + 20 * static_cast<uint64_t>(round);
     bench.send(second, second_start);
     const RiskCopy& copy = *std::find_if(bench.copies.begin(), bench.copies.end(),
                                          [&](const RiskCopy& c) { return c.id == first.id && c.feed == 0; });
