@@ -13,7 +13,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "scripts"))
 import run_tests  # noqa: E402
 
-UNITS = ["feed_rx", "dedup", "exact", "sched", "build", "tcp_tx", "retx", "tcp_rx", "mac_tx", "host_if",
+UNITS = ["feed_rx", "dedup", "exact", "sched", "build", "tcp_tx", "retx", "tcp_rx", "mac_tx", "host_if", "risk",
          "common", "top"]
 TARGET = 90.0
 COVER_SOURCES = ("rtl/", "dv/coverage/")
