@@ -1,3 +1,4 @@
+rtl/risk/gsk_risk_pkg.sv
 rtl/build/gsk_build_pkg.sv
 rtl/build/gsk_build_sum.sv
 rtl/build/gsk_build_stream.sv

@@ -1,6 +1,5 @@
 rtl/common/gsk_hash_pkg.sv
 rtl/common/gsk_crc_pkg.sv
-rtl/risk/gsk_risk_pkg.sv
 rtl/common/gsk_ram_sp.sv
 rtl/common/gsk_ram_1r1w.sv
 rtl/common/gsk_fifo.sv

@@ -1,3 +1,4 @@
+rtl/risk/gsk_risk_pkg.sv
 rtl/host_if/gsk_host_if_pkg.sv
 rtl/host_if/gsk_host_if_axil.sv
 rtl/host_if/gsk_host_if_risk.sv

@@ -1,3 +1,4 @@
+rtl/risk/gsk_risk_pkg.sv
 rtl/risk/gsk_risk_cfg.sv
 rtl/risk/gsk_risk_check.sv
 rtl/risk/gsk_risk_exposure.sv

@@ -1,3 +1,4 @@
+rtl/risk/gsk_risk_pkg.sv
 rtl/sched/gsk_sched_pkg.sv
 rtl/sched/gsk_sched_session.sv
 rtl/sched/gsk_sched_entries.sv
