@@ -80,9 +80,12 @@ for name in "${analysis[@]}"; do
   fi
 done
 
+# Payloads are decoded as plain data. Order payloads are random bytes, and a
+# port or heuristic dissector (SAP on port 40000, SMPP) reports them malformed.
 preferences=(-o eth.fcs:Always -o eth.check_fcs:TRUE -o ip.check_checksum:TRUE
   -o tcp.check_checksum:TRUE -o udp.check_checksum:TRUE
-  -o tcp.analyze_sequence_numbers:TRUE)
+  -o tcp.analyze_sequence_numbers:TRUE
+  --only-protocols frame,eth,ethertype,vlan,arp,ip,icmp,tcp,udp,data)
 
 status=0
 for file in "${files[@]}"; do
