@@ -263,6 +263,53 @@ int RiskTimeline::set_kill_all(uint64_t cycle, bool kill) {
   return add(event);
 }
 
+int RiskTimeline::session_of(int event) const {
+  const Event& found = events_[event];
+  switch (found.kind) {
+    case Kind::kKillAll:
+    case Kind::kDescriptor:
+      return -1;
+    case Kind::kShrink:
+      return events_[check_events_[found.check]].session;
+    default:
+      return found.session;
+  }
+}
+
+std::vector<RiskTimeline::Touch> RiskTimeline::touches(int check) const {
+  const Event& own = events_[check_events_[check]];
+  std::vector<Touch> list;
+  for (const Event& event : events_) {
+    switch (event.kind) {
+      case Kind::kKillAll:
+        list.push_back({event.cycle, false});
+        break;
+      case Kind::kDescriptor:
+        if (event.tpl_index == own.tpl_index) list.push_back({event.cycle, false});
+        break;
+      case Kind::kLimits:
+      case Kind::kKill:
+        if (event.session == own.session) list.push_back({event.cycle, false});
+        break;
+      case Kind::kExposure:
+      case Kind::kAdjust:
+        if (event.session == own.session) list.push_back({event.cycle, true});
+        break;
+      case Kind::kShrink:
+        if (events_[check_events_[event.check]].session == own.session) {
+          list.push_back({event.cycle, true});
+        }
+        break;
+      case Kind::kCheck:
+        if (event.check != check && event.session == own.session) {
+          list.push_back({event.cycle + kRiskVerdictCycles, true});
+        }
+        break;
+    }
+  }
+  return list;
+}
+
 RiskState RiskTimeline::replay(uint64_t until, std::vector<RiskVerdict>& verdicts,
                                std::vector<std::string>& errors) const {
   RiskState state;

@@ -134,6 +134,15 @@ class RiskTimeline {
   int set_kill_all(uint64_t cycle, bool kill);
   void move(int event, uint64_t cycle) { events_[event].cycle = cycle; }
   uint64_t cycle_of(int event) const { return events_[event].cycle; }
+  // session of a change or check, -1 for a change of every session
+  int session_of(int event) const;
+
+  // the events a check can see, with the grows of the other checks of its session
+  struct Touch {
+    uint64_t cycle = 0;
+    bool counter = false;
+  };
+  std::vector<Touch> touches(int check) const;
 
   // state after every event, and the verdicts
   void run();

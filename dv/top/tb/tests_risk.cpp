@@ -33,8 +33,20 @@ constexpr int kShortFirst = 20;
 constexpr int kShortCount = 9;
 
 constexpr uint64_t kRoundLimit = 40000;
-// picks of one session are at least this far apart, from pick to verdict
+
+// Check cycles are those of the request to the risk unit, the cycle after the
+// pick. The verdict follows the request by kVerdict cycles.
 constexpr uint64_t kVerdict = gsk::kRiskVerdictCycles;
+// a session is picked again no earlier than the verdict of its last check
+constexpr uint64_t kRequestSpacing = kVerdict + 1;
+// start character on an idle port after the request, offered at once with
+// speculation and in the cycle after a passing verdict without
+constexpr uint64_t kStartSpeculative = 3;
+constexpr uint64_t kStartPlain = kVerdict + 1 + 3;
+// a shrink is offered after the verdict and applied after its transfer
+constexpr uint64_t kShrinkAfter = kVerdict + 2;
+// the risk window answers three cycles after the unit's done, the change cycle
+constexpr uint64_t kDoneBeforeResponse = 3;
 
 std::string cycle_text(uint64_t cycle) { return std::to_string(cycle); }
 
@@ -82,14 +94,20 @@ struct RiskCheck {
   std::string what;
 };
 
+// change cycles of a write, from the cycles in which it completes and is answered
+using ChangeWindow = std::function<Window(uint64_t complete, uint64_t response)>;
+
+Window at_done(uint64_t, uint64_t response) {
+  uint64_t done = response >= kDoneBeforeResponse ? response - kDoneBeforeResponse : 0;
+  return {done, done};
+}
+
 // register write posted by the bench, turned into a model event once answered
 struct PendingWrite {
   int request = -1;
   uint64_t posted = 0;
   std::function<int(const Window&)> event;
-  // change cycle after the write completes and before its response
-  int lead = 1;
-  int lag = 1;
+  ChangeWindow window;
   bool expect_ok = true;
   std::string what;
 };
@@ -184,8 +202,8 @@ class RiskBench {
     uint64_t cycle = 0;
     std::function<void()> run;
   };
-  void post(uint32_t address, uint32_t value, const std::function<int(const Window&)>& event, int lead,
-            int lag, bool expect_ok, const std::string& what);
+  void post(uint32_t address, uint32_t value, const std::function<int(const Window&)>& event,
+            const ChangeWindow& window, bool expect_ok, const std::string& what);
   void command(RiskOp op, int index, int counter, const std::function<int(const Window&)>& event,
                const std::string& what);
   void settle_writes();
@@ -296,26 +314,24 @@ bool RiskBench::prepare() {
 }
 
 void RiskBench::post(uint32_t address, uint32_t value, const std::function<int(const Window&)>& event,
-                     int lead, int lag, bool expect_ok, const std::string& what) {
+                     const ChangeWindow& window, bool expect_ok, const std::string& what) {
   PendingWrite write;
   write.request = env.axil->post_write(address, value);
   write.posted = env.cycle;
   write.event = event;
-  write.lead = lead;
-  write.lag = lag;
+  write.window = window;
   write.expect_ok = expect_ok;
   write.what = what;
   writes_.push_back(write);
 }
 
-// A command takes effect in the cycle its done pulse answers it, which is
-// after the write completes and before its response.
+// A command takes effect in the cycle of the unit's done.
 void RiskBench::command(RiskOp op, int index, int counter,
                         const std::function<int(const Window&)>& event, const std::string& what) {
   uint32_t word = gsk::risk_command_word(op, index, counter);
   bool held = index < gsk::kNumSessions && env.config.sessions[index].installed;
   bool accepted = gsk::risk_command_accepted(word, staged_.risk_class, held);
-  post(reg::kRiskCommand, word, event, 1, 1, accepted, what);
+  post(reg::kRiskCommand, word, event, at_done, accepted, what);
 }
 
 void RiskBench::settle_writes() {
@@ -332,9 +348,7 @@ void RiskBench::settle_writes() {
                                                 (write.expect_ok ? "OKAY" : "SLVERR"));
     if (!ok || !write.event) continue;
     RiskChange change;
-    change.window.lo = env.axil->complete_cycles[write.request] + write.lead;
-    change.window.hi = result.cycle >= static_cast<uint64_t>(write.lag) ? result.cycle - write.lag : 0;
-    if (change.window.hi < change.window.lo) change.window.hi = change.window.lo;
+    change.window = write.window(env.axil->complete_cycles[write.request], result.cycle);
     change.event = write.event(change.window);
     change.round = round_;
     change.posted = write.posted;
@@ -419,17 +433,20 @@ void RiskBench::set_kill(int session, bool kill) {
   bool high = session >= 32;
   uint32_t word = static_cast<uint32_t>(kill_bits_ >> (high ? 32 : 0));
   post(high ? reg::kRiskKillHi : reg::kRiskKillLo, word,
-       [this, session, kill](const Window& window) { return timeline.set_kill(window.hi, session, kill); }, 1,
-       1, true, "kill bit of session " + std::to_string(session));
+       [this, session, kill](const Window& window) { return timeline.set_kill(window.hi, session, kill); },
+       at_done, true, "kill bit of session " + std::to_string(session));
   env.run_until([&] { return env.axil->idle(); }, 5000, "kill write");
   settle_writes();
 }
 
-// CTRL.RISK_KILL reaches the unit no later than the write response
+// CTRL takes the write in the cycle before the response and drives the
+// unit's input straight from there, which the unit sees no later than the
+// response.
 void RiskBench::set_kill_all(bool kill) {
   env.config.risk_kill = kill;
   post(reg::kCtrl, test.driver.ctrl_value(),
-       [this, kill](const Window& window) { return timeline.set_kill_all(window.hi, kill); }, 1, 0, true,
+       [this, kill](const Window& window) { return timeline.set_kill_all(window.hi, kill); },
+       [](uint64_t, uint64_t response) { return Window{response - 1, response}; }, true,
        "CTRL.RISK_KILL");
   env.run_until([&] { return env.axil->idle(); }, 5000, "CTRL write");
   settle_writes();
@@ -445,7 +462,7 @@ void RiskBench::post_enable(uint64_t cycle, bool enable) {
            enable_.push_back({window, enable});
            return -1;
          },
-         0, -1, true, "CTRL.RISK_EN");
+         [](uint64_t complete, uint64_t response) { return Window{complete, response + 1}; }, true, "CTRL.RISK_EN");
   };
   if (cycle <= env.cycle) {
     action();
@@ -472,7 +489,7 @@ void RiskBench::post_speculation(uint64_t cycle, bool speculation) {
            speculation_.push_back({window, speculation});
            return -1;
          },
-         0, -1, true, "CTRL.SPEC_EN");
+         [](uint64_t complete, uint64_t response) { return Window{complete, response + 1}; }, true, "CTRL.SPEC_EN");
   };
   if (cycle <= env.cycle) {
     action();
@@ -594,10 +611,9 @@ void RiskBench::collect_records() {
   }
 }
 
-// On an idle port an order is offered in the cycle after its pick (after its
-// verdict without speculation) and starts three cycles later.
+// request cycle of an order that started at the given cycle
 Window RiskBench::pick_window(const RiskCopy& copy, int port, uint64_t start, bool speculative) {
-  uint64_t lead = speculative ? 4 : 4 + kVerdict;
+  uint64_t lead = speculative ? kStartSpeculative : kStartPlain;
   Window window;
   window.hi = start >= lead ? start - lead : 0;
   bool idle = true;
@@ -719,9 +735,9 @@ void RiskBench::infer_checks(const std::set<uint64_t>& ids) {
                          std::to_string(port));
         } else {
           bool sure = true;
-          bool speculative = speculation_at(frame->start_cycle - 4, sure);
+          bool speculative = speculation_at(frame->start_cycle - kStartSpeculative, sure);
           Window pick = pick_window(*copy, port, frame->start_cycle, speculative);
-          if (!sure) pick.lo = std::min(pick.lo, frame->start_cycle - 4 - kVerdict);
+          if (!sure) pick.lo = std::min(pick.lo, frame->start_cycle - kStartPlain);
           RiskCheck* check = add(*copy, pick, "sent at cycle " + cycle_text(frame->start_cycle));
           check->observed = true;
           check->pass = true;
@@ -755,7 +771,7 @@ void RiskBench::infer_checks(const std::set<uint64_t>& ids) {
               [](const RiskCheck& a, const RiskCheck& b) { return a.pick.hi < b.pick.hi; });
     for (size_t i = 1; i < found.size(); i++) {
       if (found[i].session != found[i - 1].session) continue;
-      found[i].pick.lo = std::max(found[i].pick.lo, found[i - 1].pick.hi + kVerdict);
+      found[i].pick.lo = std::max(found[i].pick.lo, found[i - 1].pick.hi + kRequestSpacing);
       found[i].pick.lo = std::min(found[i].pick.lo, found[i].pick.hi);
     }
     for (RiskCheck& check : found) {
@@ -775,7 +791,7 @@ void RiskBench::infer_checks(const std::set<uint64_t>& ids) {
       check.check = timeline.check(check.pick.hi, check.session, tpl, env.config.templates[tpl],
                                    copy->trigger);
       if (check.rollback_cycle != 0) {
-        check.rollback_cycle = std::max(check.rollback_cycle, check.pick.hi + kVerdict + 1);
+        check.rollback_cycle = std::max(check.rollback_cycle, check.pick.hi + kShrinkAfter);
         check.rollback = timeline.rollback(check.rollback_cycle, check.check);
       }
       checks.push_back(check);
@@ -790,101 +806,173 @@ bool RiskBench::resolve(const std::map<int, RiskExposure>& read) {
     int event = -1;
     int rollback = -1;
     uint64_t rollback_cycle = 0;
+    int session = -1;
     std::vector<uint64_t> cycles;
   };
-  std::vector<Item> items;
   std::vector<const RiskCheck*> mine;
   for (const RiskCheck& check : checks) {
     if (check.round == round_ && check.check >= 0) mine.push_back(&check);
   }
+
+  // a change with an uncertain cycle, every cycle of its window when a check
+  // of its session is near enough to tell them apart
+  std::vector<Item> items;
   for (const RiskChange& change : changes) {
     if (change.round != round_ || change.window.exact()) continue;
-    std::set<uint64_t> cycles = {change.window.lo, change.window.hi};
-    for (const RiskCheck* check : mine) {
-      for (uint64_t pick : {check->pick.lo, check->pick.hi}) {
-        for (uint64_t near : {pick, pick + 1, pick + kVerdict, pick + kVerdict + 1}) {
-          if (near >= change.window.lo && near <= change.window.hi) cycles.insert(near);
-        }
-      }
-    }
     Item item;
     item.event = change.event;
-    item.cycles.assign(cycles.begin(), cycles.end());
+    item.session = timeline.session_of(change.event);
+    bool near = false;
+    for (const RiskCheck* check : mine) {
+      if (item.session >= 0 && check->session != item.session) continue;
+      near |= change.window.lo <= check->pick.hi + kShrinkAfter && change.window.hi + 1 >= check->pick.lo;
+    }
+    for (uint64_t cycle = near ? change.window.lo : change.window.hi; cycle <= change.window.hi; cycle++) {
+      item.cycles.push_back(cycle);
+    }
     items.push_back(item);
   }
+  size_t changes_end = items.size();
+
+  // A check with an uncertain pick, one cycle for each span in which it sees
+  // the same events and its grow meets the same adjusts.
   for (const RiskCheck* check : mine) {
     if (check->pick.exact()) continue;
+    std::vector<gsk::RiskTimeline::Touch> touches = timeline.touches(check->check);
+    for (size_t i = 0; i < changes_end; i++) {
+      if (items[i].session >= 0 && items[i].session != check->session) continue;
+      for (uint64_t cycle : items[i].cycles) touches.push_back({cycle, true});
+    }
+    std::set<uint64_t> cycles = {check->pick.hi};
+    auto split = [&](uint64_t seen_from) {
+      if (seen_from > check->pick.lo && seen_from <= check->pick.hi) cycles.insert(seen_from - 1);
+    };
+    for (const gsk::RiskTimeline::Touch& touch : touches) {
+      split(touch.cycle);
+      if (touch.counter && touch.cycle > kVerdict) split(touch.cycle - kVerdict);
+    }
     Item item;
     item.event = timeline.check_event(check->check);
     item.rollback = check->rollback;
     item.rollback_cycle = check->rollback_cycle;
-    item.cycles = {check->pick.lo, check->pick.hi};
+    item.session = check->session;
+    item.cycles.assign(cycles.begin(), cycles.end());
     items.push_back(item);
   }
 
-  size_t combinations = 1;
-  for (const Item& item : items) {
-    combinations *= item.cycles.size();
-    if (combinations > 4096) break;
-  }
-  if (combinations > 4096) {
-    env.check.fail("round " + std::to_string(round_) + ": " + std::to_string(items.size()) +
-                   " uncertain changes and picks, too many placements to try");
-    combinations = 1;
-    for (Item& item : items) item.cycles = {item.cycles.back()};
-  }
+  auto place = [&](const Item& item, uint64_t cycle) {
+    timeline.move(item.event, cycle);
+    if (item.rollback >= 0) timeline.move(item.rollback, std::max(item.rollback_cycle, cycle + kShrinkAfter));
+  };
 
-  // the placement with every item at its latest cycle comes first
-  std::string first_miss;
-  for (size_t tried = 0; tried < combinations; tried++) {
-    size_t rest = combinations - 1 - tried;
-    for (const Item& item : items) {
-      size_t choice = rest % item.cycles.size();
-      rest /= item.cycles.size();
-      uint64_t cycle = item.cycles[choice];
-      timeline.move(item.event, cycle);
-      if (item.rollback >= 0) {
-        timeline.move(item.rollback, std::max(item.rollback_cycle, cycle + kVerdict + 1));
-      }
-    }
+  // what the pins show of one session, or of all with session -1
+  auto miss_of = [&](int session) -> std::string {
     timeline.run();
-    if (!timeline.errors().empty()) continue;
-    std::string miss;
-    for (const RiskCheck* check : mine) {
+    if (!timeline.errors().empty()) return "model: " + timeline.errors().front();
+    std::map<int, uint64_t> last_pick;
+    std::vector<const RiskCheck*> placed = mine;
+    std::sort(placed.begin(), placed.end(), [&](const RiskCheck* a, const RiskCheck* b) {
+      return timeline.verdict(a->check).pick < timeline.verdict(b->check).pick;
+    });
+    for (const RiskCheck* check : placed) {
+      if (session >= 0 && check->session != session) continue;
       const gsk::RiskVerdict& verdict = timeline.verdict(check->check);
+      auto previous = last_pick.find(check->session);
+      if (previous != last_pick.end() && verdict.pick < previous->second + kRequestSpacing) {
+        return check->what + " picked in " + cycle_text(verdict.pick) + ", closer to the check before";
+      }
+      last_pick[check->session] = verdict.pick;
       if (!check->observed) continue;
       if (verdict.pass != check->pass || (!check->pass && verdict.reason != check->reason)) {
-        miss = check->what + " picked in " + cycle_text(verdict.pick) + ": " +
-               (check->pass ? std::string("passed") : std::string("rejected with ") +
-                                                          gsk::risk_reason_name(check->reason)) +
+        return check->what + " picked in " + cycle_text(verdict.pick) + ": " +
+               (check->pass ? std::string("passed")
+                            : std::string("rejected with ") + gsk::risk_reason_name(check->reason)) +
                ", model " +
                (verdict.pass ? std::string("pass")
                              : std::string("reject with ") + gsk::risk_reason_name(verdict.reason));
-        break;
       }
     }
-    for (const auto& [session, value] : read) {
-      if (!miss.empty()) break;
-      const RiskExposure& model = timeline.state().exposure[session];
+    for (const auto& [reader, value] : read) {
+      if (session >= 0 && reader != session) continue;
+      const RiskExposure& model = timeline.state().exposure[reader];
       if (model != value) {
-        miss = "session " + std::to_string(session) + " exposure reads " + gsk::exposure_text(value) +
+        return "session " + std::to_string(reader) + " exposure reads " + gsk::exposure_text(value) +
                ", model " + gsk::exposure_text(model);
       }
     }
-    if (miss.empty()) {
-      placed_rounds += tried != 0;
-      return true;
+    return "";
+  };
+
+  // Sessions share only the global changes, so each session's items are
+  // placed on their own for every placement of the global ones. The
+  // placement with every item at its latest cycle comes first.
+  constexpr size_t kMostPlacements = 4096;
+  std::vector<size_t> global;
+  std::map<int, std::vector<size_t>> sessions;
+  for (size_t i = 0; i < items.size(); i++) {
+    if (items[i].session < 0) {
+      global.push_back(i);
+    } else {
+      sessions[items[i].session].push_back(i);
     }
-    if (first_miss.empty()) first_miss = miss;
+  }
+  auto count = [&](const std::vector<size_t>& group) {
+    size_t combinations = 1;
+    for (size_t i : group) {
+      combinations *= items[i].cycles.size();
+      if (combinations > kMostPlacements) break;
+    }
+    return combinations;
+  };
+  auto choose = [&](const std::vector<size_t>& group, size_t tried, size_t combinations) {
+    size_t rest = combinations - 1 - tried;
+    for (size_t i : group) {
+      size_t choice = rest % items[i].cycles.size();
+      rest /= items[i].cycles.size();
+      place(items[i], items[i].cycles[choice]);
+    }
+  };
+  for (const Item& item : items) place(item, item.cycles.back());
+
+  std::string first_miss;
+  bool too_many = count(global) > kMostPlacements;
+  for (const auto& [session, group] : sessions) too_many |= count(group) > kMostPlacements;
+  if (too_many) {
+    first_miss = std::to_string(items.size()) + " uncertain changes and picks, more placements than " +
+                 std::to_string(kMostPlacements) + " in one session";
+  } else {
+    size_t global_count = count(global);
+    for (size_t global_tried = 0; global_tried < global_count; global_tried++) {
+      choose(global, global_tried, global_count);
+      bool placed = global_tried != 0;
+      std::string miss;
+      for (const auto& [session, group] : sessions) {
+        size_t combinations = count(group);
+        std::string session_miss = "none";
+        for (size_t tried = 0; tried < combinations && !session_miss.empty(); tried++) {
+          choose(group, tried, combinations);
+          session_miss = miss_of(session);
+          placed |= tried != 0 && session_miss.empty();
+        }
+        if (!session_miss.empty()) {
+          miss = session_miss;
+          break;
+        }
+      }
+      if (miss.empty()) miss = miss_of(-1);
+      if (miss.empty()) {
+        placed_rounds += placed;
+        return true;
+      }
+      if (first_miss.empty()) first_miss = miss;
+      for (size_t i = 0; i < items.size(); i++) {
+        if (items[i].session >= 0) place(items[i], items[i].cycles.back());
+      }
+    }
   }
 
   // leave every uncertain item at its latest cycle
-  for (const Item& item : items) {
-    timeline.move(item.event, item.cycles.back());
-    if (item.rollback >= 0) {
-      timeline.move(item.rollback, std::max(item.rollback_cycle, item.cycles.back() + kVerdict + 1));
-    }
-  }
+  for (const Item& item : items) place(item, item.cycles.back());
   timeline.run();
   for (const std::string& error : timeline.errors()) env.check.fail("model: " + error);
   std::string changes_text;
@@ -1168,6 +1256,8 @@ bool tc_risk_limits(Env& env) {
   single(bench, bench.order(buyer, kBuy, 1, 10), RiskReason::kOpenNotional, "open notional above");
   bench.adjust(buyer, RiskCounter::kOpenNotional, 10);
   single(bench, bench.order(buyer, kBuy, 1, 10), RiskReason::kNone, "open notional after an adjust");
+  limits.open_notional = wide_limits().open_notional;
+  bench.commit_limits(buyer, limits);
 
   RiskLimits sell = wide_limits();
   sell.open_sell = 30;
@@ -1185,6 +1275,7 @@ bool tc_risk_limits(Env& env) {
   gsk::Trigger missing = bench.order(buyer, kBuy, 1, 10);
   missing.patch_count = 0;
   single(bench, missing, RiskReason::kKill, "session kill before the fields");
+  bench.adjust(seller, RiskCounter::kOpenSell, 1);
   single(bench, bench.order(seller, kSell, 1, 10), RiskReason::kNone, "other session beside a kill");
   bench.set_kill(buyer, false);
   missing.id = bench.order(buyer, kBuy, 1, 10).id;
@@ -1205,6 +1296,8 @@ bool tc_risk_limits(Env& env) {
   single(bench, bench.order(buyer, kBuy, 0, 10), RiskReason::kOpenQuantity, "counter above a cut limit");
   bench.adjust(buyer, RiskCounter::kOpenBuy, 1);
   single(bench, bench.order(buyer, kBuy, 0, 10), RiskReason::kNone, "counter back at the limit");
+  limits.open_buy = wide_limits().open_buy;
+  bench.commit_limits(buyer, limits);
 
   // a band with its minimum above its maximum
   bench.commit_descriptor(kBuy, descriptor(RiskClass::kBuy, 0, 1, 50, 40));
