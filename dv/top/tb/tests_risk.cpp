@@ -681,9 +681,8 @@ void RiskBench::infer_checks(const std::set<uint64_t>& ids) {
         env.check.fail(where + " names no aborted frame of a copy the bench sent");
         continue;
       }
-      bool sure = true;
-      bool speculative = speculation_at(frame->start_cycle, sure) || !sure;
-      RiskCheck* check = add(*copy, pick_window(*copy, abort.port, frame->start_cycle, speculative),
+      // only a speculative send can be aborted
+      RiskCheck* check = add(*copy, pick_window(*copy, abort.port, frame->start_cycle, true),
                              "aborted at cycle " + cycle_text(frame->start_cycle));
       check->rollback_cycle = frame->end_cycle + 1;
       if (abort.reason == gsk::kAbortRisk) {
@@ -691,7 +690,7 @@ void RiskBench::infer_checks(const std::set<uint64_t>& ids) {
         check->pass = false;
         check->reason = static_cast<RiskReason>(abort.risk_reason);
         bool known = true;
-        bool speculative_start = speculation_at(frame->start_cycle, known);
+        bool speculative_start = speculation_at(frame->start_cycle - kStartSpeculative - 1, known);
         env.check.expect(speculative_start || !known,
                          where + ": a rejected order started with CTRL.SPEC_EN clear");
       } else if (copy->good) {
@@ -735,8 +734,9 @@ void RiskBench::infer_checks(const std::set<uint64_t>& ids) {
                          std::to_string(port));
         } else {
           bool sure = true;
-          bool speculative = speculation_at(frame->start_cycle - kStartSpeculative, sure);
-          Window pick = pick_window(*copy, port, frame->start_cycle, speculative);
+          // the pick of a started order falls between its start less the plain and the speculative lead
+          bool speculative = speculation_at(frame->start_cycle - kStartPlain - 1, sure);
+          Window pick = pick_window(*copy, port, frame->start_cycle, speculative || !sure);
           if (!sure) pick.lo = std::min(pick.lo, frame->start_cycle - kStartPlain);
           RiskCheck* check = add(*copy, pick, "sent at cycle " + cycle_text(frame->start_cycle));
           check->observed = true;

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstdlib>
+#include <set>
 
 #include "regs.h"
 
@@ -483,9 +484,11 @@ void TopTest::check_host_records() {
                                               std::to_string(expected.size()) + " or bytes differ");
   }
 
-  // session events
-  for (const auto& [session, list] : scoreboard->tracks) {
-    (void)list;
+  // session events, also of sessions that never sent an order
+  std::set<int> event_sessions;
+  for (const auto& [session, list] : scoreboard->tracks) event_sessions.insert(session);
+  for (const auto& [session, list] : expected_events) event_sessions.insert(session);
+  for (int session : event_sessions) {
     auto wanted = expected_events[session];
     auto seen = events[session];
     check.expect(seen.size() == wanted.size(),
