@@ -66,6 +66,8 @@ struct RiskCopy {
   int index = -1;
   gsk::Trigger trigger;
   bool good = true;
+  // an error word on the line over its patch fields leaves the checked values unknown
+  bool fields_damaged = false;
   int round = 0;
 };
 
@@ -196,6 +198,8 @@ class RiskBench {
   void imply(uint64_t id, int feed, const Window& pick, uint64_t rollback_cycle);
   // a reject that may have happened unseen, counted in the statistics only
   void allow_unseen(int session, RiskReason reason);
+  // a check of unknown values, which may pass or reject for any reason
+  void allow_any(int session);
 
  private:
   struct Action {
@@ -238,6 +242,12 @@ class RiskBench {
 
 void RiskBench::imply(uint64_t id, int feed, const Window& pick, uint64_t rollback_cycle) {
   implied_.insert({id, {feed, pick, rollback_cycle}});
+}
+
+void RiskBench::allow_any(int session) {
+  optional_stats_[gsk::kRiskStatChecks]++;
+  for (int index = 1; index < gsk::kRiskStats; index++) optional_stats_[index]++;
+  optional_rejects_[session]++;
 }
 
 void RiskBench::allow_unseen(int session, RiskReason reason) {
@@ -575,6 +585,8 @@ uint64_t RiskBench::send(RiskOrder& order) {
     copy.feed = feed;
     copy.trigger = trigger;
     copy.index = test.send_one(feed, frame, static_cast<uint64_t>(start), fault);
+    size_t fields_end = gsk::parse_frame(frame).l4_offset + 8 + 12 + 8 * trigger.patch_count;
+    copy.fields_damaged = fault.error_char_at >= 0 && static_cast<size_t>(fault.error_char_at) < fields_end + 3;
     copy.good = !bad && fault.error_char_at < 0 && fault.truncate_to < 0 &&
                 fault.never_ends_bytes == 0 && !fault.bad_preamble;
     copy.round = round_;
@@ -710,6 +722,10 @@ void RiskBench::infer_checks(const std::set<uint64_t>& ids) {
       gsk::RiskVerdict verdict =
           state.evaluate(copy.trigger.session_byte & 0x3F, env.config.templates[tpl], tpl, copy.trigger);
       if (!verdict.checked) continue;
+      if (copy.fields_damaged) {
+        allow_any(verdict.session);
+        continue;
+      }
       optional_stats_[gsk::kRiskStatChecks]++;
       if (!verdict.pass) {
         optional_stats_[static_cast<int>(verdict.reason)]++;
@@ -788,6 +804,10 @@ void RiskBench::infer_checks(const std::set<uint64_t>& ids) {
       }
       const RiskCopy* copy = copy_of(id, check.feed);
       int tpl = copy->trigger.template_byte & 0x7F;
+      if (copy->fields_damaged) {
+        allow_any(check.session);
+        continue;
+      }
       check.check = timeline.check(check.pick.hi, check.session, tpl, env.config.templates[tpl],
                                    copy->trigger);
       if (check.rollback_cycle != 0) {
@@ -1846,7 +1866,8 @@ bool tc_risk_bad_copy_offsets(Env& env) {
       if (variant == 2 && step % 3 == 2) bench.set_kill(pair.b.session_byte & 0x3F, false);
     }
   }
-  // Offsets are taken at the feed pins. A trigger frame ends at most 36 bytes
+  // Offsets are taken at the feed pins from the request, the cycle after the
+  // pick. A trigger frame ends at most 36 bytes
   // after its fields, so the latest offsets are a few cycles after the pick,
   // and the feed receive and dedup stages put the bad verdict at the
   // scheduler after the risk verdict for those.
@@ -1855,8 +1876,8 @@ bool tc_risk_bad_copy_offsets(Env& env) {
   bool late = false;
   for (const auto& [offset, count] : offsets) {
     seen += " " + std::to_string(offset) + "x" + std::to_string(count);
-    before |= offset <= 0;
-    late |= offset >= 5;
+    before |= offset <= -1;
+    late |= offset >= 4;
   }
   std::printf("bad copy offsets from the pick at the feed pins (offset x rounds):%s\n", seen.c_str());
   env.check.expect(before && late, "stimulus: bad copies did not turn bad both at the pick and late after it");
@@ -1996,7 +2017,8 @@ bool tc_risk_void_reject(Env& env) {
     gsk::Trigger second = bench.order(session, kBuy, 10, 10);
     uint64_t first_start = base + 20 * frames + 10;
     bench.send(first, first_start);
-    uint64_t second_start = first_start + 100 + 20 * static_cast<uint64_t>(round);
+    // order 2 is picked once order 1 has passed, before order 1 is 16 cycles past its deadline
+    uint64_t second_start = first_start + 30 + 4 * static_cast<uint64_t>(round);
     bench.send(second, second_start);
     const RiskCopy& copy = *std::find_if(bench.copies.begin(), bench.copies.end(),
                                          [&](const RiskCopy& c) { return c.id == first.id && c.feed == 0; });
