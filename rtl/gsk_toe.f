@@ -1,6 +1,7 @@
 rtl/gsk_pkg.sv
 rtl/common/gsk_hash_pkg.sv
 rtl/common/gsk_crc_pkg.sv
+rtl/risk/gsk_risk_pkg.sv
 rtl/common/gsk_ram_sp.sv
 rtl/common/gsk_ram_1r1w.sv
 rtl/common/gsk_fifo.sv
@@ -37,6 +38,7 @@ rtl/sched/gsk_sched_requeue.sv
 rtl/sched/gsk_sched_append.sv
 rtl/sched/gsk_sched_ready.sv
 rtl/sched/gsk_sched_stats.sv
+rtl/sched/gsk_sched_risk.sv
 rtl/sched/gsk_trigger_sched.sv
 rtl/build/gsk_build_pkg.sv
 rtl/build/gsk_build_sum.sv
@@ -72,6 +74,7 @@ rtl/mac_tx/gsk_mac_tx_enc.sv
 rtl/mac_tx/gsk_mac_tx.sv
 rtl/host_if/gsk_host_if_pkg.sv
 rtl/host_if/gsk_host_if_axil.sv
+rtl/host_if/gsk_host_if_risk.sv
 rtl/host_if/gsk_host_if_regs.sv
 rtl/host_if/gsk_host_if_stats.sv
 rtl/host_if/gsk_host_if_time.sv
@@ -83,4 +86,8 @@ rtl/host_if/gsk_host_if_queue.sv
 rtl/host_if/gsk_host_if_tx_raw.sv
 rtl/host_if/gsk_host_if_tx.sv
 rtl/host_if/gsk_host_if.sv
+rtl/risk/gsk_risk_cfg.sv
+rtl/risk/gsk_risk_check.sv
+rtl/risk/gsk_risk_exposure.sv
+rtl/risk/gsk_risk.sv
 rtl/top/gsk_toe.sv
