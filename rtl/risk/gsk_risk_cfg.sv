@@ -81,6 +81,12 @@ module gsk_risk_cfg
   risk_sel_t   [NUM_TEMPLATES-1:0] sel_r;
   logic                            kill_all_r;
 
+  // A 64-bit value is two words. The formal proofs cut the values below one
+  // word, and then the high word is empty.
+  function automatic notional_t join_words(input word_t high, input word_t low);
+    return notional_t'({high, low});
+  endfunction
+
   // request decode
   assign accept = i_cfg_valid && !o_cfg_done;
   assign in_window = i_cfg_req.addr[15:WINDOW_W] == '0;
@@ -125,7 +131,7 @@ module gsk_risk_cfg
         case (exp_word)
           EXP_WORD_BUY: rdata = i_read_exposure.buy;
           EXP_WORD_SELL: rdata = i_read_exposure.sell;
-          EXP_WORD_NOTIONAL_LO: rdata = i_read_exposure.notional[WORD_W-1:0];
+          EXP_WORD_NOTIONAL_LO: rdata = word_t'(i_read_exposure.notional);
           default: rdata = notional_hi_r;
         endcase
       end else if (exp_word == EXP_WORD_NOTIONAL_HI) begin
@@ -137,12 +143,12 @@ module gsk_risk_cfg
         RREG_KILL_LO: rdata = kill_lo;
         RREG_KILL_HI: rdata = kill_hi;
         RREG_ORDER_QTY: rdata = stage_r.limits.order_qty;
-        RREG_ORDER_NOTIONAL_LO: rdata = stage_r.limits.order_notional[WORD_W-1:0];
-        RREG_ORDER_NOTIONAL_HI: rdata = stage_r.limits.order_notional[NOTIONAL_W-1:WORD_W];
+        RREG_ORDER_NOTIONAL_LO: rdata = word_t'(stage_r.limits.order_notional);
+        RREG_ORDER_NOTIONAL_HI: rdata = word_t'(stage_r.limits.order_notional >> WORD_W);
         RREG_OPEN_BUY: rdata = stage_r.limits.open_buy;
         RREG_OPEN_SELL: rdata = stage_r.limits.open_sell;
-        RREG_OPEN_NOTIONAL_LO: rdata = stage_r.limits.open_notional[WORD_W-1:0];
-        RREG_OPEN_NOTIONAL_HI: rdata = stage_r.limits.open_notional[NOTIONAL_W-1:WORD_W];
+        RREG_OPEN_NOTIONAL_LO: rdata = word_t'(stage_r.limits.open_notional);
+        RREG_OPEN_NOTIONAL_HI: rdata = word_t'(stage_r.limits.open_notional >> WORD_W);
         RREG_DESC: begin
           rdata[1:0] = stage_r.desc.sel.risk_class;
           rdata[5:4] = stage_r.desc.sel.qty_slot;
@@ -152,10 +158,10 @@ module gsk_risk_cfg
         RREG_PRICE_MAX: rdata = stage_r.desc.band.price_max;
         RREG_EXP_BUY: rdata = stage_r.exposure.buy;
         RREG_EXP_SELL: rdata = stage_r.exposure.sell;
-        RREG_EXP_NOTIONAL_LO: rdata = stage_r.exposure.notional[WORD_W-1:0];
-        RREG_EXP_NOTIONAL_HI: rdata = stage_r.exposure.notional[NOTIONAL_W-1:WORD_W];
-        RREG_ADJ_AMOUNT_LO: rdata = stage_r.adjust_amount[WORD_W-1:0];
-        RREG_ADJ_AMOUNT_HI: rdata = stage_r.adjust_amount[NOTIONAL_W-1:WORD_W];
+        RREG_EXP_NOTIONAL_LO: rdata = word_t'(stage_r.exposure.notional);
+        RREG_EXP_NOTIONAL_HI: rdata = word_t'(stage_r.exposure.notional >> WORD_W);
+        RREG_ADJ_AMOUNT_LO: rdata = word_t'(stage_r.adjust_amount);
+        RREG_ADJ_AMOUNT_HI: rdata = word_t'(stage_r.adjust_amount >> WORD_W);
         default: ;
       endcase
     end
@@ -175,7 +181,7 @@ module gsk_risk_cfg
       end
       if (accept && !i_cfg_req.write && exposure_area && session_in_range
           && exp_word == EXP_WORD_NOTIONAL_LO) begin
-        notional_hi_r <= i_read_exposure.notional[NOTIONAL_W-1:WORD_W];
+        notional_hi_r <= word_t'(i_read_exposure.notional >> WORD_W);
       end
     end
     if (accept) begin
@@ -207,26 +213,44 @@ module gsk_risk_cfg
             end
           end
         end
-        RREG_ORDER_QTY: stage_r.limits.order_qty <= req_r.wdata;
-        RREG_ORDER_NOTIONAL_LO: stage_r.limits.order_notional[WORD_W-1:0] <= req_r.wdata;
-        RREG_ORDER_NOTIONAL_HI: stage_r.limits.order_notional[NOTIONAL_W-1:WORD_W] <= req_r.wdata;
-        RREG_OPEN_BUY: stage_r.limits.open_buy <= req_r.wdata;
-        RREG_OPEN_SELL: stage_r.limits.open_sell <= req_r.wdata;
-        RREG_OPEN_NOTIONAL_LO: stage_r.limits.open_notional[WORD_W-1:0] <= req_r.wdata;
-        RREG_OPEN_NOTIONAL_HI: stage_r.limits.open_notional[NOTIONAL_W-1:WORD_W] <= req_r.wdata;
+        RREG_ORDER_QTY: stage_r.limits.order_qty <= qty_t'(req_r.wdata);
+        RREG_ORDER_NOTIONAL_LO:
+        stage_r.limits.order_notional <= join_words(
+            word_t'(stage_r.limits.order_notional >> WORD_W), req_r.wdata
+        );
+        RREG_ORDER_NOTIONAL_HI:
+        stage_r.limits.order_notional <= join_words(
+            req_r.wdata, word_t'(stage_r.limits.order_notional)
+        );
+        RREG_OPEN_BUY: stage_r.limits.open_buy <= qty_t'(req_r.wdata);
+        RREG_OPEN_SELL: stage_r.limits.open_sell <= qty_t'(req_r.wdata);
+        RREG_OPEN_NOTIONAL_LO:
+        stage_r.limits.open_notional <= join_words(
+            word_t'(stage_r.limits.open_notional >> WORD_W), req_r.wdata
+        );
+        RREG_OPEN_NOTIONAL_HI:
+        stage_r.limits.open_notional <= join_words(
+            req_r.wdata, word_t'(stage_r.limits.open_notional)
+        );
         RREG_DESC: begin
           stage_r.desc.sel.risk_class <= risk_class_e'(req_r.wdata[1:0]);
           stage_r.desc.sel.qty_slot   <= req_r.wdata[4+:SLOT_W];
           stage_r.desc.sel.price_slot <= req_r.wdata[8+:SLOT_W];
         end
-        RREG_PRICE_MIN: stage_r.desc.band.price_min <= req_r.wdata;
-        RREG_PRICE_MAX: stage_r.desc.band.price_max <= req_r.wdata;
-        RREG_EXP_BUY: stage_r.exposure.buy <= req_r.wdata;
-        RREG_EXP_SELL: stage_r.exposure.sell <= req_r.wdata;
-        RREG_EXP_NOTIONAL_LO: stage_r.exposure.notional[WORD_W-1:0] <= req_r.wdata;
-        RREG_EXP_NOTIONAL_HI: stage_r.exposure.notional[NOTIONAL_W-1:WORD_W] <= req_r.wdata;
-        RREG_ADJ_AMOUNT_LO: stage_r.adjust_amount[WORD_W-1:0] <= req_r.wdata;
-        RREG_ADJ_AMOUNT_HI: stage_r.adjust_amount[NOTIONAL_W-1:WORD_W] <= req_r.wdata;
+        RREG_PRICE_MIN: stage_r.desc.band.price_min <= price_t'(req_r.wdata);
+        RREG_PRICE_MAX: stage_r.desc.band.price_max <= price_t'(req_r.wdata);
+        RREG_EXP_BUY: stage_r.exposure.buy <= qty_t'(req_r.wdata);
+        RREG_EXP_SELL: stage_r.exposure.sell <= qty_t'(req_r.wdata);
+        RREG_EXP_NOTIONAL_LO:
+        stage_r.exposure.notional <= join_words(
+            word_t'(stage_r.exposure.notional >> WORD_W), req_r.wdata
+        );
+        RREG_EXP_NOTIONAL_HI:
+        stage_r.exposure.notional <= join_words(req_r.wdata, word_t'(stage_r.exposure.notional));
+        RREG_ADJ_AMOUNT_LO:
+        stage_r.adjust_amount <= join_words(word_t'(stage_r.adjust_amount >> WORD_W), req_r.wdata);
+        RREG_ADJ_AMOUNT_HI:
+        stage_r.adjust_amount <= join_words(req_r.wdata, word_t'(stage_r.adjust_amount));
         default: ;
       endcase
     end

@@ -4,9 +4,16 @@ package gsk_risk_pkg;
   // cycles from the pick to the verdict on o_vrd_valid
   localparam int RISK_VRD_CYCLES = 7;
 
-  // checked values and limits
+  // Checked values and limits. The formal sizes cut quantity and price to 4
+  // bits, because the solvers do not finish the multiply and the counter
+  // updates at full width.
+`ifdef GSK_FORMAL_SIZES
+  localparam int QTY_W = 4;
+  localparam int PRICE_W = 4;
+`else
   localparam int QTY_W = 32;
   localparam int PRICE_W = 32;
+`endif
   localparam int NOTIONAL_W = QTY_W + PRICE_W;
   localparam int SLOT_W = $clog2(NUM_SLOTS);
   localparam int SLOT_WIDTH_W = 4;
