@@ -101,7 +101,7 @@ coverage:
 
 # formal proofs, one folder each under formal/
 
-FORMAL_PROOFS := retx_ring tcp_tx_state tcp_rx_table dedup_commit sched_queues sched_drain
+FORMAL_PROOFS := retx_ring tcp_tx_state tcp_rx_table dedup_commit sched_queues sched_drain risk_exposure
 FORMAL_LIMIT ?= 1800
 # one or more proofs by name (PROOF or PROOF:TASK), run without the count of FORMAL_PROOFS
 FORMAL_ONLY ?=

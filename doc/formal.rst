@@ -5,8 +5,9 @@ Each proof lives in its own folder, ``formal/<proof>/``, with a SymbiYosys
 file ``<proof>.sby`` that names its sources relative to that folder and a
 harness module that drives the unit under proof from free inputs within
 assumptions. The sizes are cut down through the harness's parameters, and
-for ``retx_ring`` through the define ``GSK_FORMAL_SIZES`` of ``gsk_pkg``,
-which only that proof sets.
+for ``retx_ring``, ``sched_drain`` and ``risk_exposure`` through the define
+``GSK_FORMAL_SIZES`` of ``gsk_pkg``. The same define cuts the quantity and
+price of ``gsk_risk_pkg``, which only ``risk_exposure`` uses.
 
 ``make formal`` runs every task of every ``.sby`` file in ``build/formal/``,
 each task limited to ``FORMAL_LIMIT`` seconds (1,800), and prints one PASS
@@ -32,11 +33,12 @@ The script of every task stops when fewer assertions are left after
 elaboration than it names (``select -assert-min`` on the ``$check`` cells of
 flavor assert), so a property that the front end drops cannot pass
 unnoticed. The counts are 35 for ``retx_ring``, 7 for ``tcp_tx_state``, 1 for
-``tcp_rx_table``, 185 for ``sched_queues``, 246 for ``sched_drain``, and 14
-at two entries and 21 at three for ``dedup_commit``. ``make formal`` fails a
-task whose script has no such count. ``retx_ring``, ``tcp_tx_state``,
-``dedup_commit`` and ``sched_drain`` have a cover task, which checks that the
-states the properties speak about are reached.
+``tcp_rx_table``, 185 for ``sched_queues``, 246 for ``sched_drain``, 178 for
+``risk_exposure``, and 14 at two entries and 21 at three for
+``dedup_commit``. ``make formal`` fails a task whose script has no such
+count. ``retx_ring``, ``tcp_tx_state``, ``dedup_commit``, ``sched_drain`` and
+``risk_exposure`` have a cover task, which checks that the states the
+properties speak about are reached.
 
 .. list-table::
    :header-rows: 1
@@ -98,6 +100,16 @@ states the properties speak about are reached.
      - smtbmc (Bitwuzla), k-induction, and smtbmc (Yices) for cover
      - unbounded, induction depth 2
      - PASS, and every cover point reached by cycle 4
+   * - ``risk_exposure``
+     - Every exposure counter equals a reference kept from the risk unit's
+       requests, verdicts, shrinks and config commands alone. A grow never
+       takes a counter above the limit its check read, and a counter is
+       above the limit in force only after a limit cut. See section
+       "Exposure proof".
+     - 2 sessions, 2 ports, 128 templates, 4-bit quantity and price
+     - smtbmc (Bitwuzla), k-induction, and smtbmc (Yices) for cover
+     - unbounded, induction depth 2
+     - PASS, and every cover point reached by cycle 18
 
 In a clean-clone run of ``.ci/run`` on 8 cores with no other load,
 ``make formal`` passed all six proofs. Its longest tasks were the bounded
@@ -295,3 +307,103 @@ cycle 4 or 5. With the first fault ``sched_remove_late_take`` also fails on
 ``drain_is_exact``, and it does so as well on a copy of
 ``gsk_trigger_sched`` that never sets a late mark, which the proof itself
 cannot see because its late marks are the environment's.
+
+Exposure proof
+--------------
+
+``formal/risk_exposure`` proves the whole risk unit ``gsk_risk`` against a
+reference of its exposure counters. The reference,
+``gsk_risk_exposure_ref.sv``, sees only the unit's ports and its counters.
+It keeps the request on the config bus from its first cycle, applies writes
+and commands in the done cycle unless ``o_cfg_rsp.err`` is set, and so keeps
+its own staging words, the open limits in force and the adjust amount. For
+every check in flight it keeps the session and the open limits in force in
+the cycle after the request, which is the cycle of the limit read. A shrink
+is applied in the cycle after its transfer, as the unit does. Every cycle
+each counter of each session becomes
+
+``min(max, max(0, counter - shrink - adjust) + grow)``
+
+with the written values in place of the counter for an exposure write, as
+:doc:`interface` gives it under "Exposure". The module asserts three
+properties.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Property
+   * - ``exposure_is_reference``
+     - Every counter of every session equals the reference.
+   * - ``grow_within_limit_read``
+     - In the cycle after a grow, the counter of the order's side and the
+       open notional are within the limits in force at the check's read.
+   * - ``above_limit_only_after_cut``
+     - A counter is above its limit in force only if a limit cut happened
+       since it was last within: a limit commit or an exposure write of its
+       session, or a grow whose check read a higher limit than the one in
+       force.
+
+The unit testbench binds the module to ``gsk_risk`` at the product's sizes,
+so the three properties run as concurrent assertions in every ``risk_*``
+test.
+
+The environment, ``gsk_risk_exposure_env.sv``, drives every input of the
+unit freely within these rules:
+
+- a request names a session with no request in the six cycles before, and
+  the two ports never request one session in one cycle
+- an exposure write names a session with no check between its read and its
+  verdict, because the session is not installed then
+- a shrink never meets a shrink of the same session on the other port, or a
+  grow of it there, because a session's frames all leave on one port
+- a config request is held until its done cycle
+
+Nothing else is assumed. Shrinks of any session and amount, held or not,
+adjusts, kill bits, descriptors, template widths and field values are free,
+so the properties hold for shrinks that do not match an added verdict too.
+
+The proof is unbounded, by k-induction of depth 2. It is made inductive by
+assertions in the environment: the reference's staging words, config
+request, limits and shrink match the unit's registers and both limit RAMs,
+every stage of each check pipeline holds the session and limits that the
+reference keeps for it, no two checks in flight share a session, and the
+counters of a session in flight never rise above the copy its check read.
+Each stage after the subtract keeps room for the counter as it is now, so
+the verdict stage has room for the grow.
+
+``GSK_FORMAL_SIZES`` cuts the quantity and price to 4 bits and the notional
+to 8 in ``gsk_risk_pkg``. The counter updates, the prefix adders, the
+multiply and the compares are the same logic at every width, but carries
+above those widths are not covered. With 32-bit quantities the induction did
+not end within 14 minutes, and the counter update alone, checked against the
+formula, took 9 minutes at 18 bits and 3 s at 4. The config block reads and
+writes 64-bit values through word helpers, so a notional narrower than a
+word leaves the high word empty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Task of ``risk_exposure``
+     - Result and time in ``make formal`` with 2 jobs
+   * - ``prove``
+     - PASS, induction succeeds at depth 2, 27 s
+   * - ``cover``
+     - PASS, every cover point reached by cycle 18 of 22, 159 s
+
+The cover points are a grow with a nonzero quantity, a grow that takes a buy
+counter exactly to its limit, a shrink of a nonzero counter, an adjust and a
+grow of one session in one cycle, an exposure write and a shrink of one
+session in one cycle, a grow after a limit cut during its check, and a
+counter above its limit.
+
+Two planted faults, each one line in a copy of the unit, show that the proof
+can fail. With the shrink of a quantity counter not saturating at zero
+(``gsk_risk_exposure``), the prove task ends UNKNOWN and a bounded run finds
+a trace from reset in which ``exposure_is_reference`` fails at cycle 4. With
+the open quantity check ignoring a counter above its limit (the borrow of
+``room_qty`` in ``gsk_risk_check``), the prove task ends UNKNOWN, a bounded
+run fails the room assertion of the pipeline at cycle 9, and without the
+environment's assertions it fails ``grow_within_limit_read`` at cycle 16.

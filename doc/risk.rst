@@ -415,3 +415,8 @@ The assertions at the end of the unit check these invariants.
   previous one is done.
 * Every shrink handshake holds its data from its first valid cycle until it
   is taken.
+
+The unit testbench also binds the reference of the exposure proof to the
+unit. It checks every counter against the update rule of :doc:`interface`,
+and every grow against the limits in force at its check's read
+(:doc:`formal`, section "Exposure proof").

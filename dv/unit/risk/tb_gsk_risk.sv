@@ -59,6 +59,24 @@ module tb_gsk_risk;
       .o_stat_reject (stat_reject)
   );
 
+  // the exposure proof's reference, checked against the unit's counters
+  bind gsk_risk gsk_risk_exposure_ref u_exposure_ref (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_chk_valid   (i_chk_valid),
+      .i_chk         (i_chk),
+      .i_vrd_valid   (o_vrd_valid),
+      .i_vrd         (o_vrd),
+      .i_shrink_valid(i_shrink_valid),
+      .i_shrink_ready(o_shrink_ready),
+      .i_shrink      (i_shrink),
+      .i_cfg_valid   (i_cfg_valid),
+      .i_cfg_req     (i_cfg_req),
+      .i_cfg_done    (o_cfg_done),
+      .i_cfg_err     (o_cfg_rsp.err),
+      .i_exposure    (exposure)
+  );
+
   // inputs of the next cycle, driven at the falling edge
   logic           [    NUM_PORTS-1:0] chk_valid_d = '0;
   risk_req_t      [    NUM_PORTS-1:0] chk_d = '0;
