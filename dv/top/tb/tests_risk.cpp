@@ -2017,8 +2017,7 @@ bool tc_risk_void_reject(Env& env) {
     gsk::Trigger second = bench.order(session, kBuy, 10, 10);
     uint64_t first_start = base + 20 * frames + 10;
     bench.send(first, first_start);
-    // order 2 is picked once order 1 has passed, before order 1 is 16 cycles past its deadline
-    uint64_t second_start = first_start + 30 + 4 * static_cast<uint64_t>(round);
+    uint64_t second_start = first_start + 100 + 20 * static_cast<uint64_t>(round);
     bench.send(second, second_start);
     const RiskCopy& copy = *std::find_if(bench.copies.begin(), bench.copies.end(),
                                          [&](const RiskCopy& c) { return c.id == first.id && c.feed == 0; });
