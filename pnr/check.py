@@ -31,6 +31,7 @@ UNIT_NAMES = {
     "retx": "retransmit manager",
     "mac_tx": "MAC transmit (port 0)",
     "host_if": "host interface",
+    "risk": "risk check",
 }
 
 
