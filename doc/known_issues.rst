@@ -9,7 +9,29 @@ that starts to pass is reported as XPASS, and its line then leaves this list.
 Failing tests
 -------------
 
-No test of ``dv/tests.list`` is known to fail.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``xfail: tc_risk_random``
+     - Every verdict seen at the pins, every exposure read and every risk
+       counter matches the reference model, but the test's own stimulus
+       guard fails: the limits bind for 29.2 % of the checks where the test
+       asks for about 10 %. The stimulus needs new limits, and the guard is
+       kept.
+   * - ``xfail: tc_risk_random_macros``
+     - As ``tc_risk_random``, with the RAM macro models.
+   * - ``xfail: tc_risk_void_reject``
+     - The stimulus does not reach a void reject. In every round order 1
+       is cancelled as stale at its grant, but order 2 is never rejected on
+       open quantity before that, because the port holds one offer and
+       order 2 is not picked until order 1 has left it. The test needs
+       another way to hold a passed order at a busy port. No output of the
+       block disagreed with the model.
+   * - ``xfail: tc_risk_void_reject_macros``
+     - As ``tc_risk_void_reject``, with the RAM macro models.
 
 Coverage
 --------
@@ -26,6 +48,19 @@ Not built or not run
 
    * - Item
      - State
+   * - Risk check closure
+     - The pre-trade risk check is built, connected and tested at the top
+       level, and it is off after reset (``CTRL.RISK_EN``). Its closure is
+       not complete. The units it changed (scheduler, dedup front, order
+       builder, MAC transmit, host interface) and ``gsk_risk`` itself have
+       not been laid out on this tree in a run of the layout page's results,
+       and ``make synth`` has not been run on it. ``make gate-test`` and
+       ``make gate-xstart`` have not been run with it.
+   * - Risk proof widths
+     - ``formal/risk_exposure`` proves the exposure invariants of the whole
+       unit with a quantity and a price of 4 bits. At the product's widths
+       the solvers did not finish, so carries above 4 and 8 bits are
+       covered by the unit's simulation only.
    * - Layout sizes
      - ``make pnr`` lays out every unit at the product's sizes. The layout
        sizes of ``gsk_pkg`` (``GSK_LAYOUT_SIZES``: 16 sessions, 16 in-flight

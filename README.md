@@ -33,6 +33,12 @@ it holds the major and minor version only. The results below give every
 target of the requirements beside its measured figure, and every target is
 met.
 
+The tree also holds the pre-trade risk check of the next release, off after
+reset (`CTRL.RISK_EN`). It is built, connected and tested at the top level,
+but its closure is not complete: the units it changed are not laid out in
+the layout results below, and two of its top-level tests fail on their own
+stimulus (`doc/known_issues.rst`).
+
 ## Features
 
 - Feed receive on both feeds: delineation, FCS, one 802.1Q tag with a per-feed
@@ -69,8 +75,17 @@ met.
   nanosecond counter, typed host receive records with strict priority for
   unsent-trigger reports and session events, lossless handoff records, host
   transmit staging.
+- Pre-trade risk check (`gsk_risk`, `doc/risk.rst`), off after reset: a
+  descriptor per template (exempt, buy or sell, quantity and price slots,
+  price band), limits per session on order quantity and notional, open buy
+  and sell quantity and open notional, session and global kill, staged
+  limits taken at one command, host adjusts, exposure in flops with a path
+  per port. The verdict comes 8 cycles after the pick, and an order that
+  fails is aborted on the wire with `ABORT_RISK` or, with speculation off,
+  never sent. Rejects are reported as `OUT_RISK` with their reason.
 
-Every unit and feature of the block is built and tested at the top level.
+Every unit and feature of the block is built and tested at the top level,
+the risk check included.
 
 ## Repository
 
@@ -152,6 +167,8 @@ every frame with scapy. Every figure was taken on the RTL that ships.
 | With more orders requested than a port can carry, each order port sustains at least 98 % of line rate over 200,000 cycles | 100 % on port 0 and on port 1 | `tm_throughput` | `make test` |
 | On an idle port, the first order byte appears within 12 cycles of the last patch-field byte | 11 cycles without a patch, 9 with one, 8 with two to four, to the order's start character, on both feeds with and without a VLAN tag | `tm_latency` | `make test` |
 | With random IDs and 4,096 unique IDs per generation, at most 0.1 % of first copies take the exact-table path | 0.0070 % (1 of 14,288) | `tm_bloom_fp` | `make test` |
+| Idle-port latency with risk checks enabled and not binding | 9 cycles with one patch, 8 with two to four, as without checks, on both feeds with and without a VLAN tag | `tm_latency_risk` | `make test` |
+| Port throughput with risk checks enabled and not binding, and with one session alone filling a port | 100 % on port 0 and on port 1, in both | `tm_throughput_risk`, `tm_throughput_risk_one_session` | `make test` |
 | 312.5 MHz with no negative setup or hold slack after routing, at the slow and fast corners | 10 of 10 units pass at both corners at the product's sizes, laid out from one commit, with every port timed from the clock at the unit's registers. The least margins are +162.9 ps of setup (TCP receive) and +1.8 ps of hold (retransmit manager, fast corner) | layout results below | `make pnr` |
 | Line and branch coverage of at least 90 % each, for the whole design and every unit | 99.6 % of lines and 98.8 % of branches for the design, every unit at least 98.0 % and 96.5 % | every Verilator test | `make coverage` |
 | Every cover point of the coverage page hit | 144 of 144, and `cp_abort_late` excluded with its reason | `doc/coverage.rst` | `make coverage` |
