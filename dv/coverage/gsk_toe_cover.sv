@@ -1,6 +1,7 @@
 module gsk_toe_cover
   import gsk_pkg::*;
   import gsk_host_if_pkg::*;
+  import gsk_risk_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -32,6 +33,15 @@ module gsk_toe_cover
     input trig_rpt_t                     trig_rpt,
     input logic                          abort_rpt_valid,
     input abort_rpt_t                    abort_rpt,
+
+    input logic      [NUM_PORTS-1:0] risk_chk_valid,
+    input risk_req_t [NUM_PORTS-1:0] risk_chk,
+    input logic      [NUM_PORTS-1:0] risk_vrd_valid,
+    input risk_vrd_t [NUM_PORTS-1:0] risk_vrd,
+    input logic      [NUM_PORTS-1:0] risk_shrink_valid,
+    input logic      [NUM_PORTS-1:0] risk_shrink_ready,
+    input logic      [NUM_PORTS-1:0] tx_done_valid,
+    input tx_done_t  [NUM_PORTS-1:0] tx_done,
 
     input logic                             sess_cmd_valid,
     input sess_cmd_t                        sess_cmd,
@@ -247,6 +257,120 @@ module gsk_toe_cover
 
   cp_takeover_after_long :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) |takeover_long);
+
+  // risk check
+  logic [NUM_SESSIONS-1:0] risk_in_flight_r;
+  logic [NUM_SESSIONS-1:0] risk_vrd_now;
+  logic [7:0] risk_reject;
+  logic [NUM_PORTS-1:0] risk_grow;
+  logic [NUM_PORTS-1:0] risk_shrink_take;
+  logic [NUM_PORTS-1:0] risk_void_reject;
+  logic [NUM_PORTS-1:0] risk_wire_abort;
+  logic [NUM_PORTS-1:0] risk_cancel;
+  logic [NUM_ENTRIES-1:0] risk_reject_taken_over;
+  logic risk_reject_freed;
+  logic risk_adjust;
+  sess_t risk_adjust_session;
+
+  always_comb begin
+    risk_reject  = '0;
+    risk_vrd_now = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (risk_vrd_valid[port]) begin
+        risk_vrd_now[risk_vrd[port].session] = 1'b1;
+      end
+      if (risk_vrd_valid[port] && !risk_vrd[port].pass) begin
+        risk_reject[risk_vrd[port].reason] = 1'b1;
+      end
+      risk_grow[port] = risk_vrd_valid[port] && risk_vrd[port].added
+          && (risk_vrd[port].qty != '0 || risk_vrd[port].notional != '0);
+      risk_shrink_take[port] = risk_shrink_valid[port] && risk_shrink_ready[port];
+      risk_void_reject[port] = u_sched.end_valid[port] && u_sched.end_failed[port]
+          && u_sched.end_slot[port].poison && !u_sched.end_slot[port].req.is_hseg
+          && u_sched.end_slot[port].risk.checked && u_sched.end_slot[port].risk.known
+          && !u_sched.end_slot[port].risk.pass;
+      risk_wire_abort[port] = tx_done_valid[port] && tx_done[port].aborted
+          && !tx_done[port].cancelled && tx_done[port].reason == ABORT_RISK;
+      risk_cancel[port] = tx_done_valid[port] && tx_done[port].cancelled
+          && tx_done[port].reason == ABORT_RISK;
+    end
+    for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+      risk_reject_taken_over[entry] = takeover[entry] && u_sched.rejected[entry]
+          && u_sched.reject_copy[entry] == ent_status[entry].active_copy;
+    end
+    risk_reject_freed = done_valid && frame_done_ready && done.kind == DONE_UNLINK
+        && u_sched.rejected[done.entry]
+        && u_sched.reject_copy[done.entry] == ent_status[done.entry].active_copy;
+  end
+
+  // an adjust sits on the host path in its done cycle
+  assign risk_adjust = u_risk.host_valid && !u_risk.host_write;
+  assign risk_adjust_session = u_risk.host_session;
+
+  // a session is in flight from the cycle after its request to its verdict
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      risk_in_flight_r <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (risk_vrd_valid[port]) begin
+          risk_in_flight_r[risk_vrd[port].session] <= 1'b0;
+        end
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (risk_chk_valid[port]) begin
+          risk_in_flight_r[risk_chk[port].session] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  cp_risk_kill :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) risk_reject[RISK_KILL]);
+
+  cp_risk_fields :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) risk_reject[RISK_FIELDS]);
+
+  cp_risk_band :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) risk_reject[RISK_BAND]);
+
+  cp_risk_order_qty :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) risk_reject[RISK_ORDER_QTY]);
+
+  cp_risk_order_notional :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) risk_reject[RISK_ORDER_NOTIONAL]);
+
+  cp_risk_open_qty :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) risk_reject[RISK_OPEN_QTY]);
+
+  cp_risk_open_notional :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) risk_reject[RISK_OPEN_NOTIONAL]);
+
+  cp_risk_grow :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |risk_grow);
+
+  cp_risk_shrink :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |risk_shrink_take);
+
+  // the adjust lands after the check's read and before its grow
+  cp_risk_adjust_in_check :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    risk_adjust && risk_in_flight_r[risk_adjust_session] && !risk_vrd_now[risk_adjust_session]);
+
+  cp_risk_reject_takeover :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |risk_reject_taken_over);
+
+  cp_risk_reject_freed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) risk_reject_freed);
+
+  cp_risk_void_reject :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |risk_void_reject);
+
+  cp_risk_wire_abort :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |risk_wire_abort);
+
+  cp_risk_cancel :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |risk_cancel);
 
   // retransmission
   seq_t [NUM_SESSIONS-1:0] wnd_r;
