@@ -27,7 +27,8 @@ Each class is shuffled with ``shuf`` fed by a fixed random source
 (``gsk-mutants-<seed>``). The shuffled lines are then taken unit by unit, so
 every unit gets a line before any unit gets a second one. Half the count is
 drawn from each class. New draws skip lines already in the table and only add
-rows.
+rows. With ``--since REV`` only the lines that ``git diff -U0 REV`` gives as
+added or changed in the file are candidates.
 
 The script draws from whole unit folders. A draw over some files of a unit
 is made with ``--root`` on a scratch copy under ``build/`` whose ``rtl/``

@@ -198,14 +198,31 @@ def write_table(path, rows):
         writer.writerows(rows)
 
 
+def changed_lines(root, rel, revision):
+    """Line numbers of the file that were added or changed since the revision."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", rel], cwd=root, capture_output=True, text=True,
+                          check=True)
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff.stdout, re.M):
+        first = int(match.group(1))
+        count = 1 if match.group(2) is None else int(match.group(2))
+        lines.update(range(first, first + count))
+    return lines
+
+
 def draw(args):
     root = os.path.abspath(args.root)
     table = os.path.join(root, TABLE)
     rows = read_table(table)
     taken = {(row["file"], int(row["line"])) for row in rows}
+    changed = {}
     pools = {"control": [], "data": []}
     for unit in args.units or unit_folders(root):
         for rel, number, kind in candidate_lines(root, unit):
+            if args.since and rel not in changed:
+                changed[rel] = changed_lines(root, rel, args.since)
+            if args.since and number not in changed[rel]:
+                continue
             if (rel, number) not in taken:
                 pools[kind].append(f"{unit}\t{rel}\t{number}")
     half = args.count // 2
@@ -450,6 +467,7 @@ def main():
     draw_parser.add_argument("--seed", default="1")
     draw_parser.add_argument("--unit", dest="units", action="append")
     draw_parser.add_argument("--test", dest="test_pairs", action="append", default=[], help="unit=test")
+    draw_parser.add_argument("--since", metavar="REV", help="draw only lines added or changed since this git revision")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
     run_parser.add_argument("--limit", type=float, default=1800.0, help="wall-clock seconds per step")
