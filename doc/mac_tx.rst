@@ -195,6 +195,10 @@ the following:
   bit rises during the frame aborted, both with ``ABORT_RISK``, with the
   copy's verdict bad, unknown and good beside the bit, and random traffic in
   which half of the bad verdicts of new segments are risk rejects,
+- an order whose verdict stays unknown until the cycle in which the word with
+  its first FCS byte is formed and then turns bad, or gets the risk bit in
+  each of the three forms, aborted with ``ABORT_VERDICT`` or ``ABORT_RISK``,
+  for frames of 60, 61, 64 and 100 bytes,
 - a void pure ACK on an idle port, and a void retransmit granted behind a
   1,400-byte frame, cancelled with nothing on TXD, and a pure ACK and a
   retransmit whose void rises after their start sent whole,

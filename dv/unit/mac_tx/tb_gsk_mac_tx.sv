@@ -11,7 +11,8 @@ module tb_gsk_mac_tx;
     V_BAD_EARLY,
     V_BAD_MID,
     V_LATE,
-    V_LATE_OK
+    V_LATE_OK,
+    V_BAD_FCS
   } vrd_mode_e;
 
   class frame_c;
@@ -165,12 +166,14 @@ module tb_gsk_mac_tx;
     f.bad_after = 3 + $urandom_range(0, 8);
     f.stall_beat = -1;
     f.void_from = -1;
+    // the cycle before the word that carries the first FCS byte
+    if (mode == V_BAD_FCS) f.bad_after = data_len(f) / 4 - 1;
     if (cls != CLS_RAW) begin
       for (int i = 0; i < HDR + (vlan_en ? 4 : 0); i++) f.hdr.push_back(byte'($urandom));
     end
     for (int i = 0; i < f.len; i++) f.pay.push_back(byte'($urandom));
     f.expect_cancel = f.mode == V_BAD_EARLY;
-    f.expect_abort  = f.mode inside {V_BAD_EARLY, V_BAD_MID, V_LATE};
+    f.expect_abort  = f.mode inside {V_BAD_EARLY, V_BAD_MID, V_LATE, V_BAD_FCS};
     f.expect_reason = f.mode == V_LATE ? ABORT_LATE : ABORT_VERDICT;
     return f;
   endfunction
@@ -273,7 +276,7 @@ module tb_gsk_mac_tx;
       case (oldest.mode)
         V_GOOD: wire_vrd <= '{known: 1'b1, good: 1'b1, reason: VRD_GOOD, risk: 1'b0};
         V_BAD_EARLY: wire_vrd <= bad_verdict(oldest);
-        V_BAD_MID: begin
+        V_BAD_MID, V_BAD_FCS: begin
           if (oldest.started && cycle - oldest.start_cycle >= oldest.bad_after) begin
             wire_vrd <= bad_verdict(oldest);
           end
@@ -776,6 +779,25 @@ module tb_gsk_mac_tx;
                cancels_seen - cancels, aborts_seen - aborts, risk_dones);
     end
     $display("failed risk checks: cancelled and aborted with ABORT_RISK");
+
+    // a verdict that turns bad as the first FCS byte is due still aborts the
+    // frame, for a bad copy and for each form of a failed risk check
+    begin
+      int fcs_lens[4] = '{6, 7, 10, 46};
+      int aborts;
+      aborts = aborts_seen;
+      foreach (fcs_lens[k]) begin
+        offer_q[CLS_NEW].push_back(make_frame(CLS_NEW, fcs_lens[k], V_BAD_FCS));
+        wait_idle(4000);
+        for (int form = 0; form < 3; form++) begin
+          offer_q[CLS_NEW].push_back(risk_frame(fcs_lens[k], V_BAD_FCS, form));
+          wait_idle(4000);
+        end
+      end
+      if (aborts_seen != aborts + 16)
+        $fatal(1, "%0d of 16 frames aborted by a verdict at the FCS", aborts_seen - aborts);
+    end
+    $display("bad verdicts at the FCS: aborted");
 
     // start three cycles after an offer on an idle port, cancel in the preamble cycle
     timed_start(CLS_NEW, V_GOOD);
