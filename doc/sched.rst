@@ -516,23 +516,27 @@ is withdrawn only when it is a retire or unlink replaced by a frame done.
 In ``risk`` (test ``sched_risk``) a responder in the testbench answers each
 check seven cycles after its request, rejecting by template, by entry or at
 random, and gives random amounts to every pass of a template that is not
-exempt. It checks that a session has at most one check in flight and is
-picked no earlier than the verdict of its last check and never while its
-shrink waits, that no frame ends before its verdict, that every added check
-is either committed or shrunk exactly once and never shrunk before its frame
-rolled back, that no rejected copy is checked again, that a rejected good
-trigger retires as ``OUT_RISK`` with its reason, and that with ``i_spec_en``
-clear an order is offered exactly one cycle after a passing verdict. A reject
-counts as void when a frame of the same session failed between the pick and
-the frame's end, and such an order must be checked again. The directed part
-runs with ``i_spec_en`` set and clear and moves a bad verdict over the
-cycles around a speculative pick, so that frame ends wait for their
-verdict. Further cases close or halt both sessions while a passing and a
-rejected check are in flight, and abort a certain order at 40 offsets from
-the enqueue of a second order of its session that is rejected once, so that
-some rejects are void, with ``i_spec_en`` clear also for orders not yet
-offered. The random part runs four rounds of 3,000 cycles with rejects,
-aborts and slow shrinks.
+exempt. It checks that a session has at most one check in flight and is picked
+no earlier than the verdict of its last check and never while its shrink
+waits, that no frame ends before its verdict, that every added check is either
+committed or shrunk exactly once and never shrunk before its frame rolled
+back, that no rejected copy is checked again, that a rejected good trigger
+retires as ``OUT_RISK`` with its reason, and that with ``i_spec_en`` clear an
+order is offered exactly one cycle after a passing verdict. At the end of each
+case the ``SST_ROLLBACK`` pulses must equal the new frames that the wire
+aborted or cancelled, because an order dropped at a reject before its grant is
+no rollback. A reject counts as void when a frame of the same session failed
+between the pick and the frame's end, and such an order must be checked again.
+The directed part runs with ``i_spec_en`` set and clear and moves a bad
+verdict over the cycles around a speculative pick, so that frame ends wait for
+their verdict. With ``i_spec_en`` set it also moves the promised verdict of a
+checked 256-byte order over 50 cycles, from an early start to a wait for the
+verdict, under the start check of the wire. Further cases close or halt both
+sessions while a passing and a rejected check are in flight, and abort a
+certain order at 40 offsets from the enqueue of a second order of its session
+that is rejected once, so that some rejects are void, with ``i_spec_en`` clear
+also for orders not yet offered. The random part runs four rounds of 3,000
+cycles with rejects, aborts and slow shrinks.
 
 In ``takeover_join`` a speculative order of 256 bytes fails on port 0 and
 its standby copy takes over for a session on port 1, and a trigger of that

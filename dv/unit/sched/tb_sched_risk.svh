@@ -93,6 +93,8 @@ function automatic void risk_reset();
   risk_risk_retires = 0;
   risk_hidden_offers = 0;
   risk_hidden_marks = 0;
+  risk_stat_rollbacks = 0;
+  risk_wire_rollbacks = 0;
 endfunction
 
 function automatic void risk_new_trigger(input int e);
@@ -212,7 +214,15 @@ task automatic risk_check_final();
   for (int p = 0; p < NUM_PORTS; p++) begin
     check(risk_wait[p].size() == 0 && !risk_shrink_valid[p], "risk: checks or shrinks left over");
   end
+  // orders dropped at a reject before their grant are no rollback
+  check(risk_stat_rollbacks == risk_wire_rollbacks, $sformatf(
+        "risk: SST_ROLLBACK counted %0d for %0d new frames aborted or cancelled",
+        risk_stat_rollbacks, risk_wire_rollbacks));
 endtask
+
+// rollbacks counted by the scheduler and new frames ended failed by the wire
+int risk_stat_rollbacks;
+int risk_wire_rollbacks;
 
 // requests and verdicts
 always @(posedge clk) begin
@@ -220,6 +230,13 @@ always @(posedge clk) begin
     risk_vrd_valid <= '0;
     risk_shrink_ready <= '0;
   end else begin
+    risk_stat_rollbacks += int'(stat[SST_ROLLBACK]);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (tx_done_valid[p] && tx_done[p].class_id == CLS_NEW
+          && (tx_done[p].aborted || tx_done[p].cancelled)) begin
+        risk_wire_rollbacks++;
+      end
+    end
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (risk_chk_valid[p]) begin
         risk_chk_t c;
@@ -693,9 +710,53 @@ task automatic test_risk_void();
   end
 endtask
 
+// The promised verdict of a checked 256-byte order is moved from one that
+// lets it start at once to one that holds its grant back. The start check of
+// the wire holds every early start to the promise.
+task automatic test_risk_promise();
+  int e;
+  int first;
+  int at_once;
+  int held;
+  plan_t p;
+  do_reset();
+  set_defaults();
+  spec_en <= 1'b1;
+  risk_en <= 1'b1;
+  install(4, 1'b0, 60000, 64, 0, 0, 0);
+  window_bytes = 60000;
+  tpl_info[2].enabled <= 1'b1;
+  tpl_info[2].len <= TPL_LEN_W'(256);
+  tight_wire = 1'b1;
+  @(posedge clk);
+  at_once = 0;
+  held = 0;
+  for (int delay = 60; delay < 110; delay++) begin
+    first = cycle;
+    p = simple_plan(4, 2);
+    p.fields0 = cycle + 1;
+    p.verdict0 = cycle + delay;
+    p.promise = p.verdict0;
+    e = add_trigger(p);
+    wait_quiet(4000);
+    if (first_grant[e] <= first + 10) begin
+      at_once++;
+    end else begin
+      held++;
+    end
+  end
+  tight_wire = 1'b0;
+  check(at_once > 0 && held > 0, $sformatf(
+        "risk promise: %0d grants at once and %0d held by the promise", at_once, held));
+  check(sent_count == 50, $sformatf("risk promise: %0d of 50 orders sent", sent_count));
+  risk_check_final();
+  check_all_final();
+endtask
+
 task automatic test_risk();
   test_risk_directed();
   test_risk_close();
   test_risk_void();
   test_risk_random();
+  test_risk_promise();
 endtask
