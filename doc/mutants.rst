@@ -102,8 +102,8 @@ elsewhere in the file. When the text occurs more than once, only the copies
 whose nearest code lines above and below equal the row's ``before`` and
 ``after`` are taken, and of these the one nearest the recorded line number.
 A row whose text is gone, or whose copies cannot be told apart, is
-``line-gone``. The text of M03, M05, M09, M10, M11, M15, M31, M32 and M35
-occurs more than once in its file.
+``line-gone``. The text of M03, M05, M09, M10, M11, M15, M31, M32, M35 and
+M55 occurs more than once in its file.
 
 Before any row runs, the whole table is checked, and the run stops with an
 ``error:`` line for each of these breaches:
@@ -189,7 +189,7 @@ of the base case. With the port candidate reduced by one in
 Results
 -------
 
-The table holds 44 rows, 22 of each class, from four draws:
+The table holds 56 rows, 28 of each class, from five draws:
 
 .. list-table::
    :header-rows: 1
@@ -212,10 +212,14 @@ The table holds 44 rows, 22 of each class, from four draws:
      - M45 to M50
      - ``rtl/sched``, ``rtl/tcp_rx`` and ``gsk_tcp_tx_event.sv`` of
        ``rtl/tcp_tx``
+   * - 29
+     - M51 to M62
+     - lines of every unit folder added or changed since commit ``f3e0bcc``,
+       the tree before the risk check
 
 M04, M14, M21, M22, M24 and M36 are not in the table, because their lines
 are not in the RTL. The draws of seeds 3 and 4 were made on scratch
-copies with these commands::
+copies, and the draw of seed 29 on the tree itself, with these commands::
 
    mutate.py --root build/draw3 draw --count 10 --seed 3 \
        --unit dedup --unit feed_rx --unit mac_tx --unit tcp_tx --unit retx \
@@ -226,11 +230,19 @@ copies with these commands::
        --unit sched --unit tcp_rx --unit tcp_tx \
        --test sched=sched_unit --test tcp_rx=tcp_rx_unit --test tcp_tx=tcp_tx_seed1
 
-``make mutants JOBS=3`` took 653 s and ended with 44 passed and 0 failed.
-Of the 44 rows, 40 are killed, M09 and M16 survive their tests and their
-proofs pass (SymbiYosys took 14 s and 44 s), and M06 and M35 are waived and
-not run. The verdicts in the status column were written by
-``mutate.py run --record``.
+   mutate.py draw --since f3e0bcc --count 12 --seed 29 \
+       --test risk=risk_directed --test sched=sched_risk --test host_if=host_if_unit \
+       --test dedup=dedup_unit --test build=build_unit --test mac_tx=mac_tx_unit
+
+Before the draw of seed 29, ``make mutants JOBS=3`` took 653 s and ended
+with 44 passed and 0 failed. Of those 44 rows, 40 are killed, M09 and M16
+survive their tests and their proofs pass (SymbiYosys took 14 s and 44 s),
+and M06 and M35 are waived and not run. The twelve rows of seed 29 were run
+by name with ``mutate.py run -j 2 --record``. Nine were killed, and M56,
+M60 and M62 survived their tests. The cases described below were then added
+to ``mac_tx_unit`` and ``sched_risk``, and a second run killed all three, so
+all twelve rows are killed. The verdicts in the status column were written
+by ``mutate.py run --record``.
 
 .. list-table::
    :header-rows: 1
@@ -246,7 +258,7 @@ not run. The verdicts in the status column were written by
      - M23, M28, M43
    * - dedup
      - ``dedup_unit``
-     - M05, M12, M32, M37
+     - M05, M12, M32, M37, M51
      - M20, M41
    * - exact
      - ``exact``
@@ -256,9 +268,13 @@ not run. The verdicts in the status column were written by
      - ``sched_unit``
      - M01, M11, M46
      - M33, M49
+   * - sched
+     - ``sched_risk``
+     - M52, M60
+     - M58, M62
    * - build
      - ``build_unit``
-     - M06 (waived)
+     - M06 (waived), M55
      - M19
    * - tcp_tx
      - ``tcp_tx_seed1``
@@ -274,12 +290,16 @@ not run. The verdicts in the status column were written by
      - M16 (equivalent), M26, M48
    * - mac_tx
      - ``mac_tx_unit``
-     - M07
+     - M07, M56
      - M42
    * - host_if
      - ``host_if_unit``
-     - M08, M15
+     - M08, M15, M54
      - M18, M30, M34
+   * - risk
+     - ``risk_directed``
+     - M53
+     - M57, M59, M61
 
 Every row not marked equivalent or waived is killed by its test.
 
@@ -344,6 +364,30 @@ tail. It is killed by ``test_rto_round`` at the end of ``retx_unit``, in
 which three segments across 2\ :sup:`32` time out once, must be resent once
 each in sequence order within the timeout's bounds, and no fourth resend may
 follow in the next 300 cycles.
+
+M56 turns the MAC's test for a good verdict into ``known || good && !risk``,
+so a verdict that is known bad, or known with the risk bit, counts as good.
+In the frame body a bad verdict is tested first, so the change shows only in
+the cycle in which the word with the first FCS byte is formed. No verdict of
+the top level turns bad that late, because the scheduler starts a head early
+only when its verdicts are due well before the FCS. It is killed by a case of
+``mac_tx_unit`` in which the verdict stays unknown until that cycle and then
+turns bad, alone or with the risk bit in each of its three forms, for frames
+of 60, 61, 64 and 100 bytes. Every such frame must abort.
+
+M60 takes the abort latency away from the promised verdict cycle in the
+speculation test instead of adding it, so a head can start up to eight
+cycles before the rule allows, with its verdict due less than four cycles
+ahead of its FCS. The random and directed parts of ``sched_risk`` never
+offered such a head. The case at the end of ``risk`` moves the promised
+verdict of a checked 256-byte order over 50 cycles, so that some grants are
+held back by the promise, and the testbench's start check then finds an order
+started with its verdict after the FCS. ``sched_unit`` kills the row as well.
+
+M62 counts ``SST_ROLLBACK`` for the orders dropped at a reject before their
+grant instead of for the frames that roll back. No scheduler test read the
+counter. ``sched_risk`` now compares its pulses at the end of each case with
+the new frames that the wire aborted or cancelled, which kills the row.
 
 M49 adds the session's deadline to the enqueue limit instead of taking it
 away, so every enqueue of a session with a deadline looks stale on the fast
