@@ -214,6 +214,32 @@ top-level test hit the point in ``make coverage``.
      - the other copy takes over an entry whose order was aborted, in either
        order of the takeover and the abort report, with the failed copy's
        reason being FCS, UDP checksum, error character or ``VRD_LONG``
+   * - ``cp_risk_kill``, ``cp_risk_fields``, ``cp_risk_band``,
+       ``cp_risk_order_qty``, ``cp_risk_order_notional``,
+       ``cp_risk_open_qty``, ``cp_risk_open_notional``
+     - a risk verdict on either port rejects an order for that reason
+       (``tc_risk_kill_traffic`` for the kill, ``tc_risk_fields`` for the
+       fields, ``tc_risk_limits`` for the band and the four limits)
+   * - ``cp_risk_grow``, ``cp_risk_shrink``
+     - a passing verdict adds a nonzero quantity or notional to the exposure
+       (``tc_risk_limits``), and the risk unit takes the shrink of a rolled-back
+       frame (``tc_risk_bad_copy_offsets``)
+   * - ``cp_risk_adjust_in_check``
+     - a host adjust of a session is applied in one of the six cycles after
+       the check request of that session and before its verdict, so the check
+       compares with the counter before the adjust
+       (``tc_risk_adjust_offsets``)
+   * - ``cp_risk_reject_takeover``, ``cp_risk_reject_freed``
+     - the copy whose check was rejected turns bad before its trigger is
+       retired with ``OUT_RISK``, and the other copy takes over the entry, or
+       the entry is unlinked with no copy left (``tc_risk_random``)
+   * - ``cp_risk_void_reject``
+     - a frame with a rejected check ends marked failed behind an earlier
+       frame of its session, so the reject is void (``tc_risk_void_reject``)
+   * - ``cp_risk_wire_abort``, ``cp_risk_cancel``
+     - an order port ends an order with ``ABORT_RISK`` after its start
+       character (``tc_risk_short_templates``), or cancels a granted order
+       with ``ABORT_RISK`` before it (``tc_risk_random``)
    * - ``cp_persist_zero_window``, ``cp_persist_short_window``
      - a persist probe with the last announced window zero, or open but too
        small for the head segment
