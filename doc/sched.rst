@@ -536,7 +536,9 @@ sessions while a passing and a rejected check are in flight, and abort a
 certain order at 40 offsets from the enqueue of a second order of its session
 that is rejected once, so that some rejects are void, with ``i_spec_en`` clear
 also for orders not yet offered. The random part runs four rounds of 3,000
-cycles with rejects, aborts and slow shrinks.
+cycles with rejects, aborts and slow shrinks, then 60 dense orders on two
+sessions, in which every tenth order is aborted on the wire and the next
+order of its session is rejected once.
 
 In ``takeover_join`` a speculative order of 256 bytes fails on port 0 and
 its standby copy takes over for a session on port 1, and a trigger of that

@@ -221,8 +221,8 @@ task automatic risk_check_final();
 endtask
 
 // rollbacks counted by the scheduler and new frames ended failed by the wire
-int risk_stat_rollbacks;
-int risk_wire_rollbacks;
+int risk_stat_rollbacks = 0;
+int risk_wire_rollbacks = 0;
 
 // requests and verdicts
 always @(posedge clk) begin
@@ -590,10 +590,18 @@ task automatic test_risk_random();
       sessions.push_back(s * 5);
     end
     random_traffic(3000, sessions);
-    // denser orders on few sessions, so frames wait behind frames
+    // Denser orders on few sessions, so frames wait behind frames. Every
+    // tenth order is aborted on the wire and the next of its session is
+    // rejected once, which makes void rejects whatever the random aborts do.
     for (int i = 0; i < 60; i++) begin
       int e;
       e = add_trigger(simple_plan(sessions[i % 2], 1 + i % 9));
+      if (i % 10 == 0) begin
+        risk_abort_once[e] = 1'b1;
+      end
+      if (i % 10 == 2) begin
+        risk_reject_once[e] = 1'b1;
+      end
       repeat (2) @(posedge clk);
     end
     wait_quiet(40000);
@@ -714,10 +722,10 @@ endtask
 // lets it start at once to one that holds its grant back. The start check of
 // the wire holds every early start to the promise.
 task automatic test_risk_promise();
-  int e;
-  int first;
-  int at_once;
-  int held;
+  int e = 0;
+  int first = 0;
+  int at_once = 0;
+  int held = 0;
   plan_t p;
   do_reset();
   set_defaults();
@@ -729,8 +737,6 @@ task automatic test_risk_promise();
   tpl_info[2].len <= TPL_LEN_W'(256);
   tight_wire = 1'b1;
   @(posedge clk);
-  at_once = 0;
-  held = 0;
   for (int delay = 60; delay < 110; delay++) begin
     first = cycle;
     p = simple_plan(4, 2);
