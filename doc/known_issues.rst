@@ -36,8 +36,24 @@ Failing tests
 Coverage
 --------
 
-No cover point is left as a known miss. ``cp_abort_late`` is
-excluded, with its reason, in ``dv/coverage/exclusions.txt``.
+``cp_abort_late`` is excluded, with its reason, in
+``dv/coverage/exclusions.txt``. Two cover points of the risk check are not
+hit by any test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Reason
+   * - ``xfail: cp_risk_reject_takeover``
+     - No test rejects a copy whose trigger verdict then turns bad while
+       the other feed's copy is present, so the takeover after a reject is
+       checked only by the scheduler's unit test (``sched_risk``).
+   * - ``xfail: cp_risk_void_reject``
+     - ``tc_risk_void_reject`` does not reach a void reject (failing tests
+       above). Void rejects are reached and checked only in the scheduler's
+       unit test (``sched_risk``).
 
 Not built or not run
 --------------------
