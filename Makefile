@@ -23,7 +23,8 @@ UNITS := \
   retx:gsk_retx \
   tcp_rx:gsk_tcp_rx \
   mac_tx:gsk_mac_tx \
-  host_if:gsk_host_if
+  host_if:gsk_host_if \
+  risk:gsk_risk
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
 SLANG_FLAGS := -Wextra -Werror
@@ -100,7 +101,7 @@ coverage:
 
 # formal proofs, one folder each under formal/
 
-FORMAL_PROOFS := retx_ring tcp_tx_state tcp_rx_table dedup_commit sched_queues sched_drain sched_take
+FORMAL_PROOFS := retx_ring tcp_tx_state tcp_rx_table dedup_commit sched_queues sched_drain sched_take risk_exposure
 FORMAL_LIMIT ?= 1800
 # one or more proofs by name (PROOF or PROOF:TASK), run without the count of FORMAL_PROOFS
 FORMAL_ONLY ?=

@@ -1,3 +1,4 @@
+rtl/risk/gsk_risk_pkg.sv
 rtl/sched/gsk_sched_pkg.sv
 rtl/sched/gsk_sched_session.sv
 rtl/sched/gsk_sched_entries.sv
@@ -14,4 +15,5 @@ rtl/sched/gsk_sched_ready.sv
 rtl/sched/gsk_sched_stats.sv
 rtl/sched/gsk_sched_done_fifo.sv
 rtl/sched/gsk_sched_done.sv
+rtl/sched/gsk_sched_risk.sv
 rtl/sched/gsk_trigger_sched.sv

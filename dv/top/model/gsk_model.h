@@ -34,6 +34,7 @@ enum class Outcome : uint8_t {
   kOverload = 8,
   kExactFull = 9,
   kPossibleDuplicate = 10,
+  kRisk = 11,
 };
 
 enum class VerdictReason : uint8_t {
@@ -114,6 +115,8 @@ struct BlockConfig {
   bool raw_forward[kNumFeeds] = {false, false};
   bool sent_reports = true;
   bool compact_reports = false;
+  bool risk_enable = false;
+  bool risk_kill = false;
   FeedVlanConfig feed_vlan[kNumFeeds];
   PortConfig ports[kNumPorts];
   uint8_t ip_ttl = 64;
