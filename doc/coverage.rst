@@ -68,7 +68,7 @@ Results
 -------
 
 Figures of ``make coverage`` over the Verilator tests of ``dv/tests.list``
-(241 coverage files), with the exclusions above, in the run of ``.ci/run``
+(287 coverage files), with the exclusions above, in the run of ``.ci/run``
 that the README reports.
 
 .. list-table::
@@ -85,9 +85,9 @@ that the README reports.
      - 161 of 162
      - 99.4
    * - dedup
-     - 731 of 734
+     - 741 of 744
      - 99.6
-     - 249 of 251
+     - 253 of 255
      - 99.2
    * - exact
      - 188 of 188
@@ -95,19 +95,19 @@ that the README reports.
      - 45 of 45
      - 100.0
    * - sched
-     - 1,262 of 1,270
-     - 99.4
-     - 391 of 398
-     - 98.2
+     - 1,489 of 1,493
+     - 99.7
+     - 464 of 469
+     - 98.9
    * - build
-     - 397 of 405
-     - 98.0
+     - 403 of 411
+     - 98.1
      - 141 of 146
      - 96.6
    * - tcp_tx
-     - 623 of 623
+     - 628 of 628
      - 100.0
-     - 260 of 260
+     - 262 of 262
      - 100.0
    * - retx
      - 871 of 871
@@ -120,15 +120,20 @@ that the README reports.
      - 192 of 199
      - 96.5
    * - mac_tx
-     - 400 of 401
+     - 402 of 403
      - 99.8
-     - 161 of 163
-     - 98.8
+     - 168 of 169
+     - 99.4
    * - host_if
-     - 789 of 789
+     - 851 of 851
      - 100.0
-     - 327 of 331
-     - 98.8
+     - 345 of 348
+     - 99.1
+   * - risk
+     - 478 of 488
+     - 98.0
+     - 183 of 187
+     - 97.9
    * - common
      - 233 of 233
      - 100.0
@@ -140,13 +145,15 @@ that the README reports.
      - 2 of 2
      - 100.0
    * - whole design
-     - 6,365 of 6,388
+     - 7,155 of 7,184
      - 99.6
-     - 2,396 of 2,424
-     - 98.8
+     - 2,683 of 2,711
+     - 99.0
 
-All 12 units and the whole design meet the target. Every cover point was
-hit, apart from ``cp_abort_late``, which is excluded above.
+All 13 units and the whole design meet the target. Every cover point was
+hit, apart from ``cp_abort_late``, which is excluded above, and
+``cp_risk_reject_takeover`` and ``cp_risk_void_reject``, which are listed in
+:doc:`known_issues`.
 
 Cover points
 ------------

@@ -67,10 +67,9 @@ Not built or not run
    * - Risk check closure
      - The pre-trade risk check is built, connected and tested at the top
        level, and it is off after reset (``CTRL.RISK_EN``). Its closure is
-       not complete. The units it changed (scheduler, dedup front, order
-       builder, MAC transmit, host interface) and ``gsk_risk`` itself have
-       not been laid out on this tree in a run of the layout page's results,
-       and ``make synth`` has not been run on it. ``make gate-test`` and
+       not complete. ``gsk_risk`` and the five units it changed are laid
+       out on the RTL of this tree (layout page, Risk check runs), but
+       ``make synth``, ``make synth-check``, ``make gate-test`` and
        ``make gate-xstart`` have not been run with it.
    * - Risk proof widths
      - ``formal/risk_exposure`` proves the exposure invariants of the whole
@@ -204,6 +203,13 @@ Weaknesses
 
    * - Area
      - Weakness
+   * - Module length
+     - ``gsk_trigger_sched`` has 665 lines of logic before its assertions
+       and ``gsk_host_if_regs`` 636, above the house limit of about 600.
+       The scheduler's takeover pick, requeue, ready bits, port picks, done
+       FIFOs, statistics and risk record are submodules of their own, and
+       most of what is left is declarations and port maps, which the risk
+       check's ports made longer. No further boundary has been split out.
    * - Flop arrays over 4,096 bits
      - The match fields of the TCP receive session table (4,224 bits) are
        flops, because every bit is compared in parallel.

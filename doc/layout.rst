@@ -227,20 +227,20 @@ delay over the unit's flip-flops at the slow corner, both from the log of
 the clock tree step, and the worst setup slack of the unit's synthesis in
 the same run, before placement.
 
-=====================  =============  ==============  =========
+=====================  ==============  ===============  =========
 Unit                   Reference (ps)  Flip-flops (ps)  Synthesis
-=====================  =============  ==============  =========
-feed receive (feed A)  131.5          129.8 to 133.2  +211.7
-dedup front            547.1          233.3 to 565.3  +319.3
-exact table            429.7          428.2 to 458.0  +496.3
-trigger scheduler      367.2          362.9 to 371.3  +200.5
-order builder          260.7          257.6 to 265.6  +296.8
-TCP transmit           428.0          195.6 to 431.7  +476.1
-retransmit manager     545.7          358.8 to 576.5  +425.7
-TCP receive            270.7          265.7 to 292.5  +158.9
-MAC transmit (port 0)  91.3           90.6 to 92.3    +512.3
-host interface         531.7          215.4 to 556.6  +381.0
-=====================  =============  ==============  =========
+=====================  ==============  ===============  =========
+feed receive (feed A)  131.5           129.8 to 133.2   +211.7
+dedup front            547.1           233.3 to 565.3   +319.3
+exact table            429.7           428.2 to 458.0   +496.3
+trigger scheduler      367.2           362.9 to 371.3   +200.5
+order builder          260.7           257.6 to 265.6   +296.8
+TCP transmit           428.0           195.6 to 431.7   +476.1
+retransmit manager     545.7           358.8 to 576.5   +425.7
+TCP receive            270.7           265.7 to 292.5   +158.9
+MAC transmit (port 0)  91.3            90.6 to 92.3     +512.3
+host interface         531.7           215.4 to 556.6   +381.0
+=====================  ==============  ===============  =========
 
 The retransmit manager's hold slack at the fast corner, +1.8 ps on a unit
 output, is the smallest margin of the table. Its flip-flops are clocked over
@@ -251,18 +251,57 @@ Before this commit the same contract was laid out on two earlier commits,
 with 40 ps of skew taken on each side of a unit port instead of 20 ps, and
 with a hold margin of 20 ps. These runs show why the margin was raised.
 
-==========  ====================================  ===================================================
-Commit      Settings                              Runs
-==========  ====================================  ===================================================
-``6980ad7``  skew 40 ps a side, hold margin 20 ps  trigger scheduler pass (262,350 cells, setup +259.8,
-                                                  hold +15.9 at the slow corner, +395.8 and +13.1 at
-                                                  the fast corner); retransmit manager fail, hold
-                                                  -2.5 ps at the fast corner on ``o_hoff[75]``; the
-                                                  other runs of that commit were stopped
-``4bb9164``  as above, retransmit manager hold     MAC transmit, feed receive and order builder pass;
-            margin 50 ps                          exact table fail, hold -12.3 ps at the fast corner
-                                                  on ``o_stat[2]``; the other runs were stopped
-==========  ====================================  ===================================================
+=============  ======================================  ===================================================
+Commit         Settings                                Runs
+=============  ======================================  ===================================================
+``6980ad7``    skew 40 ps a side, hold margin 20 ps    trigger scheduler pass (262,350 cells, setup +259.8,
+                                                       hold +15.9 at the slow corner, +395.8 and +13.1 at
+                                                       the fast corner); retransmit manager fail, hold
+                                                       -2.5 ps at the fast corner on ``o_hoff[75]``; the
+                                                       other runs of that commit were stopped
+``4bb9164``    as above, retransmit manager hold       MAC transmit, feed receive and order builder pass;
+               margin 50 ps                            exact table fail, hold -12.3 ps at the fast corner
+                                                       on ``o_stat[2]``; the other runs were stopped
+=============  ======================================  ===================================================
+
+Risk check runs
+---------------
+
+The pre-trade risk check adds ``gsk_risk`` and changes the RTL of the
+scheduler, the dedup front, the order builder, MAC transmit and the host
+interface. These six units were laid out by ``make pnr`` on commit
+``2e79cf9``, whose RTL is that of the tree with the risk check, in fresh
+runs with the settings above. The other units' RTL and ports are those of
+the results above. The first runs of the scheduler's equivalence check and
+of the order builder stopped when the disk filled, and were started again.
+
+=====================  =====  =======  ========  =======  ========  =======  =====  ===========  ======  =======
+Unit                   Size   Cells    Setup WC  Hold WC  Setup BC  Hold BC  DRC    Equivalence  Result  Minutes
+=====================  =====  =======  ========  =======  ========  =======  =====  ===========  ======  =======
+dedup front            whole  111,174  +145.7    +52.4    +481.1    +25.8    0      proved       pass    17
+trigger scheduler      whole  277,140  +327.3    +29.4    +453.5    +31.9    0      proved       pass    25
+order builder          whole  43,627   +298.3    +54.6    +550.0    +29.5    0      proved       pass    3
+MAC transmit (port 0)  whole  3,868    +504.6    +54.3    +651.4    +39.1    0      proved       pass    1
+host interface         whole  90,808   +274.5    +44.5    +560.0    +29.5    0      proved       pass    6
+risk check             whole  92,082   +435.4    +44.7    +623.0    +28.8    0      proved       pass    17
+=====================  =====  =======  ========  =======  ========  =======  =====  ===========  ======  =======
+
+=====================  ==============  ===============  =========
+Unit                   Reference (ps)  Flip-flops (ps)  Synthesis
+=====================  ==============  ===============  =========
+dedup front            628.6           296.1 to 643.9   +240.8
+trigger scheduler      424.7           419.7 to 427.0   +166.0
+order builder          252.1           245.9 to 269.7   +219.4
+MAC transmit (port 0)  93.5            92.5 to 94.0     +566.3
+host interface         574.4           250.7 to 598.7   +331.6
+risk check             258.4           253.7 to 264.9   +276.9
+=====================  ==============  ===============  =========
+
+The dedup front's field store has a copy per order port for the risk
+check's reads, 16 more register-file macros, and its least setup slack fell
+from +188.7 ps to +145.7 ps. The risk check's multiply and wide compares are
+built from explicit prefix adders and carry-save partial products, because
+synthesis made plain operators of that width into ripple chains.
 
 Runs under the earlier contract
 -------------------------------

@@ -35,9 +35,11 @@ met.
 
 The tree also holds the pre-trade risk check of the next release, off after
 reset (`CTRL.RISK_EN`). It is built, connected and tested at the top level,
-but its closure is not complete: the units it changed are not laid out in
-the layout results below, and two of its top-level tests fail on their own
-stimulus (`doc/known_issues.rst`).
+and the units it adds or changes are laid out at the product's sizes
+(layout results below), but its closure is not complete: two of its
+top-level tests fail on their own stimulus, two of its cover points are not
+hit, its proof runs at narrow widths, and the full design has not been
+synthesized with it (`doc/known_issues.rst`).
 
 ## Features
 
@@ -170,8 +172,8 @@ every frame with scapy. Every figure was taken on the RTL that ships.
 | Idle-port latency with risk checks enabled and not binding | 9 cycles with one patch, 8 with two to four, as without checks, on both feeds with and without a VLAN tag | `tm_latency_risk` | `make test` |
 | Port throughput with risk checks enabled and not binding, and with one session alone filling a port | 100 % on port 0 and on port 1, in both | `tm_throughput_risk`, `tm_throughput_risk_one_session` | `make test` |
 | 312.5 MHz with no negative setup or hold slack after routing, at the slow and fast corners | 10 of 10 units pass at both corners at the product's sizes, laid out from one commit, with every port timed from the clock at the unit's registers. The least margins are +162.9 ps of setup (TCP receive) and +1.8 ps of hold (retransmit manager, fast corner) | layout results below | `make pnr` |
-| Line and branch coverage of at least 90 % each, for the whole design and every unit | 99.6 % of lines and 98.8 % of branches for the design, every unit at least 98.0 % and 96.5 % | every Verilator test | `make coverage` |
-| Every cover point of the coverage page hit | 144 of 144, and `cp_abort_late` excluded with its reason | `doc/coverage.rst` | `make coverage` |
+| Line and branch coverage of at least 90 % each, for the whole design and every unit | 99.6 % of lines and 99.0 % of branches for the design, every unit at least 98.0 % and 96.5 % (the risk check 98.0 % and 97.9 %) | every Verilator test | `make coverage` |
+| Every cover point of the coverage page hit | 157 of 159, `cp_abort_late` excluded with its reason, and two cover points of the risk check not hit (`doc/known_issues.rst`) | `doc/coverage.rst` | `make coverage` |
 | Formal proofs at small sizes of the dedup commit and abort logic and the retransmit ring, and of TCP transmit's send state, the scheduler queues, drain count and takeover wait, and TCP receive's send-state table | 7 proofs: `retx_ring`, `sched_queues`, `sched_drain` and `tcp_rx_table` unbounded, `sched_take` unbounded against a model of the scheduler around its append, `dedup_commit` unbounded at 2 entries and to 12 cycles at 3, `tcp_tx_state` to 10 cycles | `doc/formal.rst` | `make formal` |
 | Planted faults killed or proved equivalent, at most two waived | 44 rows: 40 killed, 2 proved equivalent, 2 waived | `doc/mutants.rst` | `make mutants` |
 
@@ -181,7 +183,7 @@ Further figures:
 | --- | --- | --- |
 | Same load with 1 % of the data segments lost on both ports (`tm_throughput_loss`) | 100 % on both ports, 99.0 % and 99.1 % of it new segments | `make test` |
 | Same load with every 97th new segment of a session lost (`tm_throughput_retx`) | 100 % on both ports, 99.0 % and 99.0 % of it new segments | `make test` |
-| Tests of `dv/tests.list` | 312 passed, 0 failed, no known failure | `make test` |
+| Tests of `dv/tests.list` | 363 passed, 0 failed, and 4 known failures of two risk tests and their macro variants (`doc/known_issues.rst`) | `make test` |
 | Worst setup slack of the full design at the slow corner before placement (848,221 cells), built with a 320 ps setup margin that is removed before the report | +201.0 ps, in the scheduler's drain count (`doc/synthesis.rst`) | `make synth` |
 | Worst hold slack of the full design at the fast corner before placement, with hold into the RAM macros' write data (-1.8 ps) left to layout | +9.6 ps | `make synth-check` |
 | `tc_basic_sf_sim` on the netlist of release 1.0 | pass, 300 orders compared | `make gate-test` |
@@ -224,9 +226,20 @@ each side of a path between units also takes 20 ps of a 40 ps skew
 allowance (`doc/synthesis.rst`, `doc/layout.rst`). Every unit repairs hold
 with the same 40 ps margin. The dedup front keeps its floorplan, the
 scheduler its density of 0.50 and the retransmit manager its macro halo of
-6 um (`pnr/config.mk`). Since that commit only documents, the formal proofs
-and the formal sizes of `gsk_pkg` (which synthesis does not read) have
-changed.
+6 um (`pnr/config.mk`). After that commit the risk check was added (below).
+
+The risk check adds `gsk_risk` and changes the RTL of five units. Those six
+units were laid out by `make pnr` on commit `2e79cf9`, whose RTL is that of
+this tree, with the same settings.
+
+| Unit | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| dedup front | 111,174 | +145.7 | +52.4 | +481.1 | +25.8 | 0 | proved | pass |
+| trigger scheduler | 277,140 | +327.3 | +29.4 | +453.5 | +31.9 | 0 | proved | pass |
+| order builder | 43,627 | +298.3 | +54.6 | +550.0 | +29.5 | 0 | proved | pass |
+| MAC transmit (port 0) | 3,868 | +504.6 | +54.3 | +651.4 | +39.1 | 0 | proved | pass |
+| host interface | 90,808 | +274.5 | +44.5 | +560.0 | +29.5 | 0 | proved | pass |
+| risk check | 92,082 | +435.4 | +44.7 | +623.0 | +28.8 | 0 | proved | pass |
 
 ## Runs not made
 
@@ -239,8 +252,9 @@ changed.
 - `make synth` and `make synth-check` ran on commit `4bb9164`, whose RTL and
   full-design constraints are those of `f3e0bcc` (the constraints changed
   only in the skew allowance of unit ports, which the full design does not
-  have). `make gate-test` and `make gate-xstart` were not run again on that
-  netlist, and their rows are those of release 1.0.
+  have), so their figures are of the design without the risk check.
+  `make gate-test` and `make gate-xstart` were not run again, and their
+  rows are those of release 1.0.
 
 ## Tools
 
