@@ -123,11 +123,11 @@ which checks that the states the properties speak about are reached.
      - unbounded, induction depth 2
      - PASS, and every cover point reached by cycle 18
 
-In a clean-clone run of ``.ci/run`` on 8 cores with no other load,
-``make formal`` passed all six proofs. Its longest tasks were the bounded
-check of ``tcp_tx_state`` (287 s), the cover task of ``retx_ring`` (51 s),
-the induction of ``sched_drain`` (46 s) and the queue proof (45 s). That
-run predates ``sched_take``, whose times are given in its section.
+In the clean-clone run of ``.ci/run`` that the README reports, on 8 cores,
+``make formal`` passed all eight proofs. Its longest tasks were the bounded
+check of ``tcp_tx_state`` (182 s), the cover task of ``risk_exposure``
+(113 s), the induction of ``sched_take`` (53 s) and the cover task of
+``retx_ring`` (34 s).
 
 Ring proof
 ----------

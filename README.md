@@ -121,7 +121,7 @@ design and on every unit), `make test` (every unit and top-level test in
 (synthesis reads the whole design and refuses latches, combinational loops,
 undriven and multiply driven nets), `make coverage` (line and branch coverage
 per unit and the cover points of the coverage page, `doc/coverage.rst`), `make formal`
-(every proof under `formal/`, `doc/formal.rst`) and `make mutants` (the 44
+(every proof under `formal/`, `doc/formal.rst`) and `make mutants` (the 56
 planted faults of `dv/mutants/mutants.tsv`, deliberate test bugs each applied
 to a copy of the tree and run against its test, and the equivalence proofs
 of the rows marked equivalent, `doc/mutants.rst`). Every unit test of a unit
@@ -147,14 +147,14 @@ which `.ci/run` installs.
 
 ### CI time
 
-A clean clone passed `.ci/run` with an empty HOME on an 8-core machine with
-no other load: lint, 312 tests, elaboration, coverage, the six proofs and the
-44 planted faults took 24 minutes of wall time and 148 minutes of CPU time.
-A clean clone limited to two cores of the same machine (`taskset`), with an
-empty HOME and no compiler cache, passed in 73 minutes of wall time and
-136 minutes of CPU time, inside CI's two-hour limit. That run had 309 tests,
-before the three `retx_halt_granted` lines were added, and other jobs shared
-its two cores during its first 50 minutes.
+A clean clone of this tree passed `.ci/run` with an empty HOME on an
+8-core machine, while one equivalence check of the layout ran beside it:
+lint, 367 tests (363 passed and 4 known failures), elaboration, coverage,
+the eight proofs and the 56 planted faults took 21 minutes of wall time.
+Its CPU time was not measured. The run limited to two cores is that of
+release 1.0 (73 minutes for 309 tests, six proofs and 44 planted faults)
+and was not repeated on this tree, which adds 55 tests, two proofs and 12
+planted faults.
 
 ## Results
 
@@ -174,8 +174,8 @@ every frame with scapy. Every figure was taken on the RTL that ships.
 | 312.5 MHz with no negative setup or hold slack after routing, at the slow and fast corners | 10 of 10 units pass at both corners at the product's sizes, laid out from one commit, with every port timed from the clock at the unit's registers. The least margins are +162.9 ps of setup (TCP receive) and +1.8 ps of hold (retransmit manager, fast corner) | layout results below | `make pnr` |
 | Line and branch coverage of at least 90 % each, for the whole design and every unit | 99.6 % of lines and 99.0 % of branches for the design, every unit at least 98.0 % and 96.5 % (the risk check 98.0 % and 97.9 %) | every Verilator test | `make coverage` |
 | Every cover point of the coverage page hit | 157 of 159, `cp_abort_late` excluded with its reason, and two cover points of the risk check not hit (`doc/known_issues.rst`) | `doc/coverage.rst` | `make coverage` |
-| Formal proofs at small sizes of the dedup commit and abort logic and the retransmit ring, and of TCP transmit's send state, the scheduler queues, drain count and takeover wait, and TCP receive's send-state table | 7 proofs: `retx_ring`, `sched_queues`, `sched_drain` and `tcp_rx_table` unbounded, `sched_take` unbounded against a model of the scheduler around its append, `dedup_commit` unbounded at 2 entries and to 12 cycles at 3, `tcp_tx_state` to 10 cycles | `doc/formal.rst` | `make formal` |
-| Planted faults killed or proved equivalent, at most two waived | 44 rows: 40 killed, 2 proved equivalent, 2 waived | `doc/mutants.rst` | `make mutants` |
+| Formal proofs at small sizes of the dedup commit and abort logic and the retransmit ring, and of TCP transmit's send state, the scheduler queues, drain count and takeover wait, TCP receive's send-state table and the risk check's exposure | 8 proofs: `retx_ring`, `sched_queues`, `sched_drain` and `tcp_rx_table` unbounded, `sched_take` unbounded against a model of the scheduler around its append, `risk_exposure` unbounded with 4-bit quantity and price, `dedup_commit` unbounded at 2 entries and to 12 cycles at 3, `tcp_tx_state` to 10 cycles | `doc/formal.rst` | `make formal` |
+| Planted faults killed or proved equivalent, at most two waived | 56 rows: 52 killed, 2 proved equivalent, 2 waived | `doc/mutants.rst` | `make mutants` |
 
 Further figures:
 
