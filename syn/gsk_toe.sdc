@@ -15,9 +15,12 @@ if {[info exists unit_clock_reference]} {
 }
 
 # block pins
+# The block inputs count on their senders holding data 100 ps past the edge,
+# and the block outputs give their receivers the same, so the minimum output
+# delay is negative.
 set block_max [expr {0.3 * $clock_period}]
 set block_input_min 100
-set block_output_min 100
+set block_output_min -100
 
 # unit ports
 # A unit output must leave a register and reach the port within unit_launch,
