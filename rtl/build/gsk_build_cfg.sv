@@ -12,7 +12,7 @@ module gsk_build_cfg
 
     output tpl_info_t [NUM_TEMPLATES-1:0] o_tpl_info,
 
-    // slot widths, held in registers beside the descriptor RAM
+    // slot widths, copied from the descriptor RAM
     output gsk_risk_pkg::slot_widths_t [NUM_TEMPLATES-1:0] o_tpl_width,
 
     // the template addressed by the request being served
@@ -43,6 +43,7 @@ module gsk_build_cfg
   localparam int ACC_W = 16 + $clog2(ROW_WORDS * TPL_ROWS);
 
   typedef enum logic [3:0] {
+    CFG_SWEEP,
     CFG_IDLE,
     CFG_CHECK,
     CFG_TPL_READ,
@@ -74,6 +75,13 @@ module gsk_build_cfg
   logic       [NUM_TEMPLATES-1:0]                  enabled_r;
   logic       [NUM_TEMPLATES-1:0][  TPL_LEN_W-1:0] len_r;
   logic       [NUM_TEMPLATES-1:0][PATCH_CNT_W-1:0] slots_r;
+
+  // descriptor sweep after reset
+  tpl_t                                            sweep_r;
+  logic                                            sweep_ret_r;
+  tpl_t                                            sweep_ret_tpl_r;
+  logic                                            sweep_load_r;
+  tpl_t                                            sweep_load_tpl_r;
 
   row_t                                            row_r;
   desc_t                                           desc_r;
@@ -111,7 +119,7 @@ module gsk_build_cfg
   assign row = req_r.addr[7:4];
   assign word = req_r.addr[3:2];
   assign locked = enabled_r[tpl] || i_in_use || i_held;
-  assign o_tpl = tpl;
+  assign o_tpl = state_r == CFG_SWEEP ? sweep_r : tpl;
 
   function automatic logic slot_legal(input slot_t slot, input logic [TPL_LEN_W-1:0] len);
     return !slot.enable || (slot.width != '0 && slot.width <= WIDTH_W'(MAX_SLOT_BYTES)
@@ -129,7 +137,7 @@ module gsk_build_cfg
 
   always_comb begin
     logic [TPL_LEN_W-1:0] len;
-    len = len_r[tpl];
+    len = i_desc_rdata.len;
     layout_ok = len != '0 && len <= TPL_LEN_W'(TPL_BYTES);
     for (int k = 0; k < NUM_SLOTS; k++) begin
       layout_ok = layout_ok && slot_legal(i_desc_rdata.slot[k], len);
@@ -142,15 +150,19 @@ module gsk_build_cfg
     end
   end
 
-  // slot word merge
+  // length or slot word merge
   always_comb begin
     int first;
     desc_merged = i_desc_rdata;
     first = field == DESC_SLOTS_HI ? 2 : 0;
-    for (int half = 0; half < 2; half++) begin
-      desc_merged.slot[first+half].offset = req_r.wdata[16*half+:8];
-      desc_merged.slot[first+half].width  = req_r.wdata[16*half+8+:4];
-      desc_merged.slot[first+half].enable = req_r.wdata[16*half+15];
+    if (field == DESC_LEN) begin
+      desc_merged.len = req_r.wdata[TPL_LEN_W-1:0];
+    end else begin
+      for (int half = 0; half < 2; half++) begin
+        desc_merged.slot[first+half].offset = req_r.wdata[16*half+:8];
+        desc_merged.slot[first+half].width  = req_r.wdata[16*half+8+:4];
+        desc_merged.slot[first+half].enable = req_r.wdata[16*half+15];
+      end
     end
   end
 
@@ -167,16 +179,17 @@ module gsk_build_cfg
     return count;
   endfunction
 
-  // The slot widths are copied into registers with every descriptor write,
-  // the enable included, so a descriptor left in the RAM across a reset is
-  // exported again once its template is enabled.
+  // The length, slot count and slot widths of every template are copies of
+  // its descriptor, taken at every descriptor write and by a sweep of the RAM
+  // after reset. The descriptor survives a reset, so the copies are read back
+  // rather than cleared.
   gsk_risk_pkg::slot_widths_t [NUM_TEMPLATES-1:0] widths_r;
   logic width_write;
 
   // engine
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r      <= CFG_IDLE;
+      state_r      <= CFG_SWEEP;
       enabled_r    <= '0;
       len_r        <= '0;
       slots_r      <= '0;
@@ -185,9 +198,26 @@ module gsk_build_cfg
       o_refused    <= 1'b0;
       enable_cmd_r <= 1'b0;
       walk_issue_r <= '0;
+      sweep_r      <= '0;
     end else begin
       o_refused <= 1'b0;
+      if (sweep_load_r) begin
+        len_r[sweep_load_tpl_r]   <= desc_r.len;
+        slots_r[sweep_load_tpl_r] <= count_slots(desc_r.slot);
+        for (int k = 0; k < NUM_SLOTS; k++) begin
+          widths_r[sweep_load_tpl_r][k] <= desc_r.slot[k].width;
+        end
+      end
       case (state_r)
+        CFG_SWEEP: begin
+          if (i_desc_rd_grant) begin
+            sweep_r <= sweep_r + 1'b1;
+            if (sweep_r == tpl_t'(NUM_TEMPLATES - 1)) begin
+              state_r <= CFG_IDLE;
+            end
+          end
+        end
+
         CFG_IDLE: begin
           if (i_cfg_valid) begin
             state_r      <= CFG_CHECK;
@@ -207,15 +237,6 @@ module gsk_build_cfg
               o_refused     <= 1'b1;
             end else begin
               state_r <= CFG_TPL_READ;
-            end
-          end else if (field == DESC_LEN) begin
-            if (!req_r.write) begin
-              o_cfg_rsp.rdata <= 32'(len_r[tpl]);
-            end else if (locked) begin
-              o_cfg_rsp.err <= 1'b1;
-              o_refused     <= 1'b1;
-            end else begin
-              len_r[tpl] <= req_r.wdata[TPL_LEN_W-1:0];
             end
           end else if (field == DESC_CTRL && req_r.write) begin
             if (!req_r.wdata[0]) begin
@@ -270,13 +291,14 @@ module gsk_build_cfg
             end
           end else if (field == DESC_CTRL) begin
             o_cfg_rsp.rdata <= {i_desc_rdata.base_sum, 14'd0, i_in_use || i_held, enabled_r[tpl]};
+          end else if (!req_r.write && field == DESC_LEN) begin
+            o_cfg_rsp.rdata <= 32'(i_desc_rdata.len);
           end else if (!req_r.write) begin
             o_cfg_rsp.rdata <= field == DESC_SLOTS_HI ?
                 slot_word(i_desc_rdata.slot[2], i_desc_rdata.slot[3]) :
                 slot_word(i_desc_rdata.slot[0], i_desc_rdata.slot[1]);
           end else begin
-            slots_r[tpl] <= count_slots(desc_merged.slot);
-            state_r      <= CFG_DESC_WRITE;
+            state_r <= CFG_DESC_WRITE;
           end
         end
 
@@ -294,6 +316,8 @@ module gsk_build_cfg
           for (int k = 0; k < NUM_SLOTS; k++) begin
             widths_r[tpl][k] <= desc_r.slot[k].width;
           end
+          len_r[tpl]   <= desc_r.len;
+          slots_r[tpl] <= count_slots(desc_r.slot);
           if (enable_cmd_r) begin
             enabled_r[tpl] <= 1'b1;
           end
@@ -313,6 +337,10 @@ module gsk_build_cfg
     if (state_r == CFG_TPL_WAIT) begin
       row_r <= i_tpl_rdata;
       row_r[32*word+:32] <= req_r.wdata;
+    end
+    // the sweep passes through desc_r to keep the RAM output off the copies
+    if (sweep_ret_r) begin
+      desc_r <= i_desc_rdata;
     end
     if (state_r == CFG_DESC_WAIT) begin
       desc_r      <= enable_cmd_r ? i_desc_rdata : desc_merged;
@@ -348,7 +376,7 @@ module gsk_build_cfg
     endcase
   end
 
-  assign o_desc_rd_req  = state_r == CFG_DESC_READ;
+  assign o_desc_rd_req  = state_r == CFG_DESC_READ || state_r == CFG_SWEEP;
   assign o_desc_wr_en   = state_r == CFG_DESC_WRITE;
   assign o_desc_wr_data = desc_r;
 
@@ -369,17 +397,21 @@ module gsk_build_cfg
         in_slot = in_slot || hit;
         masked[k][8*(ROW_BYTES-1-i)+:8] = hit ? data : 8'd0;
       end
-      masked[BASE][8*(ROW_BYTES-1-i)+:8] = !in_slot && position < len_r[tpl] ? data : 8'd0;
+      masked[BASE][8*(ROW_BYTES-1-i)+:8] = !in_slot && position < desc_r.len ? data : 8'd0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      sweep_ret_r <= 1'b0;
+      sweep_load_r <= 1'b0;
       walk_ret_r <= 1'b0;
       fold_valid_r <= 1'b0;
       row_sum_valid_r <= 1'b0;
       walk_done_r <= '0;
     end else begin
+      sweep_ret_r <= state_r == CFG_SWEEP && i_desc_rd_grant;
+      sweep_load_r <= sweep_ret_r;
       walk_ret_r <= state_r == CFG_WALK && o_tpl_req && i_tpl_grant;
       fold_valid_r <= walk_ret_r;
       row_sum_valid_r <= fold_valid_r;
@@ -392,6 +424,8 @@ module gsk_build_cfg
   end
 
   always_ff @(posedge i_clk) begin
+    sweep_ret_tpl_r  <= sweep_r;
+    sweep_load_tpl_r <= sweep_ret_tpl_r;
     if (state_r == CFG_WALK && o_tpl_req && i_tpl_grant) begin
       walk_ret_row_r <= walk_issue_r[ROW_W-1:0];
     end
@@ -434,7 +468,7 @@ module gsk_build_cfg
 `ifndef SYNTHESIS
   request_held_while_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r != CFG_IDLE && state_r != CFG_DONE |-> i_cfg_valid && $stable(
+    state_r != CFG_SWEEP && state_r != CFG_IDLE && state_r != CFG_DONE |-> i_cfg_valid && $stable(
       i_cfg_req
   ));
 
@@ -478,6 +512,41 @@ module gsk_build_cfg
 
   done_is_a_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cfg_done |=> !o_cfg_done);
+
+  // the copies of the length and slot count follow the descriptor
+  copies_follow_descriptor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_desc_wr_en |=> len_r[$past(
+      tpl
+  )] === $past(
+      desc_r.len
+  ) && slots_r[$past(
+      tpl
+  )] === $past(
+      count_slots(desc_r.slot)
+  ));
+
+  copies_follow_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_load_r |=> len_r[$past(
+      sweep_load_tpl_r
+  )] === $past(
+      desc_r.len
+  ) && slots_r[$past(
+      sweep_load_tpl_r
+  )] === $past(
+      count_slots(desc_r.slot)
+  ));
+
+  // Field-store reads go ahead of the sweep. None are made before the
+  // initialization sweep of the block has ended, so the sweep never waits.
+  sweep_never_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == CFG_SWEEP |-> i_desc_rd_grant);
+
+  no_descriptor_work_during_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == CFG_SWEEP || sweep_ret_r || sweep_load_r |-> !o_desc_wr_en && state_r != CFG_DESC_WAIT);
+
+  enabled_only_after_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == CFG_SWEEP |-> enabled_r == '0);
 `endif
 
 endmodule

@@ -28,8 +28,9 @@ package gsk_build_pkg;
     logic [OFFSET_W-1:0] offset;
   } slot_t;
 
-  // descriptor row kept in RAM, the length and enable live in flops
+  // descriptor row kept in RAM, the enable lives in a flop
   typedef struct packed {
+    logic [TPL_LEN_W-1:0]  len;
     slot_t [NUM_SLOTS-1:0] slot;
     csum_t                 base_sum;
     csum_t [NUM_SLOTS-1:0] default_sum;

@@ -13,7 +13,10 @@ module gsk_build_sum
     input  logic    i_lookup_accept,
 
     input patches_t i_patches,
+    // the order takes its length from the grant, not from the descriptor
+    // verilator lint_off UNUSEDSIGNAL
     input desc_t    i_desc,
+    // verilator lint_on UNUSEDSIGNAL
 
     output logic  o_psum_valid,
     output csum_t o_psum,

@@ -162,9 +162,9 @@ module tb_gsk_order_build;
       check_widths((addr - 'h8000) / 16, addr % 16, wdata, err);
   endtask
 
-  // Exported slot widths: the descriptor's widths as of its last write, the
-  // enable included, zero after reset. A width never written since the
-  // start is unknown in the RAM and is not compared.
+  // Exported slot widths: the descriptor's widths as of its last write. A
+  // reset keeps the descriptor and with it the widths. A width never written
+  // since the start is unknown in the RAM and is not compared.
   gsk_risk_pkg::slot_widths_t width_ram         [NUM_TEMPLATES];
   bit         [NUM_SLOTS-1:0] width_ram_known   [NUM_TEMPLATES];
   gsk_risk_pkg::slot_widths_t width_export      [NUM_TEMPLATES];
@@ -254,6 +254,31 @@ module tb_gsk_order_build;
         $fatal(1, "template %0d info wrong", t);
       checks++;
     end
+  endtask
+
+  function automatic int enabled_slots(int t);
+    int count;
+    count = 0;
+    for (int k = 0; k < NUM_SLOTS; k++) count += slot_en[t][k];
+    return count;
+  endfunction
+
+  // length and slot count the scheduler is given
+  task automatic check_info(input int t, input string when);
+    int slots;
+    slots = enabled_slots(t);
+    if (int'(tpl_info[t].len) != tpl_len[t] || int'(tpl_info[t].slots) != slots)
+      $fatal(
+          1,
+          "template %0d %s: length %0d, %0d slots, expected %0d and %0d",
+          t,
+          when,
+          tpl_info[t].len,
+          tpl_info[t].slots,
+          tpl_len[t],
+          slots
+      );
+    checks++;
   endtask
 
   // random legal layout
@@ -504,7 +529,7 @@ module tb_gsk_order_build;
       width_ram[t] = '0;
       width_ram_known[t] = '0;
       width_export[t] = '0;
-      width_export_known[t] = '1;
+      width_export_known[t] = '0;
     end
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -705,14 +730,56 @@ module tb_gsk_order_build;
     end
     rst_n <= 1'b1;
     @(posedge clk);
-    if (tpl_info[0].enabled) $fatal(1, "templates still enabled after reset");
-    if (tpl_width != '0) $fatal(1, "slot widths not cleared by reset");
-    for (int t = 0; t < NUM_TEMPLATES; t++) begin
-      width_export[t] = '0;
-      width_export_known[t] = '1;
+    for (int t = 0; t < NUM_TEMPLATES; t++)
+    if (tpl_info[t].enabled) $fatal(1, "template %0d still enabled after reset", t);
+
+    // the reset keeps every descriptor
+    for (int t = 0; t < NUM_TPL; t++) begin
+      logic [31:0] written[3];
+      written = '{32'(tpl_len[t]), slot_pair(t, 0), slot_pair(t, 2)};
+      for (int w = 0; w < 3; w++) begin
+        cfg_read('h8000 + t * 16 + 4 * w, rdata);
+        if (rdata != written[w])
+          $fatal(1, "template %0d word %0d reads %h, written %h", t, w, rdata, written[w]);
+        checks++;
+      end
     end
-    for (int t = 0; t < 8; t++) program_template(t, 1'b1);
-    grant_order(0, 1, 4);
+    for (int t = 0; t < NUM_TEMPLATES; t++) begin
+      width_export[t] = width_ram[t];
+      width_export_known[t] = width_ram_known[t];
+    end
+    for (int t = 0; t < NUM_TPL; t++) begin
+      check_info(t, "after reset");
+      if (!widths_match(t)) $fatal(1, "template %0d widths %h after reset", t, tpl_width[t]);
+    end
+
+    // disable and enable again without rewriting, then an order at every count
+    for (int t = 0; t < NUM_TPL; t++) begin
+      csum_t expected;
+      expected = base_sum(t);
+      cfg_write('h800c + t * 16, 32'd0, 1'b0);
+      cfg_write('h800c + t * 16, 32'd1, 1'b0);
+      cfg_read('h800c + t * 16, rdata);
+      if (rdata[1:0] !== 2'b01 || rdata[31:16] !== expected)
+        $fatal(1, "template %0d status %h after reset, base sum %h expected", t, rdata, expected);
+      check_info(t, "enabled after reset");
+    end
+    for (int t = 0; t < NUM_TPL; t++) begin
+      for (int count = 0; count <= enabled_slots(t); count++) begin
+        wait_port(t % 2);
+        grant_order(t % 2, t, count);
+        @(posedge clk);
+      end
+    end
+    drain(5000);
+
+    // a length written alone keeps the slots
+    cfg_write('h800c + 2 * 16, 32'd0, 1'b0);
+    tpl_len[2] = 181;
+    cfg_write('h8000 + 2 * 16, 32'd181, 1'b0);
+    cfg_write('h800c + 2 * 16, 32'd1, 1'b0);
+    check_info(2, "after a length write");
+    grant_order(0, 2, 4);
     grant_order(1, 2, 2);
     @(posedge clk);
     @(posedge clk);
