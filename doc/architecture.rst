@@ -193,6 +193,14 @@ sends. It adds the patch values to the base sum and to the default sums of
 the slots that the trigger does not patch, and it realigns the template to
 the payload's position in the frame.
 
+Each template's length is kept beside its slot words in the descriptor RAM,
+because a reset must keep the descriptors. The length, enabled-slot count and
+slot widths that the scheduler and the risk check read every cycle are flop
+copies. They are taken at every descriptor write, and after a reset the
+order builder reads the 128 descriptors back, one a cycle, which ends long
+before the 2,048-cycle initialization sweep. Template and descriptor accesses
+that arrive meanwhile wait for it.
+
 The MAC sends an order's FCS only when the scheduler's wire verdict for that
 frame is known and good and its risk bit is clear. A verdict that turns bad
 before the start cancels the frame, and one that turns bad later, or is still
