@@ -43,7 +43,7 @@ to the repository root, or - for none. ARGS hold sources (.sv, .v, .cpp, .cc,
 .c), more file lists (.f), plusargs (+name=value) and these settings:
   seed=N          seed of the run (default derived from NAME)
   timeout=S       wall-clock limit in seconds (default --timeout)
-  define=NAME[=V] preprocessor define
+  define=NAME[=V] preprocessor define, also of a cpp test's harness
   param=NAME=V    parameter of the top
   coverage=off    build without coverage even when the run collects it
   copt=N          C++ optimization level 0 to 3 of a Verilator build
@@ -359,6 +359,9 @@ class Runner:
             # the model is large, so its C++ is built for compile time rather than speed
             command += ["--exe", "--build", "-CFLAGS", "-std=c++17",
                         "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
+            # the harness builds for the same sizes as the RTL
+            for define in test.defines:
+                command += ["-CFLAGS", f"-D{define}"]
         if test.copt and test.kind == "sv-vl":
             level = "-O" + test.copt
             command += ["-MAKEFLAGS", f"OPT_FAST={level} OPT_SLOW={level} OPT_GLOBAL={level}"]
