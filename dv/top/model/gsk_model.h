@@ -12,6 +12,7 @@ namespace gsk {
 
 constexpr int kNumFeeds = 2;
 constexpr int kNumPorts = 2;
+// session numbers that the trigger and command fields can carry
 constexpr int kNumSessions = 64;
 constexpr int kNumGroups = 64;
 constexpr int kNumTemplates = 128;
@@ -19,7 +20,19 @@ constexpr int kTemplateBytes = 256;
 constexpr int kNumSlots = 4;
 constexpr int kTriggerFixedBytes = 12;
 constexpr int kMaxTrailBytes = 32;
+
+// sizes of the build, the layout sizes of gsk_pkg with GSK_LAYOUT_SIZES
+#ifdef GSK_LAYOUT_SIZES
+constexpr bool kLayoutSizes = true;
+constexpr int kBuiltSessions = 16;
+constexpr int kNumEntries = 16;
+constexpr int kNumBlocks = 512;
+#else
+constexpr bool kLayoutSizes = false;
+constexpr int kBuiltSessions = 64;
 constexpr int kNumEntries = 64;
+constexpr int kNumBlocks = 2048;
+#endif
 
 // outcome codes of a first copy, as the host sees them
 enum class Outcome : uint8_t {

@@ -1,5 +1,7 @@
 #include "block.h"
 
+#include <cstdio>
+
 #include "regs.h"
 
 namespace tb {
@@ -18,6 +20,17 @@ bool BlockDriver::wait_init(uint64_t limit) {
   env_.check.fail("INIT_DONE not set " + std::to_string(limit) +
                   " cycles after reset");
   return false;
+}
+
+bool BlockDriver::expect_sizes() {
+  uint32_t want = reg::caps_value(gsk::kBuiltSessions, gsk::kNumGroups, gsk::kNumTemplates);
+  uint8_t response = 0;
+  uint32_t caps = env_.read(reg::kCaps, &response);
+  char text[96];
+  std::snprintf(text, sizeof text, "CAPS reads 0x%08X with response %u, the build's sizes give 0x%08X",
+                caps, response, want);
+  env_.check.expect(caps == want && response == reg::kOkay, text);
+  return caps == want && response == reg::kOkay;
 }
 
 uint32_t BlockDriver::ctrl_value() const {

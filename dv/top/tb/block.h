@@ -16,6 +16,8 @@ class BlockDriver {
   explicit BlockDriver(Env& env) : env_(env) {}
 
   bool wait_init(uint64_t limit = 4096);
+  // CAPS against the sizes the harness was built for
+  bool expect_sizes();
   void program_globals();
   bool write_template(int tpl, bool enable = true);
   bool install_session(int session);

@@ -28,6 +28,11 @@ constexpr uint32_t kCtrlCompactReports = 1u << 5;
 constexpr uint32_t kCtrlRiskEnable = 1u << 6;
 constexpr uint32_t kCtrlRiskKill = 1u << 7;
 
+constexpr uint32_t caps_value(int sessions, int groups, int templates) {
+  return static_cast<uint32_t>(sessions) | static_cast<uint32_t>(groups) << 8 |
+         static_cast<uint32_t>(templates) << 16;
+}
+
 constexpr uint32_t kStatusInitDone = 1u << 0;
 constexpr uint32_t kStatusCommandBusy = 1u << 1;
 

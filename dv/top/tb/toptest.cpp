@@ -33,8 +33,8 @@ gsk::SessionConfig TopTest::session_defaults(int session, int port) {
   config.rto_init = 64;
   config.rto_max = 1024;
   config.retry_limit = 8;
-  config.entry_cap = 64;
-  config.block_cap = 2048;
+  config.entry_cap = gsk::kNumEntries;
+  config.block_cap = gsk::kNumBlocks;
   return config;
 }
 
@@ -88,7 +88,7 @@ void TopTest::default_config(int count) {
 
   sessions.clear();
   for (int i = 0; i < count; i++) {
-    int session = (i * 7 + 1) % gsk::kNumSessions;
+    int session = (i * 7 + 1) % gsk::kBuiltSessions;
     config.sessions[session] = session_defaults(session, i % 2);
     sessions.push_back(session);
   }
@@ -96,6 +96,8 @@ void TopTest::default_config(int count) {
 
 bool TopTest::program_after_reset() {
   if (!driver.wait_init()) return false;
+  // the product build's register traffic stays as it was
+  if (gsk::kLayoutSizes && !driver.expect_sizes()) return false;
   driver.program_globals();
   bool ok = true;
   for (int tpl : templates) ok &= driver.write_template(tpl, env.config.templates[tpl].enabled);
