@@ -32,6 +32,27 @@ Failing tests
        block disagreed with the model.
    * - ``xfail: tc_risk_void_reject_macros``
      - As ``tc_risk_void_reject``, with the RAM macro models.
+   * - ``xfail: tl_sizes_registers``
+     - At the layout sizes the reject counters of sessions 8 to 15 (0xB20
+       to 0xB3C) answer DECERR, and 0xB80 to 0xB9C answer OKAY.
+   * - ``xfail: tl_sizes_entry_cap``
+     - At the layout sizes every trigger is retired as ``OUT_BACKLOG``
+       while ``PORT_ENTRY_CAP`` holds its reset value, and installs with
+       ``ENTRY_CAP`` 33 to 48, 65 to 80 and 97 to 112 are accepted.
+   * - ``xfail: tl_sizes_rto``
+     - At the layout sizes the retransmission and persist ticks are 256
+       cycles, not 1,024.
+   * - ``xfail: tl_sizes_token_rate``
+     - At the layout sizes the token buckets are refilled every 16 cycles,
+       not every 64.
+   * - ``xfail: tc_basic_sf_sizes``
+     - At the layout sizes every trigger is retired as ``OUT_BACKLOG`` after
+       reset (``tl_sizes_entry_cap``).
+   * - ``xfail: tc_bad_copy_sizes``
+     - As ``tc_basic_sf_sizes``.
+   * - ``xfail: tc_host_segments_sizes``
+     - As ``tc_basic_sf_sizes``, so host segments leave ahead of orders
+       that joined their queues earlier.
 
 Coverage
 --------
@@ -79,11 +100,14 @@ Not built or not run
    * - Layout sizes
      - ``make pnr`` lays out every unit at the product's sizes. The layout
        sizes of ``gsk_pkg`` (``GSK_LAYOUT_SIZES``: 16 sessions, 16 in-flight
-       entries, 512 blocks per port) are used only by ``make pnr-quick`` and
+       entries, 512 blocks per port) are used by ``make pnr-quick`` and
        ``make pnr-quick-UNIT``, whose runs stay in ``build/pnr-quick`` and
-       fail ``make pnr-table``. No test or proof runs at the layout sizes,
-       and the floorplan settings of the dedup front have not been run at
-       them.
+       fail ``make pnr-table``. The top-level harness is also built at
+       these sizes for the four ``tl_sizes_`` tests and for
+       ``tc_basic_sf``, ``tc_bad_copy`` and ``tc_host_segments`` (the
+       ``_sizes`` lines), and every one of them fails (Failing tests). No
+       unit test or proof runs at the layout sizes, and the floorplan
+       settings of the dedup front have not been run at them.
    * - Gate-level netlist
      - ``make gate-test`` and ``make gate-xstart`` pass on the netlist of
        ``make synth`` of the RTL that ships (300 orders compared in
