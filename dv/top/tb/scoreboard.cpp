@@ -54,9 +54,12 @@ const gsk::SessionConfig& Scoreboard::install_config(int session) const {
 
 // segments that joined before the reinstall stay with the old track, which
 // must have sent them all by then
-void Scoreboard::enter_reinstalls(uint64_t cycle) {
+void Scoreboard::enter_reinstalls(uint64_t cycle, int port) {
   for (auto& [session, reinstall] : reinstalls) {
     if (reinstall.entered || cycle < reinstall.cycle) continue;
+    // ports are replayed one after another, so only this port's frames may
+    // enter the reinstall of one of its sessions
+    if (port >= 0 && reinstall.before.port != port && config_.sessions[session].port != port) continue;
     SessionTrack& old = track(session);
     std::deque<ExpectedSegment> later;
     std::deque<ExpectedSegment> earlier;
@@ -486,7 +489,7 @@ void Scoreboard::check_port(int port, const std::vector<ReceivedFrame>& block,
   while (b < block.size() || p < peer.size()) {
     bool take_peer = p < peer.size() &&
                      (b >= block.size() || peer[p].end_cycle < block[b].start_cycle);
-    enter_reinstalls(take_peer ? peer[p].start_cycle : block[b].start_cycle);
+    enter_reinstalls(take_peer ? peer[p].start_cycle : block[b].start_cycle, port);
     if (take_peer) {
       peer_frame(port, peer[p++]);
     } else {

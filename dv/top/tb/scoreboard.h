@@ -169,7 +169,8 @@ class Scoreboard {
  private:
   SessionTrack& track(int session);
   const gsk::SessionConfig& install_config(int session) const;
-  void enter_reinstalls(uint64_t cycle);
+  // port below zero enters the reinstalls of every port
+  void enter_reinstalls(uint64_t cycle, int port = -1);
   void block_frame(int port, const ReceivedFrame& frame);
   void peer_frame(int port, const ScheduledFrame& frame);
   void abort_frame(int port, const ReceivedFrame& frame);
