@@ -32,6 +32,12 @@ Failing tests
        block disagreed with the model.
    * - ``xfail: tc_risk_void_reject_macros``
      - As ``tc_risk_void_reject``, with the RAM macro models.
+   * - ``xfail: tc_risk_remove_in_check``
+     - With ``CTRL.SPEC_EN`` clear, a remove during an order's risk check
+       completes before the order is sent, so ``SEV_REMOVED`` misses the
+       order's bytes and its retransmit block is never released.
+   * - ``xfail: tc_risk_remove_in_check_macros``
+     - As ``tc_risk_remove_in_check``, with the RAM macro models.
 
 Coverage
 --------

@@ -2267,6 +2267,313 @@ bool throughput_risk(Env& env, bool one_session) {
 bool tm_throughput_risk(Env& env) { return throughput_risk(env, false); }
 bool tm_throughput_risk_one_session(Env& env) { return throughput_risk(env, true); }
 
+namespace {
+
+enum class InCheck { kRemove, kFin, kRst };
+
+// a session closed while the risk check of its order runs, then installed again
+struct InCheckCase {
+  InCheck kind = InCheck::kRemove;
+  bool speculation = false;
+  int64_t offset = 0;
+  int session = 0;
+  gsk::SessionConfig install;
+  uint64_t id = 0;
+  uint64_t after_id = 0;
+  size_t length = 0;
+  uint64_t pick = 0;
+  int request = -1;
+  uint64_t response = 0;
+  uint64_t halt = 0;
+  uint64_t removed = 0;
+  uint64_t reinstall = 0;
+  std::string name;
+};
+
+struct SessionRecord {
+  uint64_t cycle = 0;
+  gsk::HostRecord record;
+};
+
+std::vector<SessionRecord> session_records(Env& env, int session, gsk::RecordType type) {
+  std::vector<SessionRecord> list;
+  for (const StreamRecord& stream : env.host_rx->records) {
+    gsk::HostRecord record = gsk::decode_record(stream.bytes);
+    if (record.error.empty() && record.type == static_cast<int>(type) && record.source == session) {
+      list.push_back({stream.first_cycle, record});
+    }
+  }
+  return list;
+}
+
+// the first event of a kind after a cycle, or none
+const SessionRecord* find_event(const std::vector<SessionRecord>& events, gsk::SessionEvent kind,
+                                uint64_t after) {
+  for (const SessionRecord& event : events) {
+    if (event.cycle >= after && event.record.length == 12 &&
+        (event.record.word(0) & 7) == static_cast<uint32_t>(kind)) {
+      return &event;
+    }
+  }
+  return nullptr;
+}
+
+struct RetxCounts {
+  uint32_t stored = 0;
+  uint32_t freed = 0;
+  uint32_t rollback = 0;
+};
+
+RetxCounts retx_counts(Env& env) {
+  return {env.read(reg::retx_counter(0)), env.read(reg::retx_counter(1)), env.read(reg::retx_counter(2))};
+}
+
+const char* in_check_name(InCheck kind) {
+  return kind == InCheck::kRemove ? "remove" : kind == InCheck::kFin ? "FIN" : "RST";
+}
+
+}  // namespace
+
+// A remove, FIN or RST lands while the risk check of an idle session's order
+// runs, with SPEC_EN clear and set. The order is sent whole once the check has
+// passed, the removal waits for its commit and acknowledgment, and the same
+// session index then takes a new install and one more order.
+bool tc_risk_remove_in_check(Env& env) {
+  TopTest test(env);
+  RiskBench bench(test);
+  if (!start(test, bench, 61, false)) return false;
+  Checker& check = env.check;
+  env.host_rx->ready_probability = 1.0;
+  bench.watched.clear();
+  test.allowed_flags = {"tcp.analysis.retransmission", "tcp.analysis.lost_segment",
+                        "tcp.analysis.ack_lost_segment"};
+  test.allowed_peer_flags = {"tcp.analysis.duplicate_ack", "tcp.analysis.reused_ports"};
+
+  // write response of SESS_CMD remove after its post, on a spare session
+  constexpr int kSpare = 44;
+  env.config.sessions[kSpare] = test.session_defaults(kSpare, 0);
+  if (!test.driver.install_session(kSpare)) return bench.finish();
+  int spare_remove = env.axil->post_write(reg::kSessionCommand, kSpare | 1u << 8);
+  uint64_t spare_posted = env.cycle;
+  env.run_until([&] { return env.axil->done(spare_remove); }, 1000, "remove of the spare session");
+  if (!env.axil->done(spare_remove)) return bench.finish();
+  uint64_t command_latency = env.axil->result(spare_remove).cycle - spare_posted;
+  test.expected_events[kSpare].push_back({static_cast<int>(gsk::SessionEvent::kRemoved), 0});
+  env.run(500);
+  env.config.sessions[kSpare].installed = false;
+  env.peers[0]->sessions.erase(kSpare);
+
+  PickTiming timing[2];
+  timing[0] = calibrate(bench, test.sessions[0]);
+  bench.set_speculation(true);
+  timing[1] = calibrate(bench, test.sessions[0]);
+  if (!timing[0].ok || !timing[1].ok) return bench.finish();
+  std::printf("SESS_CMD remove answered %llu cycles after its post\n",
+              static_cast<unsigned long long>(command_latency));
+
+  std::vector<InCheckCase> cases;
+  size_t next_session = 1;
+  for (bool speculation : {false, true}) {
+    for (int64_t offset = -3; offset <= 12; offset++) {
+      InCheckCase item;
+      item.speculation = speculation;
+      item.offset = offset;
+      cases.push_back(item);
+    }
+    for (InCheck kind : {InCheck::kFin, InCheck::kRst}) {
+      for (int64_t offset = -6; offset <= 12; offset += 3) {
+        InCheckCase item;
+        item.kind = kind;
+        item.speculation = speculation;
+        item.offset = offset;
+        cases.push_back(item);
+      }
+    }
+  }
+  for (InCheckCase& item : cases) item.session = test.sessions[next_session++];
+
+  std::set<int64_t> offsets_seen[2];
+  size_t halts_in_check = 0;
+  for (InCheckCase& item : cases) {
+    int session = item.session;
+    int port = env.config.sessions[session].port;
+    ExchangePeer& peer = *env.peers[port];
+    const PickTiming& calibrated = timing[item.speculation];
+    item.name = "session " + std::to_string(session) + " (" + in_check_name(item.kind) + ", SPEC_EN " +
+                (item.speculation ? "set" : "clear") + ", offset " + std::to_string(item.offset) + ")";
+    bench.set_speculation(item.speculation);
+    item.install = env.config.sessions[session];
+    bench.watched = {session};
+    // the halted session never sees the order acknowledged, so it goes to the host
+    if (item.kind == InCheck::kRst) peer.sessions[session].withhold_acks = true;
+    RetxCounts before = retx_counts(env);
+
+    gsk::Trigger trigger = bench.order(session, kBuy, 10, 10);
+    item.id = bench.send(trigger, bench.idle_from() + 200);
+    item.length = gsk::apply_template(env.config.templates[kBuy], trigger).size();
+    item.pick = copy_start(bench, item.id) + static_cast<uint64_t>(calibrated.pick_after_copy);
+    int64_t when = static_cast<int64_t>(item.pick) + item.offset;
+    if (item.kind == InCheck::kRemove) {
+      uint64_t post = static_cast<uint64_t>(when - static_cast<int64_t>(command_latency));
+      size_t index = static_cast<size_t>(&item - cases.data());
+      bench.at(post, [&env, &cases, index] {
+        cases[index].request =
+            env.axil->post_write(reg::kSessionCommand, static_cast<uint32_t>(cases[index].session) | 1u << 8);
+      });
+      // A removal answered by the pick may take hold before the order reaches
+      // its queue head. One answered later must leave it sent, checked below.
+      bench.other_outcomes[item.id] = {gsk::Outcome::kRemoved};
+    } else {
+      PeerSession& state = peer.sessions[session];
+      gsk::TcpFields tcp;
+      tcp.seq = state.snd_nxt;
+      tcp.ack = state.rcv_nxt;
+      tcp.window = state.window_raw;
+      tcp.flags = item.kind == InCheck::kFin ? gsk::kTcpFin | gsk::kTcpAck : gsk::kTcpRst | gsk::kTcpAck;
+      // the halt record follows the segment's start by about 30 cycles, which
+      // spreads the halts from before the pick to after the offer
+      peer.send_segment(session, tcp, {}, static_cast<uint64_t>(when - 30));
+      if (item.kind == InCheck::kFin) state.snd_nxt++;
+      bench.other_outcomes[item.id] = {gsk::Outcome::kClosing};
+      test.expected_events[session].push_back(
+          {static_cast<int>(item.kind == InCheck::kFin ? gsk::SessionEvent::kFin : gsk::SessionEvent::kRst), 0});
+    }
+    test.expected_events[session].push_back({static_cast<int>(gsk::SessionEvent::kRemoved), 0});
+    bench.round(item.name);
+
+    // a halted session is taken back by the host
+    if (item.kind != InCheck::kRemove) {
+      gsk::SessionEvent kind = item.kind == InCheck::kFin ? gsk::SessionEvent::kFin : gsk::SessionEvent::kRst;
+      env.run_until(
+          [&] { return find_event(session_records(env, session, gsk::RecordType::kSessionEvent), kind, 0) != nullptr; },
+          20000, "halt record of " + item.name);
+      std::vector<SessionRecord> events = session_records(env, session, gsk::RecordType::kSessionEvent);
+      const SessionRecord* halt = find_event(events, kind, 0);
+      if (!halt) return bench.finish();
+      item.halt = halt->cycle;
+      item.request = env.axil->post_write(reg::kSessionCommand, static_cast<uint32_t>(session) | 1u << 8);
+    }
+    bool answered = env.run_until([&] { return item.request >= 0 && env.axil->done(item.request); }, 20000,
+                                  "remove of " + item.name);
+    if (!answered) return bench.finish();
+    const AxilResult& response = env.axil->result(item.request);
+    item.response = response.cycle;
+    check.expect(response.response == reg::kOkay, item.name + ": remove refused");
+    bool removed = env.run_until(
+        [&] {
+          return find_event(session_records(env, session, gsk::RecordType::kSessionEvent),
+                            gsk::SessionEvent::kRemoved, 0) != nullptr;
+        },
+        40000, "SEV_REMOVED of " + item.name);
+    if (!removed) return bench.finish();
+    SessionRecord event = *find_event(session_records(env, session, gsk::RecordType::kSessionEvent),
+                                      gsk::SessionEvent::kRemoved, 0);
+    item.removed = event.cycle;
+    test.removed_at[session] = item.removed;
+    uint32_t read_una = env.read(reg::session_word(session, 1));
+    uint32_t read_nxt = env.read(reg::session_word(session, 2));
+    env.run(1000);
+    RetxCounts after = retx_counts(env);
+
+    // the order is sent exactly when the model's outcome is OUT_SENT
+    const RoundReport& report = bench.report(item.id);
+    bool sent = report.reported && report.report.outcome == gsk::Outcome::kSent;
+    int64_t response_offset = static_cast<int64_t>(item.response) - static_cast<int64_t>(item.pick);
+    bool must_send = item.kind == InCheck::kRemove && response_offset >= 1;
+    if (item.kind == InCheck::kRemove) offsets_seen[item.speculation].insert(response_offset);
+    bool halt_in_check = item.kind != InCheck::kRemove && item.halt > item.pick &&
+                         item.halt <= item.pick + kVerdict + 1;
+    halts_in_check += halt_in_check && sent;
+    check.expect(!must_send || sent, item.name + ": remove answered " + std::to_string(response_offset) +
+                                         " cycles after the pick stopped the check in flight, outcome " +
+                                         (report.reported ? gsk::outcome_name(report.report.outcome) : "none"));
+    uint32_t nxt = item.install.snd_nxt + static_cast<uint32_t>(sent ? item.length : 0);
+    uint32_t una = item.kind == InCheck::kRst ? item.install.snd_una : nxt;
+    check.expect(event.record.word(1) == una && event.record.word(2) == nxt,
+                 item.name + ": SEV_REMOVED SEQ " + std::to_string(event.record.word(1)) + " ACK " +
+                     std::to_string(event.record.word(2)) + ", expected snd_una " + std::to_string(una) +
+                     " snd_nxt " + std::to_string(nxt) + " (" + (sent ? "order sent, " : "order not sent, ") +
+                     "snd_nxt before it " + std::to_string(item.install.snd_nxt) + ")");
+    check.expect(read_una == una && read_nxt == nxt,
+                 item.name + ": R_SND_UNA " + std::to_string(read_una) + " R_SND_NXT " + std::to_string(read_nxt) +
+                     " after the removal, expected " + std::to_string(una) + " and " + std::to_string(nxt));
+    check.expect(after.stored - before.stored == (sent ? 1u : 0u) && after.freed - before.freed == (sent ? 1u : 0u) &&
+                     after.rollback == before.rollback,
+                 item.name + ": BST_SEGMENTS +" + std::to_string(after.stored - before.stored) + ", BST_FREED +" +
+                     std::to_string(after.freed - before.freed) + ", BST_ROLLBACK +" +
+                     std::to_string(after.rollback - before.rollback) + " 1000 cycles after SEV_REMOVED, expected +" +
+                     std::to_string(sent ? 1 : 0) + ", +" + std::to_string(sent ? 1 : 0) + ", +0");
+
+    // the old install's frames end before the removal completes
+    for (const ReceivedFrame& frame : env.block_frames[port]) {
+      gsk::ParsedFrame parsed = gsk::parse_frame(frame.bytes);
+      if (!parsed.is_tcp || parsed.packet.tcp.source_port != item.install.local_port) continue;
+      if (frame.start_cycle < copy_start(bench, item.id)) continue;
+      check.expect(!frame.error_char, item.name + ": frame at cycle " + std::to_string(frame.start_cycle) +
+                                          " aborted");
+      check.expect(frame.end_cycle < item.removed, item.name + ": frame at cycle " +
+                                                       std::to_string(frame.start_cycle) + " ends at cycle " +
+                                                       std::to_string(frame.end_cycle) + ", SEV_REMOVED at cycle " +
+                                                       std::to_string(item.removed));
+    }
+
+    // a halted session hands its unacknowledged order to the host
+    std::vector<SessionRecord> unacked = session_records(env, session, gsk::RecordType::kUnacked);
+    if (item.kind == InCheck::kRst && sent) {
+      Bytes payload = gsk::apply_template(env.config.templates[kBuy], trigger);
+      bool whole = unacked.size() == 1 && unacked[0].record.word(0) == item.install.snd_nxt &&
+                   Bytes(unacked[0].record.body.begin() + 4, unacked[0].record.body.end()) == payload &&
+                   unacked[0].cycle < item.removed;
+      check.expect(whole, item.name + ": " + std::to_string(unacked.size()) +
+                              " REC_UNACKED records, expected one with the order's " +
+                              std::to_string(payload.size()) + " bytes at sequence " +
+                              std::to_string(item.install.snd_nxt) + " before SEV_REMOVED");
+    } else {
+      check.expect(unacked.empty(), item.name + ": " + std::to_string(unacked.size()) + " REC_UNACKED records");
+    }
+    std::string halt_text = item.halt ? ", halt record " + std::to_string(static_cast<int64_t>(item.halt - item.pick))
+                                      : std::string();
+    std::printf("%s: pick %llu, remove answered %+lld%s, SEV_REMOVED %+lld, outcome %s\n", item.name.c_str(),
+                static_cast<unsigned long long>(item.pick), static_cast<long long>(response_offset), halt_text.c_str(),
+                static_cast<long long>(item.removed - item.pick),
+                report.reported ? gsk::outcome_name(report.report.outcome) : "none");
+
+    // the same index again, ahead of the old numbers, and one order on it
+    peer.sessions.erase(session);
+    gsk::SessionConfig fresh = test.session_defaults(session, port);
+    fresh.snd_una = nxt + 0x10000 + static_cast<uint32_t>(env.random() % 0x10000);
+    fresh.snd_nxt = fresh.snd_una;
+    fresh.rcv_nxt = item.install.rcv_nxt + 0x10000 + static_cast<uint32_t>(env.random() % 0x10000);
+    item.reinstall = env.cycle;
+    test.reinstalls[session] = {item.reinstall, item.install, false};
+    env.config.sessions[session] = fresh;
+    if (!test.driver.install_session(session)) return bench.finish();
+    RetxCounts again = retx_counts(env);
+    item.after_id = bench.send(bench.order(session, kBuy, 10, 10), bench.idle_from());
+    bench.round(item.name + ", order after the new install");
+    env.run(1000);
+    RetxCounts last = retx_counts(env);
+    const RoundReport& after_report = bench.report(item.after_id);
+    check.expect(after_report.reported && after_report.report.outcome == gsk::Outcome::kSent,
+                 item.name + ": order after the new install reported " +
+                     (after_report.reported ? gsk::outcome_name(after_report.report.outcome) : "never"));
+    check.expect(last.stored - again.stored == 1 && last.freed - again.freed == 1,
+                 item.name + ": order after the new install moved BST_SEGMENTS by " +
+                     std::to_string(last.stored - again.stored) + " and BST_FREED by " +
+                     std::to_string(last.freed - again.freed));
+  }
+
+  // the removes span the check from before the pick to after the offer
+  for (int mode = 0; mode < 2; mode++) {
+    bool spans = !offsets_seen[mode].empty() && *offsets_seen[mode].begin() < 0 &&
+                 *offsets_seen[mode].rbegin() > static_cast<int64_t>(kVerdict + 1);
+    check.expect(spans, std::string("stimulus: removes with SPEC_EN ") + (mode ? "set" : "clear") +
+                            " do not span the check");
+  }
+  check.expect(halts_in_check > 0, "stimulus: no halt record fell between a pick and its offer");
+  return bench.finish();
+}
+
 const bool registered = [] {
   auto& tests = added_tests();
   tests["tc_risk_limits"] = tc_risk_limits;
@@ -2290,6 +2597,7 @@ const bool registered = [] {
   tests["tm_latency_risk_short"] = tm_latency_risk_short;
   tests["tm_throughput_risk"] = tm_throughput_risk;
   tests["tm_throughput_risk_one_session"] = tm_throughput_risk_one_session;
+  tests["tc_risk_remove_in_check"] = tc_risk_remove_in_check;
   return true;
 }();
 
