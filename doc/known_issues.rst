@@ -38,6 +38,12 @@ Failing tests
        order's bytes and its retransmit block is never released.
    * - ``xfail: tc_risk_remove_in_check_macros``
      - As ``tc_risk_remove_in_check``, with the RAM macro models.
+   * - ``xfail: tc_port_wait_end``
+     - An order whose port wait ends near ``DEADLINE`` + 16 starts and is
+       aborted as ``ABORT_VERDICT`` with a good verdict before its
+       ``OUT_STALE`` report.
+   * - ``xfail: tc_port_wait_end_macros``
+     - As ``tc_port_wait_end``, with the RAM macro models.
 
 Coverage
 --------

@@ -2075,6 +2075,298 @@ bool tc_takeover_hseg_sweep(Env& env) {
   return ok && env.check.failures.empty();
 }
 
+namespace {
+
+enum class Blocker { kRaw, kHostSegment, kOrder };
+
+const char* blocker_name(Blocker blocker) {
+  return blocker == Blocker::kRaw ? "raw host frame" : blocker == Blocker::kHostSegment ? "host segment" : "order";
+}
+
+// a good order that waits for its port behind one long frame
+struct PortWaitCase {
+  Blocker blocker = Blocker::kRaw;
+  bool speculation = false;
+  size_t frame_bytes = 0;
+  int victim = 0;
+  uint32_t deadline = 0;
+  uint64_t id = 0;
+  uint64_t copy_start = 0;
+  uint64_t blocker_start = 0;
+  uint64_t blocker_end = 0;
+  bool sent = false;
+  uint64_t order_start = 0;
+  std::string name;
+};
+
+Bytes raw_port_frame(const gsk::PortConfig& port, size_t length) {
+  Bytes raw;
+  for (int i = 5; i >= 0; i--) raw.push_back(static_cast<uint8_t>(gsk::mac_to_u64(port.next_hop_mac) >> (8 * i)));
+  for (int i = 5; i >= 0; i--) raw.push_back(static_cast<uint8_t>(gsk::mac_to_u64(port.local_mac) >> (8 * i)));
+  raw.push_back(0x88);
+  raw.push_back(0xB5);
+  while (raw.size() < length) raw.push_back(static_cast<uint8_t>(raw.size()));
+  return raw;
+}
+
+Bytes fcs_appended(const Bytes& frame) {
+  Bytes wire = frame;
+  uint32_t crc = gsk::crc32(wire);
+  for (int i = 0; i < 4; i++) wire.push_back(static_cast<uint8_t>(crc >> (8 * i)));
+  return wire;
+}
+
+}  // namespace
+
+// A good order offered in time waits on port 0 behind a raw host frame, a
+// host payload segment or another session's order, whose length moves the
+// end of the wait across DEADLINE + 16 a byte at a time, with SPEC_EN clear
+// and set. Each order is sent whole or retired as OUT_STALE with nothing on
+// the wire, and never aborted.
+bool tc_port_wait_end(Env& env) {
+  TopTest test(env);
+  test.default_config(2);
+  Checker& check = env.check;
+  constexpr int kPort = 0;
+  constexpr int kLongVictim = 2;
+  constexpr int kShortVictim = 3;
+  constexpr uint32_t kLongDeadline = 60;
+  constexpr uint32_t kShortDeadline = 48;
+  constexpr int kVictimTemplate = 1;
+  constexpr int kFirstBlockerTemplate = 5;
+  constexpr int kBlockerTemplates = 27;
+  // headers and FCS of an untagged order frame
+  constexpr size_t kOrderOverhead = 58;
+  // The rule names the port wait, which the pins show up to three cycles
+  // late. A whole order may therefore start until S + DEADLINE + 19, and a
+  // retired one must not have been able to start by S + DEADLINE + 16, as a
+  // frame starts no earlier than three cycles after the terminate before it.
+  constexpr uint64_t kOfferToStart = 3;
+  constexpr uint64_t kTerminateToStart = 3;
+  constexpr uint64_t kWaitAfterDeadline = 16;
+  int other = test.sessions[0];
+  check.expect(env.config.sessions[other].port == kPort, "stimulus: blocking session not on port 0");
+  for (int victim : {kLongVictim, kShortVictim}) {
+    env.config.sessions[victim] = test.session_defaults(victim, kPort);
+    env.config.sessions[victim].deadline = victim == kLongVictim ? kLongDeadline : kShortDeadline;
+    test.sessions.push_back(victim);
+  }
+
+  // frame lengths whose terminate falls from a few words before the end of the wait to a few after
+  auto first_length = [](uint32_t deadline, int words_before) {
+    return static_cast<size_t>(4 * (deadline + kWaitAfterDeadline - words_before));
+  };
+  size_t order_first = first_length(kShortDeadline, 4);
+  for (int k = 0; k < kBlockerTemplates; k++) {
+    test.set_template(kFirstBlockerTemplate + k, static_cast<int>(order_first + k - kOrderOverhead), {{0, 4}});
+  }
+  if (!test.bring_up()) return false;
+  test.check_feed_pcaps = false;
+  env.host_rx->ready_probability = 1.0;
+  env.host_tx->valid_probability = 1.0;
+  uint64_t starts = 0;
+  uint64_t last_start = 0;
+  env.port_tx[kPort]->on_start = [&](uint64_t cycle) {
+    starts++;
+    last_start = cycle;
+  };
+
+  std::vector<PortWaitCase> cases;
+  for (bool speculation : {false, true}) {
+    for (Blocker blocker : {Blocker::kRaw, Blocker::kHostSegment, Blocker::kOrder}) {
+      bool order = blocker == Blocker::kOrder;
+      uint32_t deadline = order ? kShortDeadline : kLongDeadline;
+      size_t first = order ? order_first : first_length(deadline, 8);
+      size_t count = order ? kBlockerTemplates : 48;
+      for (size_t k = 0; k < count; k++) {
+        PortWaitCase item;
+        item.blocker = blocker;
+        item.speculation = speculation;
+        item.frame_bytes = first + k;
+        item.victim = order ? kShortVictim : kLongVictim;
+        item.deadline = deadline;
+        cases.push_back(item);
+      }
+    }
+  }
+
+  size_t records_from = env.host_rx->records.size();
+  for (PortWaitCase& item : cases) {
+    item.name = std::string(blocker_name(item.blocker)) + " of " + std::to_string(item.frame_bytes) +
+                " bytes, SPEC_EN " + (item.speculation ? "set" : "clear");
+    if (env.config.speculation != item.speculation) {
+      env.config.speculation = item.speculation;
+      env.write(reg::kCtrl, test.driver.ctrl_value());
+    }
+    env.run(test.feeds_free() - std::min(test.feeds_free(), env.cycle) + 300);
+    size_t frames_from = env.block_frames[kPort].size();
+    uint64_t starts_before = starts;
+
+    // the blocking frame, and its start character on the pins
+    switch (item.blocker) {
+      case Blocker::kRaw: {
+        Bytes raw = raw_port_frame(env.config.ports[kPort], item.frame_bytes - gsk::kFcsBytes);
+        env.host_tx->send(gsk::encode_record(gsk::RecordType::kRawPort, kPort, raw));
+        test.raw_from_host[kPort].push_back(fcs_appended(raw));
+        break;
+      }
+      case Blocker::kHostSegment: {
+        Bytes payload(item.frame_bytes - kOrderOverhead);
+        for (uint8_t& byte : payload) byte = static_cast<uint8_t>(env.random());
+        size_t accepted = env.host_tx->accept_cycles.size();
+        env.host_tx->send(gsk::encode_record(gsk::RecordType::kPayload, other, payload));
+        env.run_until([&] { return env.host_tx->accept_cycles.size() > accepted; }, 4000,
+                      "host segment of " + item.name);
+        if (env.host_tx->accept_cycles.size() > accepted) {
+          test.host_segments.push_back({other, payload, env.host_tx->accept_cycles.back()});
+        }
+        break;
+      }
+      case Blocker::kOrder: {
+        int tpl = kFirstBlockerTemplate + static_cast<int>(item.frame_bytes - order_first);
+        gsk::Trigger trigger = test.random_trigger(other, tpl);
+        trigger.trail.clear();
+        test.send_one(1, test.trigger_frame(1, trigger), test.feeds_free());
+        break;
+      }
+    }
+    if (!env.run_until([&] { return starts > starts_before; }, 6000, "start of the " + item.name)) break;
+    item.blocker_start = last_start;
+
+    // the victim's copy on feed A two cycles after the blocker's start character
+    gsk::Trigger trigger = test.random_trigger(item.victim, kVictimTemplate);
+    trigger.trail.clear();
+    int index = test.send_one(0, test.trigger_frame(0, trigger), item.blocker_start + 2);
+    item.id = trigger.id;
+    item.copy_start = env.sent_copies[index].frame.start_cycle;
+    auto reported = [&] {
+      for (size_t i = records_from; i < env.host_rx->records.size(); i++) {
+        gsk::HostRecord record = gsk::decode_record(env.host_rx->records[i].bytes);
+        gsk::TriggerReport report;
+        if (record.type == static_cast<int>(gsk::RecordType::kTriggerFull) &&
+            gsk::parse_trigger_report(record, report) && report.id == item.id) {
+          return true;
+        }
+      }
+      return false;
+    };
+    env.run_until(reported, 4000, "report of the order behind the " + item.name);
+    env.run(300);
+
+    // what the wire and the host stream show
+    const ReceivedFrame* blocking = nullptr;
+    std::vector<const ReceivedFrame*> errored;
+    std::vector<const ReceivedFrame*> orders;
+    uint16_t victim_port = env.config.sessions[item.victim].local_port;
+    for (size_t i = frames_from; i < env.block_frames[kPort].size(); i++) {
+      const ReceivedFrame& frame = env.block_frames[kPort][i];
+      if (frame.start_cycle == item.blocker_start) blocking = &frame;
+      if (frame.error_char) {
+        errored.push_back(&frame);
+        continue;
+      }
+      gsk::ParsedFrame parsed = gsk::parse_frame(frame.bytes);
+      if (parsed.is_tcp && parsed.packet.tcp.source_port == victim_port && !parsed.packet.payload.empty()) {
+        orders.push_back(&frame);
+      }
+    }
+    bool have_report = false;
+    gsk::TriggerReport report;
+    for (size_t i = records_from; i < env.host_rx->records.size(); i++) {
+      gsk::HostRecord record = gsk::decode_record(env.host_rx->records[i].bytes);
+      gsk::TriggerReport parsed_report;
+      gsk::AbortReport abort;
+      if (record.type == static_cast<int>(gsk::RecordType::kTriggerFull) &&
+          gsk::parse_trigger_report(record, parsed_report) && parsed_report.id == item.id) {
+        have_report = true;
+        report = parsed_report;
+      }
+      if (record.type == static_cast<int>(gsk::RecordType::kAbort) && gsk::parse_abort_report(record, abort)) {
+        check.fail(item.name + ": REC_ABORT of trigger " + std::to_string(abort.id) + " with reason " +
+                   std::to_string(abort.reason) + " and verdict reason " + std::to_string(abort.verdict_reason) +
+                   " for a good trigger");
+      }
+    }
+    records_from = env.host_rx->records.size();
+
+    int64_t from_copy = static_cast<int64_t>(item.copy_start);
+    auto relative = [&](uint64_t cycle) {
+      int64_t value = static_cast<int64_t>(cycle) - from_copy;
+      return std::string("S") + (value < 0 ? "" : "+") + std::to_string(value);
+    };
+    if (!blocking || blocking->bytes.size() != item.frame_bytes || blocking->error_char) {
+      check.fail("stimulus: " + item.name + ": the blocking frame is not on port 0 whole from cycle " +
+                 std::to_string(item.blocker_start));
+      continue;
+    }
+    item.blocker_end = blocking->end_cycle;
+    for (const ReceivedFrame* frame : errored) {
+      check.fail(item.name + ": errored frame on port 0 from " + relative(frame->start_cycle) + " to " +
+                 relative(frame->end_cycle) + " after " + std::to_string(frame->bytes.size()) +
+                 " bytes, the blocker ending at " + relative(item.blocker_end) + ", DEADLINE " +
+                 std::to_string(item.deadline));
+    }
+    if (!have_report) {
+      check.fail(item.name + ": no report of the order");
+      continue;
+    }
+    item.sent = report.outcome == gsk::Outcome::kSent;
+    if (!item.sent && report.outcome != gsk::Outcome::kStale) {
+      check.fail(item.name + ": order reported " + gsk::outcome_name(report.outcome));
+      continue;
+    }
+    check.expect(orders.size() == (item.sent ? 1u : 0u),
+                 item.name + ": " + std::to_string(orders.size()) + " whole frames of an order reported " +
+                     gsk::outcome_name(report.outcome));
+    uint64_t wait_end = item.copy_start + item.deadline + kWaitAfterDeadline;
+    if (item.sent && !orders.empty()) {
+      item.order_start = orders.front()->start_cycle;
+      check.expect(item.order_start <= wait_end + kOfferToStart,
+                   item.name + ": order sent whole from " + relative(item.order_start) +
+                       ", still waiting for its port at S + DEADLINE + 16 = " + relative(wait_end));
+    }
+    if (!item.sent) {
+      bool free_in_time = item.blocker_end + kTerminateToStart <= wait_end;
+      check.expect(!free_in_time, item.name + ": retired OUT_STALE though port 0 could start it from " +
+                                      relative(item.blocker_end + kTerminateToStart) +
+                                      ", before S + DEADLINE + 16 = " + relative(wait_end));
+      test.outcome_override[item.id] = gsk::Outcome::kStale;
+    }
+    std::printf("%s: copy start S=%llu, blocker %s to %s, order %s%s\n", item.name.c_str(),
+                static_cast<unsigned long long>(item.copy_start), relative(item.blocker_start).c_str(),
+                relative(item.blocker_end).c_str(), gsk::outcome_name(report.outcome),
+                item.sent && item.order_start ? (" from " + relative(item.order_start)).c_str() : "");
+  }
+  env.port_tx[kPort]->on_start = nullptr;
+
+  // the cycles seen on each side of the end of the wait
+  for (bool speculation : {false, true}) {
+    for (Blocker blocker : {Blocker::kRaw, Blocker::kHostSegment, Blocker::kOrder}) {
+      const PortWaitCase* last_sent = nullptr;
+      const PortWaitCase* first_stale = nullptr;
+      for (const PortWaitCase& item : cases) {
+        if (item.speculation != speculation || item.blocker != blocker || !item.blocker_end) continue;
+        auto start = [](const PortWaitCase* other) { return other->order_start - other->copy_start; };
+        auto end = [](const PortWaitCase* other) { return other->blocker_end - other->copy_start; };
+        if (item.sent && (!last_sent || start(&item) > start(last_sent))) last_sent = &item;
+        if (!item.sent && (!first_stale || end(&item) < end(first_stale))) first_stale = &item;
+      }
+      std::string sweep = std::string(blocker_name(blocker)) + ", SPEC_EN " + (speculation ? "set" : "clear");
+      if (!last_sent || !first_stale) {
+        check.fail("stimulus: the sweep behind the " + sweep + " did not cross the end of the port wait");
+        continue;
+      }
+      std::printf("sweep behind the %s: latest order sent whole starts at S+%lld behind %zu bytes, earliest "
+                  "retired behind %zu bytes ending at S+%lld, S + DEADLINE + 16 = S+%u\n",
+                  sweep.c_str(), static_cast<long long>(last_sent->order_start - last_sent->copy_start),
+                  last_sent->frame_bytes, first_stale->frame_bytes,
+                  static_cast<long long>(first_stale->blocker_end - first_stale->copy_start),
+                  first_stale->deadline + static_cast<uint32_t>(kWaitAfterDeadline));
+    }
+  }
+  return test.finish();
+}
+
 const bool registered = [] {
   auto& tests = added_tests();
   tests["tc_spec_abort_fcs"] = tc_spec_abort_fcs;
@@ -2105,6 +2397,7 @@ const bool registered = [] {
   tests["tc_takeover_other_window"] = tc_takeover_other_window;
   tests["tc_takeover_return_sweep"] = tc_takeover_return_sweep;
   tests["tc_takeover_hseg_sweep"] = tc_takeover_hseg_sweep;
+  tests["tc_port_wait_end"] = tc_port_wait_end;
   return true;
 }();
 
