@@ -220,8 +220,8 @@ than 4 cycles later.
    * - AXI4-Lite
      - ``o_axil_awready``, ``o_axil_wready``, ``o_axil_arready``,
        ``o_axil_bvalid`` and ``o_axil_rvalid`` low
-     - plain reads and writes are served normally, and every command
-       answers SLVERR
+     - plain reads, writes and risk commands are served normally, and
+       every session or template command answers SLVERR
    * - Host receive stream
      - ``o_hrx_tvalid`` low
      - ``o_hrx_tvalid`` low
@@ -241,7 +241,7 @@ its end and is not counted.
 An access in cycle 0 is served like any other. The AXI4-Lite slave can accept
 a read or write address in cycle 0. A read returns the reset value with
 OKAY, so ``STATUS`` reads with ``INIT_DONE`` at zero. A write to a plain
-register takes effect, and a write to a command register answers SLVERR
+register takes effect, and a session or template command answers SLVERR
 because the sweep is running. A frame whose start character is on a receive
 port in cycle 0 is dropped and counted as above, and the host transmit stream
 is not ready.
@@ -297,8 +297,20 @@ multiple of four. With a deficit ``D`` that is 0 after reset, the MAC takes
 the largest such gap ``g`` not above 12 when ``D + 12 - g`` is at most 3, and
 then adds ``12 - g`` to ``D``. Otherwise it takes the smallest gap ``g``
 above 12 and subtracts ``g - 12`` from ``D``. Gaps therefore lie between 9
-and 15 bytes and average 12 over back-to-back frames. A gap is longer only
-when the MAC has no frame ready, and that does not change ``D``.
+and 15 bytes and average 12 over back-to-back frames.
+
+A gap is longer when the MAC has no frame ready, and when the frame next to
+start is cancelled before its start character (an order whose verdict or
+risk check fails, a pure ACK left with no session to acknowledge, or a pure
+ACK or resend of a session that has stopped). The port stays idle while the
+MAC drains the cancelled frame's header and payload. Each cancelled frame
+delays the start character of the frame behind it, whatever its class, by
+at most 17 cycles beyond the gap rule plus one cycle for each payload word
+of the cancelled frame, and by one cycle more on a port with a VLAN tag.
+Behind a cancelled pure ACK a waiting pure ACK or raw frame therefore starts
+at most 17 cycles late (18 with a tag), and behind a cancelled resend of
+1,460 bytes at most 382 cycles late (383). A longer gap does not change
+``D``.
 
 An aborted frame ends with one word of error characters in all lanes
 (control 0xF), then the complement of the FCS of the frame bytes sent before
@@ -468,10 +480,13 @@ copy joins, and a copy over a cap is retired as ``OUT_BACKLOG`` once its
 verdict is good. A trigger that was over a cap when its first copy arrived
 is never queued, whatever session its takeover copy names.
 
-A copy that takes over for the same session keeps its trigger's place in the
-queue. If the trigger's order was offered or on the wire, the failed frame
-is cancelled or aborted, and the trigger goes back to the head of the queue
-when that frame has ended, ahead of every segment that joined after it.
+A copy that takes over for the same session, with its byte 11 on the pins
+by ``E``, keeps its trigger's place in the queue. If the trigger's order was
+offered or on the wire, the failed frame is cancelled or aborted, and the
+trigger goes back to the head of the queue when that frame has ended, ahead
+of every segment that joined after it. A standby copy for the same session
+whose byte 11 is after ``E`` joins the tail of the queue when it takes
+over, with ``B`` in place of ``E``.
 
 When the failed copy's order was already offered to its port, a copy that
 takes over for another session still joins the new queue at the decision,
@@ -567,9 +582,15 @@ soon as the ID's Bloom and exact-table inserts have landed, whether or not
 the host reads. A later copy of that ID is then found by the exact table and
 counted in ``DST_DUP_EXACT``, not in ``DST_DUP_COMPARE``. A host
 that drains slowly therefore loses nothing unless four overloads are already
-waiting when another one occurs. A host that stops reading for good stops
-the release of the entries of unsent triggers, which in the end hold all
-of them. Once all 64 are held, every new copy is an
+waiting when another one occurs.
+
+Up to 18 reports of unsent triggers wait ahead of the host receive stream:
+eight in the priority FIFO (Host receive records), two at its input and
+eight in the report queue. Session events take places in the priority FIFO
+and overload reports in the report queue, so fewer wait while these are
+present. A host that stops reading for good therefore lets at most 18 unsent
+triggers release their entries, and the entries of the unsent triggers
+after them stay held until all 64 are held. Then every new copy is an
 overload whose report is dropped and counted, and no order is sent for it.
 
 Entries are shared under caps so that one slow session or port cannot take
@@ -799,8 +820,7 @@ is good.
        its queue
    * - ``OUT_TPL_DISABLED``
      - 3
-     - the template was disabled when the trigger reached the head of its
-       queue
+     - the template was disabled before the trigger's order was issued
    * - ``OUT_STALE``
      - 4
      - the trigger's deadline passed before its order could issue
@@ -827,12 +847,20 @@ is good.
      - 11
      - the order failed the risk check (Risk check)
 
-The session and template states are sampled when the trigger reaches the
-head of its session's queue, because that is where it is issued. A trigger
-reaches the head when it joins an empty queue, when the entry ahead of it
-leaves, or when its other copy takes over after an abort. When a
-trigger qualifies for several outcomes, the first of ``OUT_MALFORMED``,
-``OUT_NO_SESSION`` and ``OUT_TPL_DISABLED`` that applies is given.
+The session state is sampled when the trigger reaches the head of its
+session's queue, because that is where it is issued. A trigger reaches the
+head when it joins an empty queue, when the entry ahead of it leaves, or when
+its other copy takes over after an abort. A trigger that has not been issued
+when its template is disabled, at the head of its queue or behind it, gets
+``OUT_TPL_DISABLED``.
+
+A copy that finds no free in-flight entry gets ``OUT_OVERLOAD``, and a
+trigger whose exact lookup gives ``OUT_EXACT_FULL`` or ``OUT_POSSIBLE_DUP``
+gets that outcome whatever else applies. A trigger over an entry cap is
+never queued and gets ``OUT_BACKLOG``. Any other trigger that qualifies for
+several outcomes gets the first that applies of ``OUT_MALFORMED``,
+``OUT_REMOVED``, ``OUT_NO_SESSION``, ``OUT_CLOSING``, ``OUT_TPL_DISABLED``,
+``OUT_RISK`` and ``OUT_STALE``.
 
 Order frames
 ------------
@@ -931,8 +959,7 @@ Sending
 A session's orders and host payload segments leave in the order in which they
 joined its queue. A trigger joins when its copy is accepted, or at a takeover
 for another session as given under Deduplication, and a host payload record
-joins once it has been staged and checked, which is after its last word has
-been accepted. A segment of
+joins as given under Host transmit records. A segment of
 ``len`` bytes issues only when every one of these holds:
 
 * ``issue_nxt + len`` is at or below ``snd_una + snd_wnd``, where
@@ -943,9 +970,11 @@ been accepted. A segment of
 
 There is no congestion window, so the peer's window alone limits the sender.
 A session whose head segment meets every other condition but would hold
-more than ``BLOCK_CAP`` blocks waits at its cap. The scheduler sees the
-wait, and every cycle in which a session waits at its cap is counted in
-``SST_CAP_WAIT``.
+more than ``BLOCK_CAP`` blocks waits at its cap. The install rules
+(Sessions) keep ``BLOCK_CAP`` at or above the blocks of a segment of ``MSS``
+bytes, because a segment larger than its cap would never issue. The
+scheduler sees the wait, and every cycle in which a session waits at its cap
+is counted in ``SST_CAP_WAIT``.
 A segment commits once its last FCS byte has left with a good verdict. Then
 ``snd_nxt`` advances to its end and the segment is kept for retransmission.
 
@@ -1016,8 +1045,9 @@ An acknowledgment is a duplicate, as RFC 5681 defines it, when the segment
 has no payload and neither SYN nor FIN, its acknowledgment equals
 ``snd_una``, its window equals the current send window, and data is
 outstanding. Data segments that repeat the acknowledgment are not
-duplicates. The third duplicate in a row resends the first unacknowledged
-segment once, and the count starts again when ``snd_una`` advances.
+duplicates, and neither they nor new commits reset the count. The third
+duplicate since ``snd_una`` last advanced resends the first unacknowledged
+segment once.
 
 An ACK event and a commit on one session in the same cycle are applied commit
 first. The block's own send state changes in this fixed order when several
@@ -1040,7 +1070,12 @@ returns to ``RTO_INIT`` and the retry count to zero.
 
 A retransmitted segment repeats the original's sequence number and payload,
 and its header carries the acknowledgment and window of the moment it is
-sent.
+sent. A resend selected before its segment is acknowledged is still sent
+whole. It is one of at most two resends of its port that wait for the
+grant, so the port grants it within ``ceil(3044 / Q)`` visits of the
+retransmit class after the acknowledgment, where ``Q`` is the port's
+retransmit quantum (Feed and port settings). It starts after the frame then
+on the wire and its gap.
 
 Retransmissions keep a port at line rate. A frame of the retransmit class has
 no idle cycle inside it, and several segments resent in a row follow one
@@ -1388,10 +1423,8 @@ again. When its trigger verdict turns good, the trigger is retired with
 reason of its own, and a later copy of the ID is a duplicate. When its
 verdict turns bad, it is handled as any bad copy: the other copy, if present,
 takes over and is checked at its own pick, on its own values and session,
-and otherwise the entry is freed. ``OUT_RISK`` comes after
-``OUT_TPL_DISABLED`` and before ``OUT_STALE`` in the order of retire
-outcomes, so a closing or removed session still retires a rejected trigger
-with its own outcome.
+and otherwise the entry is freed. A closing or removed session retires a
+rejected trigger with its own outcome (Outcomes).
 
 The reason is reported in bits 14:12 of the ``INFO`` word of the full trigger
 report for ``OUT_RISK`` and of the abort report for ``ABORT_RISK`` (Host
@@ -1614,7 +1647,8 @@ first byte, then the bytes, and ``LENGTH`` is 4 plus the number of bytes. A
 session's segments arrive one record each, in sequence order, and only the
 bytes of segments the peer has not fully acknowledged are returned. These
 records are never dropped. The retransmit buffer waits for the host stream
-instead, and the removal completes with ``SEV_REMOVED`` after the last one.
+instead. The removal completes with ``SEV_REMOVED``, which follows the
+session's last ``REC_UNACKED`` record on the host receive stream.
 
 A session event (``REC_SESSION_EVENT``) has ``LENGTH`` 12.
 
@@ -1708,8 +1742,16 @@ carries a frame from the destination MAC to the end of its payload, 14 to
 with ``SOURCE`` = session carries 1 to ``MSS`` bytes of payload to send on an
 active session, and the block builds its headers. A payload record has no
 sequence number word. A record is staged whole before it is checked and
-released. ``o_htx_tready`` can be low at any time, for example while the
-staging buffer of the record's destination is full.
+released. ``o_htx_tready`` can be low at any time.
+
+Each port stages up to four host payload records and one raw frame. A
+payload record keeps its place from its header word until its segment
+commits or is discarded, and a raw frame until its last word has gone to the
+MAC. A record whose port has no free place of its kind holds
+``o_htx_tready`` low after its header word, and every record behind it on
+the stream waits, until a staged record of that port leaves. Payload for a
+session that cannot issue (a closed window or a token rate of 0, for
+example) can therefore stop the stream.
 
 A record is refused and dropped whole, counted by reason, with
 ``IRQ_STATUS.HTX_BAD`` set, when its type is neither of the two, when
@@ -1717,7 +1759,20 @@ A record is refused and dropped whole, counted by reason, with
 range, when a word before the last has ``tkeep`` other than 0xF or the last
 word's ``tkeep`` is zero or not contiguous, when the port is above 1 or the
 session above 63, or when the session is not installed and active when the
-record is checked.
+record is checked. The length check counts every word before the last as
+four bytes. A refused record counts once, under the first that applies of
+type (with the port of a raw frame), length, byte enables and session (an
+index above 63 or a session that is not active).
+
+A host payload record is checked against its session in the third cycle
+after its last word is accepted. It is refused when, in that cycle, the
+session is not installed, its remove has been accepted, which is before the
+write response, or its ``SEV_FIN``, ``SEV_SYN``, ``SEV_RST`` or
+``SEV_RTO_HALT`` record has entered the priority FIFO (Host receive
+records) in an earlier cycle. Otherwise it joins the session's queue in the
+next cycle, or later while triggers join queues or records ahead of it wait
+to join. A record that has joined is discarded with the queue when the
+session stops before it is sent (Session states).
 
 Two records for one session are sent in stream order.
 
@@ -2132,6 +2187,21 @@ last counter answer DECERR.
      - ``FST_BAD_VERDICT``
      - triggers with a bad verdict
 
+A frame that fails trigger frame checks counts in one header counter
+(``FST_VLAN_DROP``, ``FST_IP_HDR_ERR``, ``FST_IP_CSUM_ERR``,
+``FST_MAC_MISMATCH``, ``FST_UDP_LEN_ERR`` or ``FST_NO_GROUP``), that of the
+first check it fails in the order VLAN, EtherType, IPv4 header, IPv4 header
+checksum, destination MAC, UDP length and group. This order differs from
+that of the table under Trigger frames. A frame that fails the EtherType
+check first counts in no header counter. A frame refused only because
+``CTRL.ENABLE`` is clear counts in ``FST_NO_GROUP``, and in
+``FST_NOT_TRIGGER`` when it ends good. The header counters, ``FST_TRIGGERS``
+and ``FST_MALFORMED`` count a frame when its headers are checked, so they
+count frames that later turn out bad as well. ``FST_MALFORMED`` counts the
+payload rules checked at the feed (reserved bits, a patch count above 4 and
+the payload length). A patch count above the template's enabled slots is
+counted only in ``SST_MALFORMED``.
+
 .. list-table:: Dedup front counters
    :header-rows: 1
    :widths: 8 24 68
@@ -2273,7 +2343,8 @@ share of first copies that took the exact-table path.
      - host payload segments streamed
    * - 2
      - ``OST_TPL_REFUSED``
-     - template writes and commands refused
+     - template writes and enables refused for the template's state or
+       layout (a command refused for its strobes is not counted)
 
 .. list-table:: TCP transmit counters
    :header-rows: 1
@@ -2313,7 +2384,8 @@ share of first copies that took the exact-table path.
      - Counts
    * - 0
      - ``BST_SEGMENTS``
-     - segments stored
+     - segments committed (a segment given back counts in
+       ``BST_ROLLBACK`` only)
    * - 1
      - ``BST_FREED``
      - segments released by acknowledgment or removal
@@ -2396,7 +2468,8 @@ share of first copies that took the exact-table path.
    * - 1
      - ``TST_BYTES``
      - frame bytes sent, padding and FCS included (an aborted frame counts
-       the bytes before its error word and its complemented FCS)
+       the bytes before its error word and the four bytes of its
+       complemented FCS)
    * - 2
      - ``TST_ORDERS``
      - new segments completed without abort
@@ -2450,7 +2523,8 @@ share of first copies that took the exact-table path.
      - records refused for their byte enables
    * - 8
      - ``HST_TX_BAD_SESSION``
-     - payload records refused because the session is not active
+     - payload records refused for a session index above 63 or a session
+       that is not active
 
 The index of each reject reason's risk counter is the reason's code. The
 counter of session ``s`` counts every reject of the session's orders.
@@ -2560,12 +2634,12 @@ when the template is ready. The enable is refused with SLVERR when the
 template is already enabled or in use, when the length is 0 or above 256, when an
 enabled slot has a width of 0 or above 8, ends past the length, or overlaps
 another enabled slot, or when the enabled slots are not slots 0 to ``n - 1``.
-Disabling takes effect at once, also while the template is in use. A
-trigger that reaches the head of its session's queue while its template is
-disabled is retired with ``OUT_TPL_DISABLED``, and an order already granted
-keeps the template. Because the template stays in use until every such
-trigger has left, it cannot be rewritten or enabled again under a queued
-order. Disabling a disabled template changes nothing and answers OKAY.
+Disabling takes effect at once, also while the template is in use. Every
+trigger naming it that has not been issued is then retired with
+``OUT_TPL_DISABLED`` (Outcomes), and an order already granted keeps the
+template. Because the template stays in use until every such trigger has
+left, it cannot be rewritten or enabled again under a queued order.
+Disabling a disabled template changes nothing and answers OKAY.
 
 Sessions
 ~~~~~~~~
@@ -2646,9 +2720,9 @@ An install is refused with SLVERR when the session is installed or being
 removed, when ``SND_WSCALE`` or ``RCV_WSCALE`` is above 14, when ``MSS`` is
 below 256 or above 1,460, when ``TOKEN_BURST`` is zero, when ``RTO_INIT`` is
 zero or above ``RTO_MAX``, when ``RETRY_LIMIT`` is zero, when ``ENTRY_CAP``
-is zero or above 64, or when ``BLOCK_CAP`` is zero or above 2,048. A remove
-is refused with SLVERR when the session is not installed or is already being
-removed. An operation code of 2 or 3 is refused with SLVERR.
+is zero or above 64, or when ``BLOCK_CAP`` is zero, above 2,048 or below
+``ceil((MSS + 16) / 64)``. A remove is refused with SLVERR when the session
+is not installed or is already being removed. An operation code of 2 or 3 is refused with SLVERR.
 
 A remove stops the session's issues, waits for its frame on the wire to
 commit or abort and retires its queue as ``OUT_REMOVED``. Committed data is
@@ -2853,7 +2927,8 @@ A command answers SLVERR and changes nothing when its operation is 4 to 7,
 when a session operation has index bit 6 set, when an adjust names counter 3,
 when a descriptor commit finds class 3 staged, or when an exposure write
 names a session that is installed or being removed. Risk commands do not set
-``STATUS.CMD_BUSY`` and are accepted from the first cycle after reset.
+``STATUS.CMD_BUSY`` and are accepted from the first cycle after reset and
+while a session command is busy.
 
 Error responses
 ~~~~~~~~~~~~~~~
@@ -2871,10 +2946,10 @@ an error returns zero data.
      - address not listed in this map, including unused words inside a block
    * - SLVERR
      - write to an RO register or counter, a refused command, a command or
-       write to a busy resource (a command while ``CMD_BUSY`` is set or before
-       ``INIT_DONE``, a template write while the template is enabled or in
-       use), a command word written with a strobe clear, a write that would
-       leave a DWRR quantum at zero
+       write to a busy resource (a session or template command while
+       ``CMD_BUSY`` is set or before ``INIT_DONE``, a template write while the
+       template is enabled or in use), a command word written with a strobe
+       clear, a write that would leave a DWRR quantum at zero
    * - OKAY
      - every other access
 
@@ -2898,13 +2973,15 @@ follows.
        enable while it is in use
      - SLVERR, nothing written
    * - a template disable while triggers naming it are in flight
-     - a trigger that reaches the head of its queue after the disable gets
-       ``OUT_TPL_DISABLED``, one already issued keeps the template
+     - a trigger that has not been issued when its template is disabled, at
+       the head of its queue or behind it, gets ``OUT_TPL_DISABLED``, and
+       one already issued keeps the template
    * - install of an installed session
      - SLVERR
    * - remove of a session that is not installed
      - SLVERR
-   * - any command while another is busy
+   * - a session or template command while ``CMD_BUSY`` is set or before
+       ``INIT_DONE``
      - SLVERR
    * - a trigger and an install or remove of its session
      - the session state when the trigger reaches the head of its queue
