@@ -84,6 +84,12 @@ In-flight entries (``NUM_ENTRIES``)           64       16
 Retransmit blocks per port (``NUM_BLOCKS``)   2,048    512
 ============================================  =======  ======
 
+At the layout sizes ``CAPS`` reads 0x00804010, an install is refused when
+``ENTRY_CAP`` is above 16 or ``BLOCK_CAP`` above 512, and the session
+readback words of sessions 16 to 63 answer OKAY with free data. The register
+map, the counters and the timing rules are otherwise those of the product,
+with only the session, entry and block counts smaller.
+
 ``make pnr-quick-UNIT`` lays out one unit at the layout sizes, and
 ``make pnr-quick`` the units of ``PNR_QUICK_UNITS`` (the dedup front, the
 trigger scheduler and the retransmit manager). These runs work in
