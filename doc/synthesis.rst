@@ -44,20 +44,21 @@ Port delay reference   the ideal edge before the clock tree, the clock at
                        a register of median insertion delay after it
 Block pin inputs       960 ps maximum, 100 ps minimum (``i_rst_n``,
                        XGMII receive, AXI4-Lite and AXI4-Stream inputs)
-Block pin outputs      960 ps maximum, 100 ps minimum (XGMII transmit,
+Block pin outputs      960 ps maximum, -100 ps minimum (XGMII transmit,
                        AXI4-Lite and AXI4-Stream outputs, ``o_irq``)
-Unit skew allowance    40 ps on every unit port path
-Unit inputs            840 ps maximum, 10 ps minimum
-Unit outputs           2,440 ps maximum, -90 ps minimum
-Arrival entry          1,440 ps maximum output delay on the scheduler's
-                       ``o_arrival_entry``, 1,840 ps maximum input delay
+Unit skew allowance    20 ps on each side of a path between units (40 ps
+                       between two units)
+Unit inputs            820 ps maximum, 30 ps minimum
+Unit outputs           2,420 ps maximum, -70 ps minimum
+Arrival entry          1,420 ps maximum output delay on the scheduler's
+                       ``o_arrival_entry``, 1,820 ps maximum input delay
                        on the dedup front's ``i_arrival_entry``
-Host segment ready     1,840 ps maximum output delay on the scheduler's
-                       ``o_hseg_ready``, 1,440 ps maximum input delay on
+Host segment ready     1,820 ps maximum output delay on the scheduler's
+                       ``o_hseg_ready``, 1,420 ps maximum input delay on
                        the host interface's ``i_hseg_ready``
-Host segment data      2,040 ps maximum output delay on the host
+Host segment data      2,020 ps maximum output delay on the host
                        interface's ``o_hseg`` and ``o_hseg_rd_data``,
-                       1,240 ps maximum input delay on the scheduler's
+                       1,220 ps maximum input delay on the scheduler's
                        ``i_hseg`` and the order builder's
                        ``i_hseg_rd_data``
 Input drive            ``BUFx2_ASAP7_75t_R``
@@ -65,7 +66,11 @@ Output load            2 fF
 =====================  ==================================================
 
 The block pins face the PCS and the host, which register both sides, so
-each gets 30 % of the period outside the block. The XGMII receive pins are
+each gets 30 % of the period outside the block. For hold, every block input
+counts on its sender holding it for 100 ps after the clock edge at the pin
+(a minimum input delay of 100 ps). Every block output must likewise hold
+its value for 100 ps after that edge (a minimum output delay of -100 ps).
+The XGMII receive pins are
 block pins in feed receive and TCP receive, the XGMII transmit pins in MAC
 transmit, and the AXI pins and the interrupt in the host interface.
 
@@ -98,12 +103,12 @@ the clock tree step. A fixed latency on a virtual clock was not used,
 because it holds one value for both corners while a tree at the fast
 corner takes about half the time, so every output would need hold buffers
 there. Before the clock tree, in synthesis and placement, the clock is
-ideal and the reference is the edge itself. What a balanced tree leaves
-between the units is covered by a skew allowance of 40 ps, which every unit
-port path pays on top of the split: the maximum input and output delays are
-40 ps larger, and the minimum ones 40 ps smaller, so each side of a path
-between units is timed against the other side's clock arriving 40 ps at
-its worst.
+ideal and the reference is the edge itself. The units' sign-off assumes a
+top-level clock tree with at most 40 ps between the insertion delays of any
+two units. Each side of a path between units takes half of that on top of
+the split. Its maximum input and output delays are 20 ps larger and its
+minimum ones 20 ps smaller, so the two sides together cover 40 ps between
+the driver's clock and the receiver's.
 
 Two scheduler outputs are decoded from unit inputs in the same cycle, so
 they cannot leave within 800 ps of the edge. ``o_arrival_entry`` is the
