@@ -24,6 +24,42 @@ const char* outcome_name(Outcome outcome) {
   return "unknown";
 }
 
+namespace {
+
+int retire_rank(Outcome outcome) {
+  switch (outcome) {
+    case Outcome::kMalformed: return 0;
+    case Outcome::kRemoved: return 1;
+    case Outcome::kNoSession: return 2;
+    case Outcome::kClosing: return 3;
+    case Outcome::kTemplateDisabled: return 4;
+    case Outcome::kRisk: return 5;
+    case Outcome::kStale: return 6;
+    default: return 7;
+  }
+}
+
+}  // namespace
+
+Outcome first_outcome(Outcome a, Outcome b) {
+  if (a == Outcome::kSent) return b;
+  if (b == Outcome::kSent) return a;
+  return retire_rank(b) < retire_rank(a) ? b : a;
+}
+
+// a segment of len bytes with its 16 bytes of header takes 64-byte blocks
+int segment_blocks(int len) { return (len + 16 + 63) / 64; }
+
+// the largest segment is one of MSS bytes, and a template of at most 256
+// bytes never needs more blocks than a segment of the smallest MSS
+bool install_refused(const SessionConfig& session) {
+  return session.snd_wscale > 14 || session.rcv_wscale > 14 || session.mss < 256 ||
+         session.mss > 1460 || session.token_burst == 0 || session.rto_init == 0 ||
+         session.rto_init > session.rto_max || session.retry_limit == 0 ||
+         session.entry_cap == 0 || session.entry_cap > 64 || session.block_cap == 0 ||
+         session.block_cap > 2048 || session.block_cap < segment_blocks(session.mss);
+}
+
 const char* fate_name(CopyFate fate) {
   switch (fate) {
     case CopyFate::kNotTrigger: return "not_trigger";
@@ -425,17 +461,12 @@ void DedupModel::resolve() {
       commit.payload = order_payload(cls.trigger, commit.outcome);
     }
     Outcome removed = removal_outcome(entry.queue_cycle, copy.header_cycle, commit.session);
-    if (commit.outcome == Outcome::kSent && removed != Outcome::kSent) {
-      commit.outcome = removed;
-      commit.payload.clear();
-    } else if (removed == Outcome::kNoSession && commit.outcome == Outcome::kTemplateDisabled) {
-      commit.outcome = removed;
-    }
+    commit.outcome = first_outcome(commit.outcome, removed);
     auto overridden = outcome_override.find(commit.id);
-    if (overridden != outcome_override.end() && commit.outcome == Outcome::kSent) {
-      commit.outcome = overridden->second;
-      if (commit.outcome != Outcome::kSent) commit.payload.clear();
+    if (overridden != outcome_override.end()) {
+      commit.outcome = first_outcome(commit.outcome, overridden->second);
     }
+    if (commit.outcome != Outcome::kSent) commit.payload.clear();
     commits_.push_back(commit);
   }
   commits_.insert(commits_.end(), duplicate_reports.begin(), duplicate_reports.end());

@@ -51,6 +51,11 @@ enum class VerdictReason : uint8_t {
 
 const char* outcome_name(Outcome outcome);
 
+// Of two outcomes that apply to one trigger, the one given: the first of
+// OUT_MALFORMED, OUT_REMOVED, OUT_NO_SESSION, OUT_CLOSING, OUT_TPL_DISABLED,
+// OUT_RISK and OUT_STALE. Any other outcome stands in only for OUT_SENT.
+Outcome first_outcome(Outcome a, Outcome b);
+
 struct GroupConfig {
   bool valid = false;
   uint32_t ip = 0;
@@ -108,6 +113,12 @@ struct SessionConfig {
   uint8_t entry_cap = 0;
   uint16_t block_cap = 0;
 };
+
+// retransmit blocks of a segment of len payload bytes
+int segment_blocks(int len);
+
+// whether the block refuses an install with these staged settings
+bool install_refused(const SessionConfig& session);
 
 struct BlockConfig {
   bool enable = true;
@@ -267,7 +278,8 @@ class DedupModel {
   uint64_t sample_delay = 2;
   // how far a commit can trail its copy's verdict, and how well closes are known
   uint64_t close_margin = 1500;
-  // outcomes that a session close or removal decides, by trigger ID
+  // outcomes that a session close, a deadline or the risk check decides, by
+  // trigger ID, given when they come first in the retire order
   std::map<uint64_t, Outcome> outcome_override;
   // IDs whose good copies within the window are reported with this outcome
   // instead of being dropped, as behind an exact-table overflow mark

@@ -965,6 +965,55 @@ void test_risk_reports() {
   EXPECT(aborted.reason == kAbortRisk && aborted.risk_reason == 3 && aborted.port == 1);
 }
 
+// the retire order of one trigger's outcomes
+void test_outcome_order() {
+  const Outcome order[] = {Outcome::kMalformed, Outcome::kRemoved,          Outcome::kNoSession,
+                           Outcome::kClosing,   Outcome::kTemplateDisabled, Outcome::kRisk,
+                           Outcome::kStale};
+  for (size_t i = 0; i < 7; i++) {
+    EXPECT(first_outcome(order[i], Outcome::kSent) == order[i]);
+    EXPECT(first_outcome(Outcome::kSent, order[i]) == order[i]);
+    for (size_t j = i + 1; j < 7; j++) {
+      EXPECT(first_outcome(order[i], order[j]) == order[i]);
+      EXPECT(first_outcome(order[j], order[i]) == order[i]);
+    }
+    EXPECT(first_outcome(order[i], Outcome::kBacklog) == order[i]);
+  }
+  EXPECT(first_outcome(Outcome::kSent, Outcome::kBacklog) == Outcome::kBacklog);
+  EXPECT(first_outcome(Outcome::kSent, Outcome::kSent) == Outcome::kSent);
+}
+
+// block cap against the largest segment of a session
+void test_install_refusal() {
+  EXPECT(segment_blocks(1) == 1);
+  EXPECT(segment_blocks(48) == 1);
+  EXPECT(segment_blocks(49) == 2);
+  EXPECT(segment_blocks(256) == 5);
+  EXPECT(segment_blocks(1460) == 24);
+  SessionConfig session;
+  session.mss = 1460;
+  session.token_burst = 1;
+  session.rto_init = 1;
+  session.rto_max = 1;
+  session.retry_limit = 1;
+  session.entry_cap = 64;
+  session.block_cap = 24;
+  EXPECT(!install_refused(session));
+  session.block_cap = 23;
+  EXPECT(install_refused(session));
+  session.block_cap = 2049;
+  EXPECT(install_refused(session));
+  session.mss = 256;
+  for (int cap = 0; cap <= 4; cap++) {
+    session.block_cap = static_cast<uint16_t>(cap);
+    EXPECT(install_refused(session));
+  }
+  session.block_cap = 5;
+  EXPECT(!install_refused(session));
+  session.mss = 255;
+  EXPECT(install_refused(session));
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -991,6 +1040,8 @@ int main(int argc, char** argv) {
   test_risk_visibility();
   test_risk_sequence();
   test_risk_reports();
+  test_outcome_order();
+  test_install_refusal();
   pcap.close();
   std::printf("model self-check: %d checks, %d failed\n", checks, failures);
   std::printf("%s\n", failures == 0 && checks > 0 ? "PASS" : "FAIL");
