@@ -32,6 +32,29 @@ Failing tests
        block disagreed with the model.
    * - ``xfail: tc_risk_void_reject_macros``
      - As ``tc_risk_void_reject``, with the RAM macro models.
+   * - ``xfail: tc_reset_keeps_templates``
+     - After a reset ``TPL_LEN`` reads 0 and the session readback words read
+       0, and enabling the kept descriptor answers SLVERR. With ``TPL_LEN``
+       written again, triggers with patches are retired as ``OUT_MALFORMED``.
+   * - ``xfail: tc_reset_keeps_templates_macros``
+     - As ``tc_reset_keeps_templates``, with the RAM macro models.
+   * - ``xfail: tc_install_block_cap``
+     - An install with ``BLOCK_CAP`` below ceil((``MSS`` + 16) / 64) is
+       accepted instead of refused with SLVERR.
+   * - ``xfail: tc_install_block_cap_macros``
+     - As ``tc_install_block_cap``, with the RAM macro models.
+   * - ``xfail: tc_outcome_order``
+     - A malformed trigger for a session that is not installed, being
+       removed or closing is reported with the session's outcome instead of
+       ``OUT_MALFORMED``.
+   * - ``xfail: tc_outcome_order_macros``
+     - As ``tc_outcome_order``, with the RAM macro models.
+   * - ``xfail: tc_remove_then_refused_command``
+     - A ``TPL_CTRL`` write refused while a removal that has ended still
+       holds ``CMD_BUSY`` fails the register slave's assertion
+       ``error_has_no_side_effect``.
+   * - ``xfail: tc_remove_then_refused_command_macros``
+     - As ``tc_remove_then_refused_command``, with the RAM macro models.
 
 Coverage
 --------

@@ -1461,6 +1461,274 @@ bool tc_abort_report_drop(Env& env) {
 
 namespace {
 
+// first cycle of a session event record of a session, zero if none
+uint64_t session_event_cycle(Env& env, int session, gsk::SessionEvent event) {
+  for (const StreamRecord& record : env.host_rx->records) {
+    gsk::HostRecord decoded = gsk::decode_record(record.bytes);
+    if (decoded.error.empty() &&
+        decoded.type == static_cast<int>(gsk::RecordType::kSessionEvent) &&
+        decoded.source == session && decoded.length == 12 &&
+        (decoded.word(0) & 7) == static_cast<uint32_t>(event)) {
+      return record.first_cycle;
+    }
+  }
+  return 0;
+}
+
+enum class PayloadFault { kNone, kReserved, kCountSix, kLong, kOverSlots, kSessionBits, kTemplateBit };
+
+const char* fault_name(PayloadFault fault) {
+  switch (fault) {
+    case PayloadFault::kNone: return "good";
+    case PayloadFault::kReserved: return "byte 11 set";
+    case PayloadFault::kCountSix: return "c = 6";
+    case PayloadFault::kLong: return "40 bytes too long";
+    case PayloadFault::kOverSlots: return "c above the enabled slots";
+    case PayloadFault::kSessionBits: return "session bits 7:6 set";
+    case PayloadFault::kTemplateBit: return "template bit 7 set";
+  }
+  return "unknown";
+}
+
+struct OrderCase {
+  uint64_t id = 0;
+  int session = 0;
+  int tpl = 0;
+  PayloadFault fault = PayloadFault::kNone;
+  gsk::Outcome wanted = gsk::Outcome::kSent;
+};
+
+}  // namespace
+
+// A trigger that qualifies for several outcomes gets the first of
+// OUT_MALFORMED, OUT_REMOVED, OUT_NO_SESSION, OUT_CLOSING, OUT_TPL_DISABLED,
+// OUT_RISK and OUT_STALE. Every trigger is sent on a session that is absent,
+// being removed, closed by a FIN, or past its deadline, names a template that
+// is disabled or rejected by the risk check, and carries a payload fault.
+bool tc_outcome_order(Env& env) {
+  TopTest test(env);
+  test.default_config(4);
+  constexpr int kAbsent = 63;
+  constexpr int kRemoving = 40;
+  constexpr int kClosing = 41;
+  constexpr int kStale = 42;
+  constexpr int kWindow = 43;
+  constexpr int kPlainTemplate = 1;
+  constexpr int kRiskTemplate = 20;
+  constexpr int kDisabledTemplate = 21;
+  constexpr int kLateTemplate = 22;
+  int plain = test.sessions[0];
+  const std::pair<int, int> added[] = {{kRemoving, 0}, {kClosing, 1}, {kStale, 0}, {kWindow, 1}};
+  for (auto [session, port] : added) {
+    env.config.sessions[session] = test.session_defaults(session, port);
+    test.sessions.push_back(session);
+  }
+  // no order of these sessions can be offered within one cycle of its start
+  for (int session : {kRemoving, kClosing, kStale}) env.config.sessions[session].deadline = 1;
+  env.config.sessions[kWindow].snd_wnd_raw = 0;
+  test.set_template(kRiskTemplate, 24, {{0, 4}, {8, 4}});
+  test.set_template(kDisabledTemplate, 40, {{0, 4}, {8, 4}, {20, 2}});
+  env.config.templates[kDisabledTemplate].enabled = false;
+  test.set_template(kLateTemplate, 16, {{0, 8}});
+  // CTRL.RISK_KILL rejects every order of a buy template
+  env.config.risk_enable = true;
+  env.config.risk_kill = true;
+  if (!test.bring_up()) return false;
+  Checker& check = env.check;
+  test.check_pcaps = false;
+  test.allowed_peer_flags = {"tcp.analysis.duplicate_ack"};
+  env.host_rx->ready_probability = 1.0;
+
+  gsk::RiskDescriptor buy;
+  buy.risk_class = gsk::RiskClass::kBuy;
+  buy.quantity_slot = 0;
+  buy.price_slot = 1;
+  buy.price_max = 0xFFFFFFFFu;
+  test.driver.stage_descriptor(buy);
+  for (int tpl : {kRiskTemplate, kDisabledTemplate}) {
+    test.driver.expect_ok(test.driver.risk_command(gsk::RiskOp::kCommitDescriptor, tpl),
+                          "descriptor commit of template " + text(tpl));
+  }
+
+  // orders that reached the head behind a closed window before their template
+  // was disabled, ahead of the removal because TPL_CTRL is refused while
+  // CMD_BUSY is set
+  std::vector<OrderCase> cases;
+  for (int i = 0; i < 3; i++) {
+    gsk::Trigger trigger = test.random_trigger(kWindow, kLateTemplate);
+    test.send_pair(trigger, 0, {}, {}, true, true, test.feeds_free() + 30);
+    cases.push_back({trigger.id, kWindow, kLateTemplate, PayloadFault::kNone,
+                     gsk::Outcome::kTemplateDisabled});
+  }
+  env.run(test.feeds_free() - env.cycle + 400);
+  check.expect(env.write(reg::template_descriptor(kLateTemplate) + reg::kTemplateControl, 0) ==
+                   reg::kOkay,
+               "disable of a template with queued orders refused");
+  env.config.templates[kLateTemplate].enabled = false;
+
+  // a removal held open by an unacknowledged host segment
+  int removing_port = env.config.sessions[kRemoving].port;
+  PeerSession& removing_peer = env.peers[removing_port]->sessions[kRemoving];
+  removing_peer.withhold_acks = true;
+  Bytes data(200);
+  for (uint8_t& byte : data) byte = static_cast<uint8_t>(env.random());
+  env.host_tx->send(gsk::encode_record(gsk::RecordType::kPayload, kRemoving, data));
+  env.run_until([&] { return env.host_tx->idle(); }, 20000, "payload record accepted");
+  test.host_segments.push_back({kRemoving, data, env.host_tx->accept_cycles.back()});
+  env.run(2000);
+  check.expect(env.read(reg::session_word(kRemoving, 1)) != env.read(reg::session_word(kRemoving, 2)),
+               "the host segment of session " + text(kRemoving) + " was acknowledged while withheld");
+  check.expect(test.driver.session_command(kRemoving, 1) == reg::kOkay, "remove refused");
+  uint64_t remove_response = env.cycle;
+  test.expected_events[kRemoving].push_back({static_cast<int>(gsk::SessionEvent::kRemoved), 0});
+
+  // a FIN closes the other session
+  ExchangePeer& closing_peer = *env.peers[env.config.sessions[kClosing].port];
+  PeerSession& closing_state = closing_peer.sessions[kClosing];
+  gsk::TcpFields fin;
+  fin.seq = closing_state.snd_nxt;
+  fin.ack = closing_state.rcv_nxt;
+  fin.window = closing_state.window_raw;
+  fin.flags = gsk::kTcpFin | gsk::kTcpAck;
+  closing_peer.send_segment(kClosing, fin, {});
+  closing_state.snd_nxt++;
+  test.expected_events[kClosing].push_back({static_cast<int>(gsk::SessionEvent::kFin), 0});
+  env.run_until([&] { return session_event_cycle(env, kClosing, gsk::SessionEvent::kFin) != 0; },
+                5000, "SEV_FIN record");
+  env.run(200);
+
+  // every session state, template state and payload fault
+  const PayloadFault faults[] = {PayloadFault::kNone,      PayloadFault::kReserved,
+                                 PayloadFault::kCountSix,  PayloadFault::kLong,
+                                 PayloadFault::kOverSlots, PayloadFault::kSessionBits,
+                                 PayloadFault::kTemplateBit};
+  for (int session : {plain, kAbsent, kRemoving, kClosing, kStale}) {
+    for (int tpl : {kPlainTemplate, kRiskTemplate, kDisabledTemplate}) {
+      for (PayloadFault fault : faults) {
+        // whether a trigger past its deadline is checked at all is open
+        if (session == kStale && tpl == kRiskTemplate && fault == PayloadFault::kNone) continue;
+        gsk::Trigger trigger = test.random_trigger(session, tpl);
+        int slots = env.config.templates[tpl].slot_count;
+        trigger.patch_count = static_cast<uint8_t>(env.random() % (slots + 1));
+        trigger.trail.clear();
+        switch (fault) {
+          case PayloadFault::kNone: break;
+          case PayloadFault::kReserved: trigger.reserved = 0x5A; break;
+          case PayloadFault::kCountSix: trigger.patch_count = 6; break;
+          case PayloadFault::kLong: trigger.trail.assign(gsk::kMaxTrailBytes + 40, 0x3C); break;
+          case PayloadFault::kOverSlots: trigger.patch_count = static_cast<uint8_t>(slots + 1); break;
+          case PayloadFault::kSessionBits: trigger.session_byte |= 0x40; break;
+          case PayloadFault::kTemplateBit: trigger.template_byte |= 0x80; break;
+        }
+
+        // the conditions at the head besides the model's own, first one given
+        gsk::Outcome head = gsk::Outcome::kSent;
+        if (session == kClosing) head = gsk::first_outcome(head, gsk::Outcome::kClosing);
+        if (tpl != kPlainTemplate) head = gsk::first_outcome(head, gsk::Outcome::kRisk);
+        if (env.config.sessions[session].deadline == 1) {
+          head = gsk::first_outcome(head, gsk::Outcome::kStale);
+        }
+        if (head != gsk::Outcome::kSent) test.outcome_override[trigger.id] = head;
+
+        // the outcome the amended rule gives, written out case by case
+        gsk::Outcome wanted = gsk::Outcome::kSent;
+        if (fault != PayloadFault::kNone) {
+          wanted = gsk::Outcome::kMalformed;
+        } else if (session == kRemoving) {
+          wanted = gsk::Outcome::kRemoved;
+        } else if (session == kAbsent) {
+          wanted = gsk::Outcome::kNoSession;
+        } else if (session == kClosing) {
+          wanted = gsk::Outcome::kClosing;
+        } else if (tpl == kDisabledTemplate) {
+          wanted = gsk::Outcome::kTemplateDisabled;
+        } else if (tpl == kRiskTemplate) {
+          wanted = gsk::Outcome::kRisk;
+        } else if (session == kStale) {
+          wanted = gsk::Outcome::kStale;
+        }
+        test.send_pair(trigger, 0, {}, {}, true, true, test.feeds_free() + 30);
+        cases.push_back({trigger.id, session, tpl, fault, wanted});
+      }
+    }
+  }
+  env.run(test.feeds_free() - env.cycle + 1000);
+
+  // open the window, then let the removal complete
+  env.peers[env.config.sessions[kWindow].port]->set_window(kWindow, 0xFFFF);
+  env.config.sessions[kWindow].snd_wnd_raw = 0xFFFF;
+  check.expect((env.read(reg::kStatus) & reg::kStatusCommandBusy) != 0,
+               "removal of session " + text(kRemoving) + " completed with data outstanding");
+  removing_peer.withhold_acks = false;
+  env.peers[removing_port]->send_ack(kRemoving);
+  env.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusCommandBusy) == 0; }, 50000,
+                "removal completing");
+  env.run_until([&] { return session_event_cycle(env, kRemoving, gsk::SessionEvent::kRemoved) != 0; },
+                20000, "SEV_REMOVED record");
+  uint64_t released = session_event_cycle(env, kRemoving, gsk::SessionEvent::kRemoved);
+  test.removals[kRemoving] = {remove_response, released};
+  test.removed_at[kRemoving] = released;
+
+  size_t sent = 0;
+  for (const OrderCase& order : cases) sent += order.wanted == gsk::Outcome::kSent;
+  test.min_orders = sent;
+  // risk rejects of the model carry the kill reason, the first of all
+  gsk::RiskLimits limits;
+  gsk::RiskExposure exposure;
+  gsk::RiskValues values;
+  gsk::RiskReason kill = gsk::risk_reason(buy, values, limits, exposure, true);
+  for (const OrderCase& order : cases) {
+    if (order.tpl != kPlainTemplate) test.risk_reasons[order.id] = kill;
+  }
+  bool ok = test.finish();
+
+  // the model gives the outcome of every case as the rule has it
+  std::map<uint64_t, gsk::Outcome> model;
+  std::map<gsk::Outcome, uint64_t> counts;
+  for (const gsk::Commit& commit : test.dedup->commits()) {
+    model[commit.id] = commit.outcome;
+    counts[commit.outcome]++;
+  }
+  for (const OrderCase& order : cases) {
+    auto found = model.find(order.id);
+    std::string what = "session " + text(order.session) + ", template " + text(order.tpl) + ", " +
+                       fault_name(order.fault);
+    if (found == model.end()) {
+      check.fail(what + ": no outcome in the model");
+      continue;
+    }
+    check.expect(found->second == order.wanted,
+                 what + ": model outcome " + gsk::outcome_name(found->second) + ", rule " +
+                     gsk::outcome_name(order.wanted));
+  }
+  std::map<uint64_t, gsk::Outcome> reported;
+  const auto& records = env.host_rx->records;
+  for (size_t i = test.host_records_from; i < records.size(); i++) {
+    gsk::TriggerReport report;
+    if (gsk::parse_trigger_report(gsk::decode_record(records[i].bytes), report) && !report.compact) {
+      reported[report.id] = report.outcome;
+    }
+  }
+  for (const OrderCase& order : cases) {
+    auto found = reported.find(order.id);
+    if (found != reported.end() && found->second == order.wanted) continue;
+    std::printf("session %d, template %d, %s: %s expected, block reported %s\n", order.session,
+                order.tpl, fault_name(order.fault), gsk::outcome_name(order.wanted),
+                found == reported.end() ? "nothing" : gsk::outcome_name(found->second));
+  }
+  expect_counter(env, "SST_STALE", reg::sched_counter(6), counts[gsk::Outcome::kStale]);
+  expect_counter(env, "SST_MALFORMED", reg::sched_counter(7), counts[gsk::Outcome::kMalformed]);
+  expect_counter(env, "SST_NO_SESSION", reg::sched_counter(8), counts[gsk::Outcome::kNoSession]);
+  expect_counter(env, "SST_TPL_DISABLED", reg::sched_counter(9),
+                 counts[gsk::Outcome::kTemplateDisabled]);
+  std::printf("%zu cases, %zu sent, removal from cycle %llu to %llu\n", cases.size(), sent,
+              static_cast<unsigned long long>(remove_response),
+              static_cast<unsigned long long>(released));
+  return ok && check.failures.empty();
+}
+
+namespace {
+
 const bool registered = [] {
   auto& tests = added_tests();
   tests["tc_deadline_start"] = tc_deadline_start;
@@ -1479,6 +1747,7 @@ const bool registered = [] {
   tests["tc_gen_sample_window"] = tc_gen_sample_window;
   tests["tc_block_cap_hit"] = tc_block_cap_hit;
   tests["tc_abort_report_drop"] = tc_abort_report_drop;
+  tests["tc_outcome_order"] = tc_outcome_order;
   return true;
 }();
 

@@ -1892,4 +1892,424 @@ bool tc_counters(Env& env) {
   return ok && check.failures.empty();
 }
 
+namespace {
+
+std::string word_text(uint32_t value) {
+  char buffer[16];
+  std::snprintf(buffer, sizeof buffer, "0x%08X", value);
+  return buffer;
+}
+
+// descriptor words as the driver writes them from a template's settings
+struct DescriptorWords {
+  uint32_t length = 0;
+  uint32_t slot01 = 0;
+  uint32_t slot23 = 0;
+};
+
+DescriptorWords descriptor_words(const gsk::TemplateConfig& config) {
+  DescriptorWords words;
+  words.length = static_cast<uint32_t>(config.payload.size());
+  uint32_t slots[2] = {0, 0};
+  for (int k = 0; k < gsk::kNumSlots; k++) {
+    const gsk::SlotConfig& slot = config.slots[k];
+    uint32_t field = (slot.offset & 0xFFu) | ((slot.width & 0xFu) << 8) |
+                     (k < config.slot_count ? 1u << 15 : 0);
+    slots[k / 2] |= field << (16 * (k % 2));
+  }
+  words.slot01 = slots[0];
+  words.slot23 = slots[1];
+  return words;
+}
+
+uint32_t payload_word(const gsk::Bytes& payload, size_t at) {
+  uint32_t word = 0;
+  for (size_t i = 0; i < 4 && at + i < payload.size(); i++) {
+    word |= static_cast<uint32_t>(payload[at + i]) << (8 * i);
+  }
+  return word;
+}
+
+// template bytes and descriptors read as written, every template disabled
+void expect_templates_kept(TopTest& test, const std::string& when) {
+  Env& env = test.env;
+  for (int tpl : test.templates) {
+    const gsk::TemplateConfig& config = env.config.templates[tpl];
+    DescriptorWords words = descriptor_words(config);
+    uint32_t base = reg::template_descriptor(tpl);
+    std::string what = when + ": template " + text(tpl);
+    uint32_t length = env.read(base + reg::kTemplateLength);
+    uint32_t slot01 = env.read(base + reg::kTemplateSlot01);
+    uint32_t slot23 = env.read(base + reg::kTemplateSlot23);
+    uint32_t control = env.read(base + reg::kTemplateControl);
+    env.check.expect(length == words.length, what + ": TPL_LEN reads " + text(length) + ", " +
+                                                 text(words.length) + " written");
+    env.check.expect(slot01 == words.slot01, what + ": TPL_SLOT01 reads " + word_text(slot01) +
+                                                 ", " + word_text(words.slot01) + " written");
+    env.check.expect(slot23 == words.slot23, what + ": TPL_SLOT23 reads " + word_text(slot23) +
+                                                 ", " + word_text(words.slot23) + " written");
+    env.check.expect((control & 3) == 0, what + ": TPL_CTRL reads " + word_text(control) +
+                                             ", neither enabled nor in use expected");
+    size_t differ = 0;
+    for (size_t at = 0; at < config.payload.size(); at += 4) {
+      uint32_t word = env.read(reg::template_byte_word(tpl, static_cast<int>(at)));
+      differ += word != payload_word(config.payload, at);
+    }
+    env.check.expect(differ == 0, what + ": " + text(differ) + " words of template bytes changed");
+  }
+}
+
+// readback words 1 to 7 of installed sessions
+using Readback = std::map<int, std::vector<uint32_t>>;
+
+Readback read_sessions(Env& env, const std::vector<int>& sessions) {
+  Readback words;
+  for (int session : sessions) {
+    for (int w = 1; w < 8; w++) words[session].push_back(env.read(reg::session_word(session, w)));
+  }
+  return words;
+}
+
+void expect_sessions_kept(Env& env, const Readback& before, const std::string& when) {
+  const char* names[] = {"R_SND_UNA", "R_SND_NXT", "R_SND_WND", "R_SND_WL1",
+                         "R_SND_WL2", "R_ACK_SENT", "R_RCV_NXT"};
+  for (const auto& [session, words] : before) {
+    std::string what = when + ": session " + text(session);
+    uint32_t state = env.read(reg::session_word(session, 0));
+    env.check.expect((state & 1) == 0, what + ": INSTALLED set after the reset");
+    for (int w = 1; w < 8; w++) {
+      uint32_t value = env.read(reg::session_word(session, w));
+      env.check.expect(value == words[w - 1], what + ": " + names[w - 1] + " reads " +
+                                                  word_text(value) + ", " +
+                                                  word_text(words[w - 1]) + " before the reset");
+    }
+  }
+}
+
+// enable again after the reset, with nothing rewritten. A refused enable is
+// retried with TPL_LEN written again, and then with the whole template, so
+// that the orders after it still show what the block kept.
+void enable_kept_templates(TopTest& test, const std::string& when) {
+  Env& env = test.env;
+  for (int tpl : test.templates) {
+    const gsk::TemplateConfig& config = env.config.templates[tpl];
+    if (!config.enabled) continue;
+    uint32_t base = reg::template_descriptor(tpl);
+    std::string what = when + ": template " + text(tpl);
+    uint8_t response = env.write(base + reg::kTemplateControl, 0);
+    env.check.expect(response == reg::kOkay, what + ": disable answered " + text(response));
+    response = env.write(base + reg::kTemplateControl, 1);
+    env.check.expect(response == reg::kOkay,
+                     what + ": enable of the kept descriptor answered " + text(response));
+    if (response == reg::kOkay) continue;
+    env.write(base + reg::kTemplateLength, static_cast<uint32_t>(config.payload.size()));
+    response = env.write(base + reg::kTemplateControl, 1);
+    std::printf("%s: enable after TPL_LEN alone was written again answered %d\n", what.c_str(),
+                response);
+    if (response != reg::kOkay) test.driver.write_template(tpl, true);
+  }
+}
+
+// every template with every patch count, on every session in turn
+int send_template_cases(TopTest& test, const std::vector<int>& sessions, int rounds) {
+  Env& env = test.env;
+  int sent = 0;
+  for (int round = 0; round < rounds; round++) {
+    for (int tpl : test.templates) {
+      for (int count = 0; count <= env.config.templates[tpl].slot_count; count++) {
+        int session = sessions[sent % sessions.size()];
+        gsk::Trigger trigger = test.random_trigger(session, tpl);
+        trigger.patch_count = static_cast<uint8_t>(count);
+        test.send_pair(trigger, 0, {}, {}, true, true, test.feeds_free() + 20);
+        sent++;
+      }
+    }
+  }
+  return sent;
+}
+
+void start_life(TopTest& test) {
+  Env& env = test.env;
+  for (int p = 0; p < gsk::kNumPorts; p++) test.frames_from_index[p] = env.block_frames[p].size();
+  test.host_records_from = env.host_rx->records.size();
+  test.copies_from_cycle = env.cycle;
+}
+
+// the second half of a bring-up, without the template writes
+bool restart_kept(TopTest& test, const Readback& sessions, const std::string& when) {
+  Env& env = test.env;
+  if (!test.driver.wait_init()) return false;
+  test.driver.program_globals();
+  expect_templates_kept(test, when);
+  expect_sessions_kept(env, sessions, when);
+  enable_kept_templates(test, when);
+  bool ok = true;
+  for (int session : test.sessions) ok &= test.driver.install_session(session);
+  start_life(test);
+  return ok;
+}
+
+}  // namespace
+
+// A reset disables the templates but keeps their bytes and descriptors, so
+// enabling them again without a rewrite must give the same orders. Template
+// 0 is TPL_LEN 181 with TPL_SLOT01 0x84088800 and TPL_SLOT23 0x0110820C.
+bool tc_reset_keeps_templates(Env& env) {
+  TopTest test(env);
+  test.default_config(4);
+  test.set_template(0, 181, {{0, 8}, {8, 4}, {12, 2}});
+  env.config.templates[0].slots[3] = {16, 1};
+  test.set_template(9, 64, {{60, 4}, {0, 1}});
+  test.set_template(127, 200, {{192, 8}, {100, 8}, {7, 3}, {150, 2}});
+  if (!test.bring_up()) return false;
+  Checker& check = env.check;
+  test.check_pcaps = false;
+
+  DescriptorWords words = descriptor_words(env.config.templates[0]);
+  check.expect(words.slot01 == 0x84088800u && words.slot23 == 0x0110820Cu,
+               "template 0 slot words " + word_text(words.slot01) + " and " +
+                   word_text(words.slot23));
+
+  // first life
+  int orders = send_template_cases(test, test.sessions, 2);
+  test.min_orders = orders;
+  bool ok = test.finish();
+
+  // reset on an idle block
+  Readback idle = read_sessions(env, test.sessions);
+  env.apply_reset(4);
+  if (!restart_kept(test, idle, "idle reset")) return false;
+  orders = send_template_cases(test, test.sessions, 2);
+  test.min_orders = orders;
+  ok &= test.finish();
+
+  // reset in the middle of traffic on two sessions, the other two idle
+  std::vector<int> busy(test.sessions.begin(), test.sessions.begin() + 2);
+  std::vector<int> quiet(test.sessions.begin() + 2, test.sessions.end());
+  Readback kept = read_sessions(env, quiet);
+  send_template_cases(test, busy, 1);
+  env.run_until([&] { return env.port_tx[0]->in_frame() || env.port_tx[1]->in_frame(); }, 20000,
+                "an order on the wire");
+  env.begin_reset();
+  env.cancel_pending(env.cycle + 1);
+  env.host_tx->reset();
+  uint64_t end = env.cycle + 40;
+  for (const auto& line : env.feeds) end = std::max(end, line->next_free() + 4);
+  for (const auto& line : env.port_rx) end = std::max(end, line->next_free() + 4);
+  env.run(end - env.cycle);
+  env.end_reset();
+  if (!restart_kept(test, kept, "reset in traffic")) return false;
+  orders = send_template_cases(test, test.sessions, 2);
+  test.min_orders = orders;
+  ok &= test.finish();
+  return ok && check.failures.empty();
+}
+
+// An install whose BLOCK_CAP cannot hold a segment of MSS bytes is refused,
+// and one at exactly that cap carries MSS-byte host segments and 256-byte
+// orders.
+bool tc_install_block_cap(Env& env) {
+  TopTest test(env);
+  test.default_config(4);
+  if (!test.bring_up()) return false;
+  Checker& check = env.check;
+  test.check_pcaps = false;
+  test.allowed_peer_flags = {"tcp.analysis.duplicate_ack"};
+
+  // one block short, MSS from 256 to 1,460, and caps 1 to 4 for a template of
+  // 256 bytes
+  struct Refused {
+    int mss;
+    int cap;
+  };
+  std::vector<Refused> refused;
+  for (int mss : {256, 257, 300, 496, 497, 700, 1000, 1420, 1421, 1460}) {
+    refused.push_back({mss, gsk::segment_blocks(mss) - 1});
+  }
+  for (int cap = 1; cap <= 3; cap++) refused.push_back({256, cap});
+  int spare = 30;
+  for (const Refused& trial : refused) {
+    int session = spare++;
+    gsk::SessionConfig staged = test.session_defaults(session, session % 2);
+    staged.mss = static_cast<uint16_t>(trial.mss);
+    staged.block_cap = static_cast<uint16_t>(trial.cap);
+    std::string what = "install of session " + text(session) + " with MSS " + text(trial.mss) +
+                       " and BLOCK_CAP " + text(trial.cap);
+    if (!gsk::install_refused(staged)) {
+      check.fail(what + ": the model accepts it");
+      continue;
+    }
+    test.driver.stage_session(staged);
+    uint8_t response = test.driver.session_command(session, 0);
+    env.run(8);
+    bool installed = env.read(reg::session_word(session, 0)) & 1;
+    check.expect(response == reg::kSlaveError, what + " answered " + text(response) +
+                                                   ", SLVERR expected");
+    check.expect(!installed, what + ": the session reads as installed");
+    if (!installed) continue;
+
+    // take the session out again so that it does not disturb the rest
+    if (test.driver.session_command(session, 1) == reg::kOkay) {
+      test.expected_events[session].push_back({static_cast<int>(gsk::SessionEvent::kRemoved), 0});
+    }
+    env.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusCommandBusy) == 0; }, 20000,
+                  "removal of a session installed below its cap");
+  }
+
+  // installs at exactly the cap
+  std::vector<int> capped;
+  for (int mss : {1460, 256, 700, 300}) {
+    int session = spare++;
+    gsk::SessionConfig config = test.session_defaults(session, session % 2);
+    config.mss = static_cast<uint16_t>(mss);
+    config.block_cap = static_cast<uint16_t>(gsk::segment_blocks(mss));
+    check.expect(!gsk::install_refused(config), "the model refuses MSS " + text(mss) +
+                                                    " with BLOCK_CAP " + text(config.block_cap));
+    env.config.sessions[session] = config;
+    if (!test.driver.install_session(session)) return false;
+    test.sessions.push_back(session);
+    capped.push_back(session);
+  }
+
+  // the staging time of a record is not specified, so records and triggers
+  // of one session are kept far apart
+  constexpr uint64_t kGap = 400;
+  auto send_record = [&](int session, size_t size) {
+    Bytes payload(size);
+    for (uint8_t& byte : payload) byte = static_cast<uint8_t>(env.random());
+    env.host_tx->send(gsk::encode_record(gsk::RecordType::kPayload, session, payload));
+    bool accepted = env.run_until([&] { return env.host_tx->idle(); }, 20000,
+                                  "payload record of session " + text(session) + " accepted");
+    if (accepted) test.host_segments.push_back({session, payload, env.host_tx->accept_cycles.back()});
+    env.run(kGap);
+    return accepted;
+  };
+  int triggers = 0;
+  bool ok = true;
+  for (int round = 0; round < 3; round++) {
+    for (int session : capped) {
+      ok &= send_record(session, env.config.sessions[session].mss);
+      for (int i = 0; i < 3; i++) {
+        test.send_pair(test.random_trigger(session, i == 2 ? 2 : 3), 0, {}, {}, true, true,
+                       test.feeds_free() + 20);
+        triggers++;
+      }
+      env.run(test.feeds_free() - env.cycle + kGap);
+    }
+    // host transmit keeps flowing for the other sessions
+    for (int i = 0; i < 4; i++) ok &= send_record(test.sessions[i], 1 + env.random() % 1460);
+  }
+  check.expect(ok, "a host payload record was not accepted");
+  test.min_orders = triggers;
+  ok &= test.finish();
+  std::printf("%zu installs below the cap, %zu host segments, %d triggers\n", refused.size(),
+              test.host_segments.size(), triggers);
+  return ok && check.failures.empty();
+}
+
+// A template disable written just after a remove's write response meets the
+// removal at its end. While CMD_BUSY is set it is refused with no side
+// effect, and once it is clear it disables the template. The specification
+// gives no cycle for the end of a removal, so either answer is taken and the
+// orders that follow must match it.
+bool tc_remove_then_refused_command(Env& env) {
+  TopTest test(env);
+  test.default_config(2);
+  constexpr int kFirstTemplate = 10;
+  constexpr int kDelays = 6;
+  for (int i = 0; i < 2 * kDelays; i++) {
+    test.set_template(kFirstTemplate + i, 24 + 4 * i, {{0, 4}, {8, 2}});
+  }
+  if (!test.bring_up()) return false;
+  Checker& check = env.check;
+  test.check_pcaps = false;
+  AxilMaster& axil = *env.axil;
+  int refused = 0;
+  int accepted = 0;
+
+  for (int i = 0; i < 2 * kDelays; i++) {
+    int delay = i % kDelays;
+    int session = 50 + i;
+    int tpl = kFirstTemplate + i;
+    env.config.sessions[session] = test.session_defaults(session, i % 2);
+    if (!test.driver.install_session(session)) return false;
+    // the second sweep removes a session that carried an acknowledged order
+    if (i >= kDelays) {
+      test.send_pair(test.random_trigger(session, 1), 0, {}, {}, true, true,
+                     test.feeds_free() + 20);
+    }
+    env.run(test.feeds_free() - env.cycle + 2000);
+
+    axil.max_delay = 0;
+    double ready = axil.ready_probability;
+    axil.ready_probability = 1.0;
+    int remove = axil.post_write(reg::kSessionCommand, static_cast<uint32_t>(session) | (1u << 8));
+    env.run_until([&] { return axil.done(remove); }, 5000, "remove answered");
+    if (!axil.done(remove)) return false;
+    uint64_t response = axil.result(remove).cycle;
+    check.expect(axil.result(remove).response == reg::kOkay,
+                 "remove of idle session " + text(session) + " answered " +
+                     text(axil.result(remove).response));
+    while (env.cycle < response + delay) env.step();
+    int disable = axil.post_write(reg::template_descriptor(tpl) + reg::kTemplateControl, 0);
+    env.run_until([&] { return axil.done(disable); }, 5000, "template disable answered");
+    axil.max_delay = 3;
+    axil.ready_probability = ready;
+    if (!axil.done(disable)) return false;
+    uint8_t answer = axil.result(disable).response;
+    uint64_t complete = axil.complete_cycles.count(disable) ? axil.complete_cycles.at(disable) : 0;
+    check.expect(axil.result(disable).cycle <= complete + 256,
+                 "template disable answered " + text(axil.result(disable).cycle - complete) +
+                     " cycles after it was complete");
+    std::printf("session %d removed, response at %llu, disable of template %d complete %lld "
+                "cycles later, answered %d\n",
+                session, static_cast<unsigned long long>(response), tpl,
+                static_cast<long long>(complete - response), answer);
+
+    env.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusCommandBusy) == 0; }, 20000,
+                  "removal completing");
+    std::printf("session %d: CMD_BUSY read clear at cycle %llu\n", session,
+                static_cast<unsigned long long>(env.cycle));
+    test.expected_events[session].push_back({static_cast<int>(gsk::SessionEvent::kRemoved), 0});
+    check.expect((env.read(reg::session_word(session, 0)) & 1) == 0,
+                 "session " + text(session) + " still installed after its removal");
+    bool enabled = env.read(reg::template_descriptor(tpl) + reg::kTemplateControl) & 1;
+    std::string what = "disable of template " + text(tpl) + " " + text(delay) +
+                       " cycles after the remove's response";
+    if (answer == reg::kSlaveError) {
+      refused++;
+      check.expect(enabled, what + " answered SLVERR but disabled the template");
+    } else if (answer == reg::kOkay) {
+      accepted++;
+      check.expect(!enabled, what + " answered OKAY but the template is still enabled");
+      env.config.templates[tpl].enabled = false;
+    } else {
+      check.fail(what + " answered " + text(answer));
+    }
+    if (i >= kDelays) test.removed_at[session] = env.cycle;
+
+    // orders naming the template on the sessions that stay
+    for (int k = 0; k < 3; k++) {
+      gsk::Trigger trigger = test.random_trigger(test.sessions[k % 2], tpl);
+      test.send_pair(trigger, 0, {}, {}, true, true, test.feeds_free() + 20);
+    }
+  }
+  std::printf("disables refused %d, accepted %d\n", refused, accepted);
+  test.min_orders = 1;
+  bool ok = test.finish();
+  return ok && check.failures.empty();
+}
+
+namespace {
+
+const bool registered = [] {
+  auto& tests = added_tests();
+  tests["tc_reset_keeps_templates"] = tc_reset_keeps_templates;
+  tests["tc_install_block_cap"] = tc_install_block_cap;
+  tests["tc_remove_then_refused_command"] = tc_remove_then_refused_command;
+  return true;
+}();
+
+}  // namespace
+
 }  // namespace tb
