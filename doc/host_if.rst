@@ -168,6 +168,18 @@ from the first cycle after reset.
 
 A counter read takes two cycles more than a read of a plain register.
 
+Session commands
+----------------
+
+An install is checked against the staging registers in the cycle after the
+``SESS_CMD`` write is taken. ``BLOCK_CAP`` must cover the largest segment of
+the session, ceil((``MSS`` + 16) / 64) blocks, because a head segment that
+needs more blocks than the cap would never issue. A host payload segment holds at
+most ``MSS`` bytes and an order at most 256, and 256 is the smallest
+``MSS``. The block count is an add and a shift of ``S_MSS`` into a register.
+That register is one cycle behind ``S_MSS``, which is enough because a
+command reaches the check at least two cycles after the last staging write.
+
 Risk window
 -----------
 
@@ -229,8 +241,9 @@ of every register, refused writes, session commands, templates, readback, the
 nanosecond counter across a load and the rollover of its low word, counters
 under random pulses, interrupts, every record type of the host receive stream
 under random backpressure, a stopped host, the host transmit stream and a
-reset in traffic. A behavioural responder of the risk unit answers the risk
-window, and the risk cases cover the ``CTRL`` risk bits with ``RISK_KILL`` out
+reset in traffic. The install cases try, for ten values of ``MSS``, a
+``BLOCK_CAP`` of ceil((``MSS`` + 16) / 64) and one less. A behavioural
+responder of the risk unit answers the risk window, and the risk cases cover the ``CTRL`` risk bits with ``RISK_KILL`` out
 by the write response, every register of the window with partial writes,
 the refusals made here and by the unit, an exposure write before and after a
 removal, the exposure readback, the risk and session reject counters with

@@ -89,6 +89,11 @@ package gsk_host_if_pkg;
   localparam int ENTRY_CAP_MAX = NUM_ENTRIES;
   localparam int BLOCK_CAP_MAX = NUM_BLOCKS;
 
+  // retransmit blocks of a segment of len bytes, ceil((len + 16) / 64)
+  function automatic logic [10:0] segment_blocks(input logic [15:0] len);
+    return 11'((17'(len) + 17'(SEG_DESC_BYTES + BLOCK_BYTES - 1)) >> $clog2(BLOCK_BYTES));
+  endfunction
+
   // INFO words of the full trigger report and the abort report, with the
   // reject reason only beside the risk outcome or abort reason
   function automatic logic [31:0] trig_info(input outcome_e outcome, input risk_reason_e reason,

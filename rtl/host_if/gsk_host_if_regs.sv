@@ -254,6 +254,7 @@ module gsk_host_if_regs
 
   // session command
   sess_cfg_t                           stage_cfg;
+  logic       [            10:0]       mss_blocks_r;
   sess_op_e                            cmd_op;
   sess_t                               cmd_session;
   logic                                install_ok;
@@ -342,6 +343,16 @@ module gsk_host_if_regs
     stage_cfg.block_cap = rw_r[S_LIMITS][16+:BLOCK_CNT_W];
   end
 
+  // Blocks of the session's largest segment. The count is registered because
+  // a command comes at least two cycles after the write of S_MSS.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mss_blocks_r <= '0;
+    end else begin
+      mss_blocks_r <= segment_blocks(rw_r[S_MSS][15:0]);
+    end
+  end
+
   assign install_ok = stage_cfg.snd_wscale <= 4'(WSCALE_MAX) &&
       stage_cfg.rcv_wscale <= 4'(WSCALE_MAX) &&
       stage_cfg.mss >= 16'(MSS_MIN) && stage_cfg.mss <= 16'(MSS_MAX) &&
@@ -349,7 +360,8 @@ module gsk_host_if_regs
       stage_cfg.rto_init != '0 && stage_cfg.rto_init <= stage_cfg.rto_max &&
       stage_cfg.retry_limit != '0 &&
       stage_cfg.entry_cap != '0 && stage_cfg.entry_cap <= (ENTRY_W + 1)'(ENTRY_CAP_MAX) &&
-      stage_cfg.block_cap != '0 && stage_cfg.block_cap <= BLOCK_CNT_W'(BLOCK_CAP_MAX);
+      stage_cfg.block_cap != '0 && stage_cfg.block_cap <= BLOCK_CNT_W'(BLOCK_CAP_MAX) &&
+      stage_cfg.block_cap >= BLOCK_CNT_W'(mss_blocks_r);
 
   assign cmd_op = sess_op_e'(wdata_r[9:8]);
   assign cmd_session = wdata_r[SESS_W-1:0];
@@ -736,6 +748,10 @@ module gsk_host_if_regs
   ) && $stable(
       installed_r
   ) && !sess_cmd_valid_r);
+
+  mss_blocks_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ENG_EXEC |-> int'(mss_blocks_r) == (int'(rw_r[S_MSS][15:0]) + 16 + 63) / 64);
 
   refused_command_not_broadcast :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

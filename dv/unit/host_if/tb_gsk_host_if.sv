@@ -8,6 +8,9 @@ module tb_gsk_host_if;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam logic [1:0] DECERR = 2'b11;
 
+  // session of the install cases
+  localparam int LIMIT_SESSION = 1;
+
   // access types of the register map
   typedef enum int {
     ACC_RO,
@@ -1220,6 +1223,61 @@ module tb_gsk_host_if;
           rx_seen[0].body[1] == 32'h5EC0_0003 && rx_seen[0].body[2] == 32'hACC0_0003,
         "session event body");
     rx_seen.delete();
+  endtask
+
+  // remove of a session with nothing in flight, completed by its event
+  task automatic remove_idle(input int session);
+    write_ok('h2000, 32'h100 | session);
+    read_expect('h2000, 32'h100 | session, "SESS_CMD reads the remove");
+    send_event(0, session, SEV_REMOVED);
+    repeat (3) @(posedge clk);
+    read_expect('h014, 32'h0000_0005, "removal complete");
+    sess_model[session].installed = 1'b0;
+    write_ok('h018, 32'hff);
+    wait_rx_records(1);
+    check(rx_seen[0].header == {4'd7, 4'd0, 8'(session), 16'd12}, "event record of the removal");
+    rx_seen.delete();
+  endtask
+
+  // an install of LIMIT_SESSION over the staged session with other limits
+  task automatic try_install(input int mss, input int entry_cap, input int block_cap,
+                             input bit accepted, input string what);
+    logic [1:0] resp;
+    int seen = cmd_seen.size();
+    write_ok('h202C, 32'(mss));
+    write_ok('h203C, 32'h3 | (32'(entry_cap) << 8) | (32'(block_cap) << 16));
+    axi_write('h2000, LIMIT_SESSION, 4'hf, resp);
+    repeat (2) @(posedge clk);
+    check(resp == (accepted ? OKAY : SLVERR) && cmd_seen.size() == seen + int'(accepted), $sformatf(
+          "%s: MSS %0d, ENTRY_CAP %0d, BLOCK_CAP %0d %s",
+          what,
+          mss,
+          entry_cap,
+          block_cap,
+          accepted ? "accepted" : "refused"
+          ));
+    if (accepted) begin
+      check(
+          int'(cmd_seen[$].cfg.mss) == mss && int'(cmd_seen[$].cfg.entry_cap) == entry_cap &&
+            int'(cmd_seen[$].cfg.block_cap) == block_cap,
+          "install carries the limits");
+      sess_model[LIMIT_SESSION].installed = 1'b1;
+      remove_idle(LIMIT_SESSION);
+    end
+  endtask
+
+  // A BLOCK_CAP must hold the largest segment, ceil((MSS + 16) / 64) blocks.
+  task automatic test_block_cap();
+    int mss_cases[$] = '{256, 300, 303, 304, 305, 1000, 1460};
+    stage_session(0, 1000);
+    try_install(1460, 1, 2, 0, "BLOCK_CAP below the largest segment");
+    repeat (3) mss_cases.push_back(urand(256, 1460));
+    foreach (mss_cases[i]) begin
+      int blocks = (mss_cases[i] + 16 + 63) / 64;
+      try_install(mss_cases[i], 1, blocks - 1, 0, "BLOCK_CAP one below the largest segment");
+      try_install(mss_cases[i], 1, blocks, 1, "BLOCK_CAP of the largest segment");
+    end
+    stage_session(0, 1000);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2641,6 +2699,8 @@ module tb_gsk_host_if;
     test_quantum_zero();
     $display("[%0d] test_commands()", cycle);
     test_commands();
+    $display("[%0d] test_block_cap()", cycle);
+    test_block_cap();
     $display("[%0d] test_templates()", cycle);
     test_templates();
     $display("[%0d] test_readback()", cycle);
