@@ -180,6 +180,11 @@ most ``MSS`` bytes and an order at most 256, and 256 is the smallest
 That register is one cycle behind ``S_MSS``, which is enough because a
 command reaches the check at least two cycles after the last staging write.
 
+A removal in progress refuses ``TPL_CTRL`` and ``SESS_CMD`` writes. Its
+``SEV_REMOVED`` event can be taken in the very cycle in which such a write
+is refused, and then the event alone clears ``CMD_BUSY`` and the session's
+install bit.
+
 Risk window
 -----------
 
@@ -242,8 +247,12 @@ nanosecond counter across a load and the rollover of its low word, counters
 under random pulses, interrupts, every record type of the host receive stream
 under random backpressure, a stopped host, the host transmit stream and a
 reset in traffic. The install cases try, for ten values of ``MSS``, a
-``BLOCK_CAP`` of ceil((``MSS`` + 16) / 64) and one less. A behavioural
-responder of the risk unit answers the risk window, and the risk cases cover the ``CTRL`` risk bits with ``RISK_KILL`` out
+``BLOCK_CAP`` of ceil((``MSS`` + 16) / 64) and one less. A removal event is
+moved one cycle at a time across a ``TPL_CTRL`` write sent 0, 1 or 2 cycles
+after the remove's response. The case passes only when the earliest event
+lets the write through and a later one has it refused, so one delay puts
+the event in the cycle of the refusal. A behavioural responder of the risk
+unit answers the risk window, and the risk cases cover the ``CTRL`` risk bits with ``RISK_KILL`` out
 by the write response, every register of the window with partial writes,
 the refusals made here and by the unit, an exposure write before and after a
 removal, the exposure readback, the risk and session reject counters with

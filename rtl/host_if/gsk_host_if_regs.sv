@@ -734,7 +734,24 @@ module gsk_host_if_regs
   assign o_rsp_rdata = rsp_rdata_r;
 
 `ifndef SYNTHESIS
-  // an error response leaves every register as it was
+  // sessions that an event of the same cycle uninstalls or stops
+  logic [NUM_SESSIONS-1:0] evt_removed;
+  logic [NUM_SESSIONS-1:0] evt_stopped;
+
+  always_comb begin
+    evt_removed = '0;
+    evt_stopped = '0;
+    if (i_evt_taken && i_evt_kind == SEV_REMOVED) begin
+      evt_removed[i_evt_session] = 1'b1;
+    end
+    if (i_evt_taken && i_evt_kind inside {SEV_SYN, SEV_FIN, SEV_RST, SEV_RTO_HALT, SEV_REMOVED})
+    begin
+      evt_stopped[i_evt_session] = 1'b1;
+    end
+  end
+
+  // An error response leaves every register as it was. Only a session event
+  // of the same cycle may still uninstall or stop a session and end a remove.
   error_has_no_side_effect :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == ENG_EXEC && write_r && !(rw_any && !rw_refused) && !is_group &&
@@ -746,7 +763,13 @@ module gsk_host_if_regs
   ) && $stable(
       group_port_r
   ) && $stable(
-      installed_r
+      last_cmd_r
+  ) && installed_r == $past(
+      installed_r & ~evt_removed
+  ) && active_r == $past(
+      active_r & ~evt_stopped
+  ) && busy_r == $past(
+      busy_r && !(busy_session_r == i_evt_session && evt_removed != '0)
   ) && !sess_cmd_valid_r);
 
   mss_blocks_current :

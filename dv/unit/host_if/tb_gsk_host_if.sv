@@ -437,9 +437,12 @@ module tb_gsk_host_if;
 
   task automatic axi_write(input int addr, input logic [31:0] data, input logic [3:0] strb,
                            output logic [1:0] resp);
-    int address_delay = urand(0, 3);
-    int data_delay = urand(0, 3);
-    int response_delay = urand(0, 3);
+    axi_write_delayed(addr, data, strb, urand(0, 3), urand(0, 3), urand(0, 3), resp);
+  endtask
+
+  task automatic axi_write_delayed(input int addr, input logic [31:0] data, input logic [3:0] strb,
+                                   input int address_delay, input int data_delay,
+                                   input int response_delay, output logic [1:0] resp);
     fork
       begin
         repeat (address_delay) @(posedge clk);
@@ -1278,6 +1281,57 @@ module tb_gsk_host_if;
       try_install(mss_cases[i], 1, blocks, 1, "BLOCK_CAP of the largest segment");
     end
     stage_session(0, 1000);
+  endtask
+
+  // A write with no delay of its own.
+  task automatic axi_write_now(input int addr, input logic [31:0] data, output logic [1:0] resp);
+    axi_write_delayed(addr, data, 4'hf, 0, 0, 0, resp);
+  endtask
+
+  // A removal that completes while TPL_CTRL is written 0 to 2 cycles after the
+  // remove's response. The event is moved one cycle at a time from before the
+  // write to after it, so one of the delays puts it in the cycle in which the
+  // write is refused.
+  task automatic test_remove_race();
+    localparam int TEMPLATE = 9;
+    int control = 'h1800C + 16 * TEMPLATE;
+    for (int gap = 0; gap < 3; gap++) begin
+      logic [1:0] first_resp;
+      logic [1:0] resp;
+      bit refused = 0;
+      for (int delay = 0; delay < 10; delay++) begin
+        install(LIMIT_SESSION, 0, 1000);
+        write_ok('h018, 32'hff);
+        if (!tpl_enabled[TEMPLATE]) write_ok(control, 32'h1);
+        write_ok('h2000, 32'h100 | LIMIT_SESSION);
+        fork
+          begin
+            repeat (delay) @(posedge clk);
+            send_event(0, LIMIT_SESSION, SEV_REMOVED);
+          end
+          begin
+            repeat (gap) @(posedge clk);
+            axi_write_now(control, 32'h0, resp);
+          end
+        join
+        check(resp == OKAY || resp == SLVERR, "TPL_CTRL answers OKAY or SLVERR");
+        check(tpl_enabled[TEMPLATE] == (resp == SLVERR), "a refused TPL_CTRL leaves the template");
+        check(!refused || resp == SLVERR, "the write is refused for every later event");
+        if (delay == 0) first_resp = resp;
+        refused = resp == SLVERR;
+        repeat (3) @(posedge clk);
+        read_expect('h014, 32'h0000_0005, "removal complete");
+        sess_model[LIMIT_SESSION].installed = 1'b0;
+        axi_write('h2000, 32'h100 | LIMIT_SESSION, 4'hf, resp);
+        check(resp == SLVERR, "session uninstalled by its event");
+        write_ok('h018, 32'hff);
+        wait_rx_records(1);
+        rx_seen.delete();
+      end
+      check(first_resp == OKAY && refused, $sformatf(
+            "gap %0d: an early event lets the write through and a late one refuses it", gap));
+    end
+    if (tpl_enabled[TEMPLATE]) write_ok(control, 32'h0);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2703,6 +2757,8 @@ module tb_gsk_host_if;
     test_block_cap();
     $display("[%0d] test_templates()", cycle);
     test_templates();
+    $display("[%0d] test_remove_race()", cycle);
+    test_remove_race();
     $display("[%0d] test_readback()", cycle);
     test_readback();
     $display("[%0d] test_risk_ctrl()", cycle);
