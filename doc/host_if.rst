@@ -144,14 +144,16 @@ Statistics counters
 
 The 218 counters of the register map (6,976 bits) are kept in a RAM bank of
 256 words of 32 bits behind ``gsk_ram_1r1w``. Pulses from every unit can
-arrive in the same cycle, so each counter has an 11-bit pending count in
-flops that every pulse increments in parallel. The two ``TST_BYTES`` counters
-add the byte count of their port (``i_mac_bytes``, 0 to 4 a cycle) instead of
-a pulse, and each risk counter adds the pulses of both ports' verdicts
+arrive in the same cycle, so each counter has an 11-bit pending count in flops
+that every pulse increments in parallel. The two ``TST_BYTES`` counters add
+the byte count of their port (``i_mac_bytes``, 0 to 4 a cycle) instead of a
+pulse, and each risk counter adds the pulses of both ports' verdicts
 (``i_risk_stat``, 0 to 2 a cycle). The 64 session reject counters take one
-pulse each from ``i_risk_stat_reject``, all in the same cycle if need be. These pending counts and one bit per counter that records whether
-its RAM word has been written since reset are the only flops of the bank,
-because they are the only state updated in parallel.
+pulse each from ``i_risk_stat_reject``, all in the same cycle if need be. They
+fill the block at 0xB00 with sessions 0 to 31 and the block at 0xB80 with
+sessions 32 to 63. These pending counts and one bit per counter that records
+whether its RAM word has been written since reset are the only flops of the
+bank, because they are the only state updated in parallel.
 
 A read-modify-write pipeline flushes one counter a cycle. In stage 0 it reads
 the RAM word and takes the pending count, which restarts from the pulse of
@@ -172,9 +174,11 @@ Session commands
 ----------------
 
 An install is checked against the staging registers in the cycle after the
-``SESS_CMD`` write is taken. ``BLOCK_CAP`` must cover the largest segment of
-the session, ceil((``MSS`` + 16) / 64) blocks, because a head segment that
-needs more blocks than the cap would never issue. A host payload segment holds at
+``SESS_CMD`` write is taken. ``ENTRY_CAP`` and ``BLOCK_CAP`` are compared on
+their whole register fields, and only an accepted value is cut to the width
+of ``sess_cfg_t``. ``BLOCK_CAP`` must also cover the largest segment of the
+session, ceil((``MSS`` + 16) / 64) blocks, because a head segment that needs
+more blocks than the cap would never issue. A host payload segment holds at
 most ``MSS`` bytes and an order at most 256, and 256 is the smallest
 ``MSS``. The block count is an add and a shift of ``S_MSS`` into a register.
 That register is one cycle behind ``S_MSS``, which is enough because a
@@ -184,6 +188,51 @@ A removal in progress refuses ``TPL_CTRL`` and ``SESS_CMD`` writes. Its
 ``SEV_REMOVED`` event can be taken in the very cycle in which such a write
 is refused, and then the event alone clears ``CMD_BUSY`` and the session's
 install bit.
+
+Sizes of the build
+------------------
+
+At the layout sizes (``GSK_LAYOUT_SIZES`` in ``gsk_pkg``) the register map
+keeps the product's addresses and field widths, and only the number of
+sessions, in-flight entries and blocks per port changes. Fields that reach
+the scheduler narrower than in the register map are limited, never cut.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Item
+     - Product sizes
+     - Layout sizes
+   * - ``CAPS``
+     - 0x00804040
+     - 0x00804010
+   * - session reject counters
+     - 0xB00 to 0xBFC
+     - 0xB00 to 0xB3C, DECERR above
+   * - ``SESS_CMD`` for a session past the last
+     - none
+     - SLVERR
+   * - highest ``ENTRY_CAP`` of an install
+     - 64
+     - 16
+   * - highest ``BLOCK_CAP`` of an install
+     - 2,048
+     - 512
+   * - ``PORT_ENTRY_CAP`` seen by the scheduler
+     - the field, above 64 as 64
+     - the field, above 16 as 16
+   * - ``ENTRY_RESERVE`` seen by the scheduler
+     - the field
+     - the field, 16 and above as 15
+   * - session readback of sessions 16 to 63
+     - not applicable
+     - OKAY, the words of session ``s`` mod 16
+
+A reserve of 15 still admits a trigger when all 16 entries are free, where
+the register map's rule for a reserve of 16 or more would admit none. The
+scheduler's reserve input has the width of an entry index, so the
+difference stays.
 
 Risk window
 -----------
@@ -202,7 +251,7 @@ the window answers DECERR. A write to the exposure readback, a ``RISK_CMD``
 write with a strobe clear, and an exposure write (``RCMD_WRITE_EXP``) for a
 session that the register file holds installed, which includes a session
 under removal, answer SLVERR. Every other refusal comes from the risk unit
-in ``err``.
+in ``err``, which includes a command whose index is past the last session.
 
 The answer of the risk unit is registered in ``gsk_host_if_risk`` and then in
 the engine's response register, so the AXI4-Lite response comes three cycles
@@ -246,18 +295,22 @@ of every register, refused writes, session commands, templates, readback, the
 nanosecond counter across a load and the rollover of its low word, counters
 under random pulses, interrupts, every record type of the host receive stream
 under random backpressure, a stopped host, the host transmit stream and a
-reset in traffic. The install cases try, for ten values of ``MSS``, a
-``BLOCK_CAP`` of ceil((``MSS`` + 16) / 64) and one less. A removal event is
-moved one cycle at a time across a ``TPL_CTRL`` write sent 0, 1 or 2 cycles
-after the remove's response. The case passes only when the earliest event
-lets the write through and a later one has it refused, so one delay puts
-the event in the cycle of the refusal. A behavioural responder of the risk
-unit answers the risk window, and the risk cases cover the ``CTRL`` risk bits with ``RISK_KILL`` out
-by the write response, every register of the window with partial writes,
-the refusals made here and by the unit, an exposure write before and after a
-removal, the exposure readback, the risk and session reject counters with
-every pulse high for several hundred cycles, and the reason bits of every
-report kind.
+reset in traffic. The install cases try every ``ENTRY_CAP`` above the entry
+count, ``BLOCK_CAP`` at and above the blocks per port, and for ten values of
+``MSS`` a ``BLOCK_CAP`` of ceil((``MSS`` + 16) / 64) and one less. A removal
+event is moved one cycle at a time across a ``TPL_CTRL`` write sent 0, 1 or 2
+cycles after the remove's response. The case passes only when the earliest
+event lets the write through and a later one has it refused, so one delay puts
+the event in the cycle of the refusal. The exported ``PORT_ENTRY_CAP`` and
+``ENTRY_RESERVE`` are checked after reset and for values around the entry
+count. The testbench takes its session numbers, counter block sizes and limits
+from ``gsk_pkg``, so it also runs at the layout sizes. A behavioural responder
+of the risk unit answers the risk window, and the risk cases cover the
+``CTRL`` risk bits with ``RISK_KILL`` out by the write response, every
+register of the window with partial writes, the refusals made here and by the
+unit, an exposure write before and after a removal, the exposure readback, the
+risk and session reject counters with every pulse high for several hundred
+cycles, and the reason bits of every report kind.
 
 .. list-table::
    :header-rows: 1
@@ -273,3 +326,7 @@ report kind.
      - seed 3, Verilator
    * - ``host_if_unit_macros``
      - seed 4, macro models (``GSK_MACROS``)
+   * - ``host_if_unit_layout``
+     - seed 5, layout sizes (``GSK_LAYOUT_SIZES``)
+   * - ``host_if_unit_layout_vl``
+     - seed 6, layout sizes, Verilator

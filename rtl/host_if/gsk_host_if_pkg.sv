@@ -94,6 +94,22 @@ package gsk_host_if_pkg;
     return 11'((17'(len) + 17'(SEG_DESC_BYTES + BLOCK_BYTES - 1)) >> $clog2(BLOCK_BYTES));
   endfunction
 
+  // A build with fewer entries than the fields can hold takes a larger cap as
+  // its entry count and a larger reserve as one less, so neither wraps.
+  function automatic logic [ENTRY_W:0] entry_cap_limit(input logic [6:0] field);
+    if (field > 7'(NUM_ENTRIES)) begin
+      return (ENTRY_W + 1)'(NUM_ENTRIES);
+    end
+    return field[ENTRY_W:0];
+  endfunction
+
+  function automatic logic [ENTRY_W-1:0] entry_reserve_limit(input logic [5:0] field);
+    if (7'(field) >= 7'(NUM_ENTRIES)) begin
+      return ENTRY_W'(NUM_ENTRIES - 1);
+    end
+    return field[ENTRY_W-1:0];
+  endfunction
+
   // INFO words of the full trigger report and the abort report, with the
   // reject reason only beside the risk outcome or abort reason
   function automatic logic [31:0] trig_info(input outcome_e outcome, input risk_reason_e reason,

@@ -254,8 +254,11 @@ module gsk_host_if_regs
 
   // session command
   sess_cfg_t                           stage_cfg;
+  logic       [             6:0]       entry_cap_field;
+  logic       [            11:0]       block_cap_field;
   logic       [            10:0]       mss_blocks_r;
   sess_op_e                            cmd_op;
+  logic       [             5:0]       cmd_session_field;
   sess_t                               cmd_session;
   logic                                install_ok;
   logic                                cmd_ok;
@@ -339,9 +342,13 @@ module gsk_host_if_regs
     stage_cfg.rto_init = rw_r[S_RTO][15:0];
     stage_cfg.rto_max = rw_r[S_RTO][31:16];
     stage_cfg.retry_limit = rw_r[S_LIMITS][3:0];
-    stage_cfg.entry_cap = rw_r[S_LIMITS][8+:ENTRY_W+1];
-    stage_cfg.block_cap = rw_r[S_LIMITS][16+:BLOCK_CNT_W];
+    stage_cfg.entry_cap = entry_cap_field[ENTRY_W:0];
+    stage_cfg.block_cap = block_cnt_t'(block_cap_field);
   end
+
+  // the limits are checked on the whole fields, only an accepted value is cut
+  assign entry_cap_field = rw_r[S_LIMITS][14:8];
+  assign block_cap_field = rw_r[S_LIMITS][27:16];
 
   // Blocks of the session's largest segment. The count is registered because
   // a command comes at least two cycles after the write of S_MSS.
@@ -359,15 +366,17 @@ module gsk_host_if_regs
       stage_cfg.token_burst != '0 &&
       stage_cfg.rto_init != '0 && stage_cfg.rto_init <= stage_cfg.rto_max &&
       stage_cfg.retry_limit != '0 &&
-      stage_cfg.entry_cap != '0 && stage_cfg.entry_cap <= (ENTRY_W + 1)'(ENTRY_CAP_MAX) &&
-      stage_cfg.block_cap != '0 && stage_cfg.block_cap <= BLOCK_CNT_W'(BLOCK_CAP_MAX) &&
-      stage_cfg.block_cap >= BLOCK_CNT_W'(mss_blocks_r);
+      entry_cap_field != '0 && entry_cap_field <= 7'(ENTRY_CAP_MAX) &&
+      block_cap_field != '0 && block_cap_field <= 12'(BLOCK_CAP_MAX) &&
+      block_cap_field >= 12'(mss_blocks_r);
 
   assign cmd_op = sess_op_e'(wdata_r[9:8]);
-  assign cmd_session = wdata_r[SESS_W-1:0];
+  assign cmd_session_field = wdata_r[5:0];
+  assign cmd_session = sess_t'(cmd_session_field);
 
+  // a build with fewer sessions refuses a command for one it does not have
   always_comb begin
-    cmd_ok = strb_r == 4'hf && init_done_r && !busy_r;
+    cmd_ok = strb_r == 4'hf && init_done_r && !busy_r && 7'(cmd_session_field) < 7'(NUM_SESSIONS);
     case (wdata_r[9:8])
       2'd0: cmd_ok = cmd_ok && !installed_r[cmd_session] && install_ok;
       2'd1: cmd_ok = cmd_ok && installed_r[cmd_session];
@@ -627,7 +636,7 @@ module gsk_host_if_regs
       end
 
       if (cmd_accept) begin
-        last_cmd_r <= {wdata_r[9:8], 2'd0, wdata_r[SESS_W-1:0]};
+        last_cmd_r <= {wdata_r[9:8], 2'd0, cmd_session_field};
         if (cmd_op == SCMD_INSTALL) begin
           installed_r[cmd_session] <= 1'b1;
           active_r[cmd_session]    <= 1'b1;
@@ -711,7 +720,7 @@ module gsk_host_if_regs
       o_cfg.port_vlan[p].vlan_id = rw_r[RW_PORT+PORT_REGS*p+P_PORT_VLAN][11:0];
       o_cfg.port_vlan[p].pcp = rw_r[RW_PORT+PORT_REGS*p+P_PORT_VLAN][14:12];
       o_cfg.port_vlan[p].tag_en = rw_r[RW_PORT+PORT_REGS*p+P_PORT_VLAN][15];
-      o_cfg.port_entry_cap[p] = rw_r[RW_PORT+PORT_REGS*p+P_PORT_ENTRY_CAP][ENTRY_W:0];
+      o_cfg.port_entry_cap[p] = entry_cap_limit(rw_r[RW_PORT+PORT_REGS*p+P_PORT_ENTRY_CAP][6:0]);
       o_cfg.quantum[p][CLS_NEW] = rw_r[RW_PORT+PORT_REGS*p+P_QUANTUM_0][11:0];
       o_cfg.quantum[p][CLS_RETX] = rw_r[RW_PORT+PORT_REGS*p+P_QUANTUM_0][27:16];
       o_cfg.quantum[p][CLS_ACK] = rw_r[RW_PORT+PORT_REGS*p+P_QUANTUM_1][11:0];
@@ -719,7 +728,7 @@ module gsk_host_if_regs
     end
     o_cfg.ip_ttl = rw_r[RW_IP_TTL][7:0];
     o_cfg.gen_period = rw_r[RW_GEN_PERIOD];
-    o_cfg.entry_reserve = rw_r[RW_ENTRY_RESERVE][ENTRY_W-1:0];
+    o_cfg.entry_reserve = entry_reserve_limit(rw_r[RW_ENTRY_RESERVE][5:0]);
   end
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group

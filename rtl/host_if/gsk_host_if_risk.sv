@@ -65,10 +65,12 @@ module gsk_host_if_risk
   end
 
   // The host interface keeps the install state, so it refuses an exposure
-  // write for an installed session or one under removal itself.
+  // write for an installed session or one under removal itself. An index past
+  // the last session is left to the risk unit to refuse.
   assign cmd_op = risk_op_e'(i_wdata[10:8]);
-  assign cmd_session = i_wdata[SESS_W-1:0];
-  assign exposure_refused = cmd_op == RCMD_WRITE_EXP && i_sess_installed[cmd_session];
+  assign cmd_session = sess_t'(i_wdata[6:0]);
+  assign exposure_refused = cmd_op == RCMD_WRITE_EXP && i_wdata[6:0] < 7'(NUM_SESSIONS) &&
+      i_sess_installed[cmd_session];
   assign refused = i_write && (is_exposure || (is_cmd && (!full_word || exposure_refused)));
 
   always_ff @(posedge i_clk) begin

@@ -32,7 +32,12 @@ module gsk_host_if_stats
   localparam int NUM_UNIT_COUNTERS = NUM_FEEDS * FST_COUNT + DST_COUNT + XST_COUNT + SST_COUNT +
       OST_COUNT + CST_COUNT + BST_COUNT + NUM_PORTS * (RST_COUNT + TST_COUNT) + HST_COUNT;
   localparam int NUM_COUNTERS = NUM_UNIT_COUNTERS + PST_COUNT + NUM_SESSIONS;
-  localparam int REJECT_BLOCK_SIZE = NUM_SESSIONS / 2;
+
+  // The register map gives the reject counter of session s the word 0xB00 +
+  // 4 * s, so the first block takes up to 32 sessions and the second the rest.
+  localparam int REJECT_LOW_SIZE = NUM_SESSIONS < 32 ? NUM_SESSIONS : 32;
+  localparam int REJECT_HIGH_SIZE = NUM_SESSIONS - REJECT_LOW_SIZE;
+
   localparam int CTR_W = $clog2(NUM_COUNTERS);
   localparam int CTR_SLOTS = 1 << CTR_W;
   localparam logic [CTR_W-1:0] LAST_COUNTER = CTR_W'(NUM_COUNTERS - 1);
@@ -45,8 +50,8 @@ module gsk_host_if_stats
   typedef logic [15:0][5:0] block_table_t;
 
   localparam block_table_t BLOCK_SIZE = {
-    6'(REJECT_BLOCK_SIZE),
-    6'(REJECT_BLOCK_SIZE),
+    6'(REJECT_HIGH_SIZE),
+    6'(REJECT_LOW_SIZE),
     6'(PST_COUNT),
     6'(HST_COUNT),
     6'(TST_COUNT),

@@ -8,8 +8,14 @@ module tb_gsk_host_if;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam logic [1:0] DECERR = 2'b11;
 
-  // session of the install cases
+  // sessions of the cases, inside the session count of the build
+  localparam int LAST_SESSION = NUM_SESSIONS - 1;
+  localparam int HIGH_SESSION = NUM_SESSIONS > 32 ? 20 : NUM_SESSIONS - 6;
+  localparam int FREE_SESSION = NUM_SESSIONS > 41 ? 40 : NUM_SESSIONS - 2;
   localparam int LIMIT_SESSION = 1;
+
+  // entry cap of the staged sessions, at most the entry count of the build
+  localparam int STAGE_ENTRY_CAP = NUM_ENTRIES < 32 ? NUM_ENTRIES : 32;
 
   // access types of the register map
   typedef enum int {
@@ -293,7 +299,7 @@ module tb_gsk_host_if;
     int base;
     reg_table.push_back('{'h000, ACC_RO, 32'h4753_4B54, 32'h0});
     reg_table.push_back('{'h004, ACC_RO, 32'h0001_0000, 32'h0});
-    reg_table.push_back('{'h008, ACC_RO, 32'h0080_4040, 32'h0});
+    reg_table.push_back('{'h008, ACC_RO, {16'h0080, 8'h40, 8'(NUM_SESSIONS)}, 32'h0});
     reg_table.push_back('{'h010, ACC_RW, 32'h0000_0030, 32'h0000_00FF});
     reg_table.push_back('{'h01C, ACC_RW, 32'h0000_00FF, 32'h0000_00FF});
     reg_table.push_back('{'h020, ACC_RW, 32'h0000_0040, 32'h0000_00FF});
@@ -337,6 +343,10 @@ module tb_gsk_host_if;
   localparam int RISK_BLOCK = 13;
   localparam int REJECT_BLOCK = 14;
 
+  // session reject counters, 32 sessions to a block
+  localparam int REJECT_LOW_SIZE = NUM_SESSIONS < 32 ? NUM_SESSIONS : 32;
+  localparam int REJECT_HIGH_SIZE = NUM_SESSIONS - REJECT_LOW_SIZE;
+
   int counter_base[NUM_BLOCKS] = '{
       'h400,
       'h480,
@@ -370,8 +380,8 @@ module tb_gsk_host_if;
       8,
       9,
       8,
-      32,
-      32
+      REJECT_LOW_SIZE,
+      REJECT_HIGH_SIZE
   };
 
   // host stream counters
@@ -554,7 +564,7 @@ module tb_gsk_host_if;
   function automatic bit risk_cmd_refused(input logic [31:0] command);
     risk_cmd_t fields = risk_cmd_t'(command);
     if (fields.op > RCMD_ADJUST) return 1;
-    if (fields.op != RCMD_COMMIT_DESC && fields.index[6]) return 1;
+    if (fields.op != RCMD_COMMIT_DESC && int'(fields.index) >= NUM_SESSIONS) return 1;
     if (fields.op == RCMD_ADJUST && fields.counter == 2'd3) return 1;
     if (fields.op == RCMD_COMMIT_DESC) begin
       return risk_words.exists(int'(RREG_DESC)) && risk_words[int'(RREG_DESC)][1:0] == 2'd3;
@@ -774,10 +784,14 @@ module tb_gsk_host_if;
     end
   end
 
-  // any block but the host streams', whose counters the unit drives itself
+  // any block with counters but the host streams', whose counters the unit drives itself
   function automatic int random_counter_block();
-    int block = urand(0, NUM_BLOCKS - 2);
-    return block >= HOST_BLOCK ? block + 1 : block;
+    int block;
+    do begin
+      block = urand(0, NUM_BLOCKS - 2);
+      block = block >= HOST_BLOCK ? block + 1 : block;
+    end while (counter_size[block] == 0);
+    return block;
   endfunction
 
   task automatic read_counter(input int block, input int index, output logic [31:0] value);
@@ -982,7 +996,8 @@ module tb_gsk_host_if;
         end
       end
       axi_write(counter_base[b], 32'h1, 4'hf, resp);
-      check(resp == SLVERR, "counter write answers SLVERR");
+      check(resp == (counter_size[b] > 0 ? SLVERR : DECERR),
+            "counter write answers SLVERR, or DECERR in a block without counters");
     end
 
     // every word past the last counter of a block
@@ -1059,7 +1074,8 @@ module tb_gsk_host_if;
         cfg.port_vlan[1].tag_en && cfg.port_vlan[1].pcp == 3'd3 &&
           cfg.port_vlan[1].vlan_id == 12'h123,
         "port VLAN exported");
-    check(cfg.port_entry_cap[1] == 7'h20, "port entry cap exported");
+    check(int'(cfg.port_entry_cap[1]) == (NUM_ENTRIES < 'h20 ? NUM_ENTRIES : 'h20),
+          "port entry cap exported");
     check(
         cfg.quantum[1][CLS_NEW] == 12'h456 && cfg.quantum[1][CLS_RETX] == 12'h123 &&
           cfg.quantum[1][CLS_ACK] == 12'hABC && cfg.quantum[1][CLS_RAW] == 12'h789,
@@ -1071,6 +1087,35 @@ module tb_gsk_host_if;
     check(cfg.ip_ttl == 8'h40 && cfg.gen_period == 32'h12A0_5F20 && cfg.entry_reserve == 6'd4,
           "global settings exported");
     write_ok('h010, 32'h0000_0030);
+  endtask
+
+  // A PORT_ENTRY_CAP above the entry count acts as the entry count and an
+  // ENTRY_RESERVE at or above it as one less.
+  task automatic test_entry_limits();
+    int caps[$] = '{0, 1, NUM_ENTRIES - 1, NUM_ENTRIES, NUM_ENTRIES + 1, 33, 64, 65, 127};
+    int reserves[$] = '{0, 4, NUM_ENTRIES - 1, NUM_ENTRIES, NUM_ENTRIES + 1, 33, 63};
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      check(int'(cfg.port_entry_cap[p]) == (NUM_ENTRIES < 64 ? NUM_ENTRIES : 64),
+            "port entry cap of the reset value");
+    end
+    check(int'(cfg.entry_reserve) == 4, "entry reserve of the reset value");
+    repeat (2) caps.push_back(urand(0, 127));
+    repeat (2) reserves.push_back(urand(0, 63));
+    foreach (caps[i]) begin
+      int port = urand(0, NUM_PORTS - 1);
+      int cap = caps[i] % 128;
+      write_ok('h198 + 'h40 * port, cap);
+      check(int'(cfg.port_entry_cap[port]) == (cap < NUM_ENTRIES ? cap : NUM_ENTRIES), $sformatf(
+            "PORT_ENTRY_CAP %0d of port %0d exported", cap, port));
+      write_ok('h198 + 'h40 * port, 32'h40);
+    end
+    foreach (reserves[i]) begin
+      int reserve = reserves[i] % 64;
+      write_ok('h028, reserve);
+      check(int'(cfg.entry_reserve) == (reserve < NUM_ENTRIES ? reserve : NUM_ENTRIES - 1),
+            $sformatf("ENTRY_RESERVE %0d exported", reserve));
+    end
+    write_ok('h028, 32'h4);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1088,7 +1133,7 @@ module tb_gsk_host_if;
     write_ok('h2030, 32'h0000_0440);
     write_ok('h2034, 32'h0000_1000);
     write_ok('h2038, 32'h0100_0010);
-    write_ok('h203C, 32'h0100_2003);
+    write_ok('h203C, 32'h0100_0003 | (STAGE_ENTRY_CAP << 8));
   endtask
 
   task automatic install(input int session, input int port, input int mss);
@@ -1111,7 +1156,8 @@ module tb_gsk_host_if;
           cmd_seen[$].cfg.token_rate == 8'h40 && cmd_seen[$].cfg.token_burst == 8'h04 &&
           cmd_seen[$].cfg.deadline == 24'h1000 && cmd_seen[$].cfg.rto_init == 16'h10 &&
           cmd_seen[$].cfg.rto_max == 16'h100 && cmd_seen[$].cfg.retry_limit == 4'd3 &&
-          cmd_seen[$].cfg.entry_cap == 7'h20 && cmd_seen[$].cfg.block_cap == 12'h100,
+          int'(cmd_seen[$].cfg.entry_cap) == STAGE_ENTRY_CAP &&
+          cmd_seen[$].cfg.block_cap == 12'h100,
         "install carries the staged fields");
     sess_model[session].installed = 1'b1;
     sess_port_model[session] = 1'(port);
@@ -1200,6 +1246,7 @@ module tb_gsk_host_if;
     check(
         cmd_seen.size() == seen + 1 && cmd_seen[$].op == SCMD_REMOVE && cmd_seen[$].session == 6'd3,
         "remove broadcast");
+    read_expect('h2000, 32'h103, "SESS_CMD reads the remove");
     read_expect('h014, 32'h0000_0007, "STATUS.CMD_BUSY during a remove");
     seen = cmd_seen.size();
     stage_session(0, 1000);
@@ -1269,10 +1316,20 @@ module tb_gsk_host_if;
     end
   endtask
 
-  // A BLOCK_CAP must hold the largest segment, ceil((MSS + 16) / 64) blocks.
-  task automatic test_block_cap();
+  // Limits on the whole register fields at the sizes of the build, and a
+  // BLOCK_CAP that holds the largest segment, ceil((MSS + 16) / 64) blocks.
+  task automatic test_install_limits();
     int mss_cases[$] = '{256, 300, 303, 304, 305, 1000, 1460};
+    logic [1:0] resp;
+    int seen;
     stage_session(0, 1000);
+    for (int cap = NUM_ENTRIES + 1; cap < 128; cap++) begin
+      try_install(1000, cap, 256, 0, "ENTRY_CAP above the entry count");
+    end
+    try_install(1000, NUM_ENTRIES, 256, 1, "ENTRY_CAP of the entry count");
+    try_install(1460, 1, gsk_pkg::NUM_BLOCKS + 1, 0, "BLOCK_CAP above the blocks of a port");
+    try_install(1460, 1, 4095, 0, "BLOCK_CAP of all ones");
+    try_install(1460, 1, gsk_pkg::NUM_BLOCKS, 1, "BLOCK_CAP of the blocks of a port");
     try_install(1460, 1, 2, 0, "BLOCK_CAP below the largest segment");
     repeat (3) mss_cases.push_back(urand(256, 1460));
     foreach (mss_cases[i]) begin
@@ -1280,6 +1337,18 @@ module tb_gsk_host_if;
       try_install(mss_cases[i], 1, blocks - 1, 0, "BLOCK_CAP one below the largest segment");
       try_install(mss_cases[i], 1, blocks, 1, "BLOCK_CAP of the largest segment");
     end
+
+    // a build with fewer sessions has none past its count
+    for (int session = NUM_SESSIONS; session < 64; session += 13) begin
+      seen = cmd_seen.size();
+      axi_write('h2000, session, 4'hf, resp);
+      check(resp == SLVERR, $sformatf("install of session %0d past the last", session));
+      axi_write('h2000, 32'h100 | (session - session % NUM_SESSIONS + 3), 4'hf, resp);
+      check(resp == SLVERR, "remove past the last session");
+      repeat (2) @(posedge clk);
+      check(cmd_seen.size() == seen, "no command past the last session broadcast");
+    end
+    read_expect('h2000, 32'h100 | LIMIT_SESSION, "refused commands leave SESS_CMD");
     stage_session(0, 1000);
   endtask
 
@@ -1828,8 +1897,8 @@ module tb_gsk_host_if;
     // overload and bucket reports carry the port of the installed session
     check(
         sess_model[5].installed && sess_port_model[5] && sess_model[3].installed &&
-              !sess_port_model[3] && !sess_model[40].installed,
-        "sessions 3 and 5 installed on ports 0 and 1, session 40 not installed");
+              !sess_port_model[3] && !sess_model[FREE_SESSION].installed,
+        "sessions 3 and 5 installed on ports 0 and 1, a free session not installed");
     report = random_report(0);
     report.session = 5;
     report.outcome = OUT_OVERLOAD;
@@ -1848,7 +1917,7 @@ module tb_gsk_host_if;
     check(!record.body[2][9], "bucket report of a port 0 session");
     rx_expected.push_back(record);
     send_report(report);
-    report.session = 40;
+    report.session = FREE_SESSION;
     report.outcome = OUT_OVERLOAD;
     record = full_report(report);
     check(!record.body[2][9], "overload report of a session not installed");
@@ -1883,9 +1952,9 @@ module tb_gsk_host_if;
         end
         begin
           record_t payload_record;
-          send_payload(urand(0, 63), $urandom, urand(1, 1460), payload_record);
+          send_payload(urand(0, LAST_SESSION), $urandom, urand(1, 1460), payload_record);
           rx_expected.push_back(payload_record);
-          send_payload(urand(0, 63), $urandom, urand(1, 8), payload_record);
+          send_payload(urand(0, LAST_SESSION), $urandom, urand(1, 8), payload_record);
           rx_expected.push_back(payload_record);
         end
         begin
@@ -1923,18 +1992,18 @@ module tb_gsk_host_if;
         begin
           send_event(0, 12, SEV_FIN);
           rx_expected.push_back(event_record(12, SEV_FIN));
-          send_event(2, 41, SEV_WND_BACK);
-          rx_expected.push_back(event_record(41, SEV_WND_BACK));
+          send_event(2, FREE_SESSION + 1, SEV_WND_BACK);
+          rx_expected.push_back(event_record(FREE_SESSION + 1, SEV_WND_BACK));
         end
         begin
-          send_event(1, 20 + round, SEV_RTO_HALT);
-          rx_expected.push_back(event_record(20 + round, SEV_RTO_HALT));
+          send_event(1, HIGH_SESSION + round, SEV_RTO_HALT);
+          rx_expected.push_back(event_record(HIGH_SESSION + round, SEV_RTO_HALT));
         end
         begin
           record_t unacked_record;
-          send_unacked(urand(0, 63), $urandom, urand(1, 1460), unacked_record);
+          send_unacked(urand(0, LAST_SESSION), $urandom, urand(1, 1460), unacked_record);
           rx_expected.push_back(unacked_record);
-          send_unacked(urand(0, 63), $urandom, urand(1, 7), unacked_record);
+          send_unacked(urand(0, LAST_SESSION), $urandom, urand(1, 7), unacked_record);
           rx_expected.push_back(unacked_record);
         end
       join
@@ -2004,7 +2073,7 @@ module tb_gsk_host_if;
     end
     for (int i = 0; i < 20; i++) begin
       report = random_report(1);
-      report.session = 6'd63;
+      report.session = sess_t'(LAST_SESSION);
       rx_expected.push_back(full_report(report));
       send_report(report);
     end
@@ -2012,7 +2081,7 @@ module tb_gsk_host_if;
       begin
         for (int i = 0; i < 20; i++) begin
           report = random_report(0);
-          report.session = sess_t'(urand(0, 62));
+          report.session = sess_t'(urand(0, LAST_SESSION - 1));
           rx_expected.push_back(full_report(report));
           send_report(report);
         end
@@ -2057,8 +2126,8 @@ module tb_gsk_host_if;
       fork
         begin
           for (int i = 0; i < 24; i++) begin
-            send_event(i % NUM_SEV_SOURCES, i, SEV_WND_BACK);
-            rx_expected.push_back(event_record(i, SEV_WND_BACK));
+            send_event(i % NUM_SEV_SOURCES, i % NUM_SESSIONS, SEV_WND_BACK);
+            rx_expected.push_back(event_record(i % NUM_SESSIONS, SEV_WND_BACK));
             events_sent++;
           end
         end
@@ -2497,7 +2566,8 @@ module tb_gsk_host_if;
     expect_forwarded(seen + 1, 1, 'h004, 32'h11BB_CC44, "partial write merges");
     read_expect(RISK_BASE + 'h004, 32'h11BB_CC44, "merged kill word");
 
-    // commands, refused here or by the unit
+    // commands, refused here or by the unit, with a descriptor of a valid class
+    write_ok(RISK_BASE + 'h030, 32'h0000_0001);
     seen = risk_seen.size();
     write_ok(RISK_BASE, 32'h0000_0107);
     expect_forwarded(seen, 1, 'h000, 32'h0000_0107, "descriptor commit");
@@ -2512,6 +2582,10 @@ module tb_gsk_host_if;
     write_ok(RISK_BASE, 32'h0000_0207);
     expect_forwarded(seen, 1, 'h000, 32'h0000_0207, "exposure write of a free session");
     seen = risk_seen.size();
+    axi_write(RISK_BASE, 32'h0000_0200 | (NUM_SESSIONS + 3), 4'hf, resp);
+    check(resp == SLVERR && risk_seen.size() == seen + 1,
+          "exposure write past the last session refused by the unit");
+    seen = risk_seen.size();
     write_ok(RISK_BASE, 32'h0000_1303);
     expect_forwarded(seen, 1, 'h000, 32'h0000_1303, "adjust of an installed session");
     write_ok(RISK_BASE, 32'h0000_0003);
@@ -2525,16 +2599,19 @@ module tb_gsk_host_if;
     read_expect(RISK_BASE, 32'h0000_0003, "refused commands leave RISK_CMD");
 
     // an exposure write waits for the end of a removal
-    install(20, 1, 1000);
-    risk_refused('h000, 32'h0000_0214, 4'hf, SLVERR, "exposure write of session 20 installed");
-    write_ok('h2000, 32'h0000_0114);
-    risk_refused('h000, 32'h0000_0214, 4'hf, SLVERR, "exposure write of a session being removed");
-    send_event(0, 20, SEV_REMOVED);
+    install(HIGH_SESSION, 1, 1000);
+    risk_refused('h000, 32'h0000_0200 | HIGH_SESSION, 4'hf, SLVERR,
+                 "exposure write of an installed session");
+    write_ok('h2000, 32'h0000_0100 | HIGH_SESSION);
+    risk_refused('h000, 32'h0000_0200 | HIGH_SESSION, 4'hf, SLVERR,
+                 "exposure write of a session being removed");
+    send_event(0, HIGH_SESSION, SEV_REMOVED);
     repeat (3) @(posedge clk);
-    sess_model[20].installed = 1'b0;
+    sess_model[HIGH_SESSION].installed = 1'b0;
     seen = risk_seen.size();
-    write_ok(RISK_BASE, 32'h0000_0214);
-    expect_forwarded(seen, 1, 'h000, 32'h0000_0214, "exposure write after the removal");
+    write_ok(RISK_BASE, 32'h0000_0200 | HIGH_SESSION);
+    expect_forwarded(seen, 1, 'h000, 32'h0000_0200 | HIGH_SESSION,
+                     "exposure write after the removal");
     wait_rx_records(1);
     rx_seen.delete();
     write_ok('h018, 32'hff);
@@ -2542,7 +2619,7 @@ module tb_gsk_host_if;
     // exposure readback, E_NOTIONAL_HI held by the last E_NOTIONAL_LO read
     foreach (risk_exposure[s]) risk_exposure[s] = {$urandom, $urandom, $urandom, $urandom};
     for (int i = 0; i < 8; i++) begin
-      int session = i == 0 ? 0 : i == 1 ? 63 : urand(1, 62);
+      int session = i == 0 ? 0 : i == 1 ? LAST_SESSION : urand(1, LAST_SESSION - 1);
       int base = RISK_BASE + int'(RREG_EXPOSURE_BASE) + RREG_EXPOSURE_STRIDE * session;
       read_expect(base, risk_exposure[session].buy, "E_BUY");
       read_expect(base + 4, risk_exposure[session].sell, "E_SELL");
@@ -2707,6 +2784,10 @@ module tb_gsk_host_if;
     repeat (2) @(posedge clk);
     check(!hrx_tvalid && !htx_tready && raw_tx_valid == '0 && !hseg_valid,
           "streams quiet after reset");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      check(int'(cfg.port_entry_cap[p]) == (NUM_ENTRIES < 64 ? NUM_ENTRIES : 64),
+            "port entry cap of the reset value after reset");
+    end
     foreach (reg_table[i]) begin
       if (i % 5 == 0) read_expect(reg_table[i].addr, reg_table[i].reset, "reset value again");
     end
@@ -2747,14 +2828,16 @@ module tb_gsk_host_if;
     test_register_map();
     $display("[%0d] finish_init()", cycle);
     finish_init();
+    $display("[%0d] test_entry_limits()", cycle);
+    test_entry_limits();
     $display("[%0d] test_cfg_export()", cycle);
     test_cfg_export();
     $display("[%0d] test_quantum_zero()", cycle);
     test_quantum_zero();
     $display("[%0d] test_commands()", cycle);
     test_commands();
-    $display("[%0d] test_block_cap()", cycle);
-    test_block_cap();
+    $display("[%0d] test_install_limits()", cycle);
+    test_install_limits();
     $display("[%0d] test_templates()", cycle);
     test_templates();
     $display("[%0d] test_remove_race()", cycle);
