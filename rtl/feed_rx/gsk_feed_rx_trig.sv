@@ -184,7 +184,8 @@ module gsk_feed_rx_trig
   assign reserved_byte = i_ahead_data[15:8];
   assign count_ok = count_byte <= 8'(NUM_SLOTS);
 
-  assign malformed = session_byte[7:6] != '0 || tpl_byte[7] || count_bad_r;
+  // a session byte past the last session is malformed at every size
+  assign malformed = session_byte[7:SESS_W] != '0 || tpl_byte[7] || count_bad_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
