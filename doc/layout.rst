@@ -85,10 +85,12 @@ Retransmit blocks per port (``NUM_BLOCKS``)   2,048    512
 ============================================  =======  ======
 
 At the layout sizes ``CAPS`` reads 0x00804010, an install is refused when
-``ENTRY_CAP`` is above 16 or ``BLOCK_CAP`` above 512, and the session
-readback words of sessions 16 to 63 answer OKAY with free data. The register
-map, the counters and the timing rules are otherwise those of the product,
-with only the session, entry and block counts smaller.
+``ENTRY_CAP`` is above 16 or ``BLOCK_CAP`` above 512, a trigger whose
+session byte is 16 or above is malformed, as one with bit 6 or 7 set is at
+the product's sizes, and the session readback words of sessions 16 to 63
+answer OKAY with free data. The register map, the counters and the timing
+rules are otherwise those of the product, with only the session, entry and
+block counts smaller.
 
 ``make pnr-quick-UNIT`` lays out one unit at the layout sizes, and
 ``make pnr-quick`` the units of ``PNR_QUICK_UNITS`` (the dedup front, the
@@ -103,9 +105,10 @@ of units that the quick targets lay out at the layout sizes.
 A layout run synthesizes its unit into its own folder, with the define
 where the run is at the layout sizes, so ``make synth-UNIT`` keeps the
 product's sizes. The equivalence check reads the sources with the same
-define. The tests, lint and formal proofs run at the product's sizes only,
-so a quick run is checked by synthesis and by equivalence at its own sizes,
-not by simulation.
+define. The top-level tests of ``dv/tests.list`` whose names end in ``_sizes`` or
+start with ``tl_sizes`` run the whole block at the layout sizes, and the
+host interface's unit test has a layout-size line. Lint and the formal
+proofs run at the product's sizes only.
 
 Checks
 ------
