@@ -26,8 +26,9 @@ module gsk_retx
     input logic     i_dupack_valid,
     input sess_t    i_dupack,
 
-    // scheduler window state and receive halts
+    // scheduler window and pick state, receive halts
     input logic      [NUM_SESSIONS-1:0] i_wnd_blocked,
+    input logic      [NUM_SESSIONS-1:0] i_unoffered,
     input logic                         i_rx_evt_valid,
     input sess_evt_t                    i_rx_evt,
 
@@ -467,6 +468,7 @@ module gsk_retx
       .i_cmd_session   (i_sess_cmd.session),
       .i_offer_valid   (i_tx_req_valid),
       .i_offer_session (offer_session),
+      .i_unoffered     (i_unoffered),
       .i_pending       (port_pending),
       .i_busy          (port_busy),
       .i_installed     (installed_r),

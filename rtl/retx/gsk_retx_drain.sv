@@ -8,8 +8,9 @@ module gsk_retx_drain
     input logic  i_cmd_remove,
     input sess_t i_cmd_session,
 
-    input logic  [NUM_PORTS-1:0] i_offer_valid,
-    input sess_t [NUM_PORTS-1:0] i_offer_session,
+    input logic  [   NUM_PORTS-1:0] i_offer_valid,
+    input sess_t [   NUM_PORTS-1:0] i_offer_session,
+    input logic  [NUM_SESSIONS-1:0] i_unoffered,
 
     input logic       [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] i_pending,
     input logic       [   NUM_PORTS-1:0][NUM_SESSIONS-1:0] i_busy,
@@ -66,11 +67,13 @@ module gsk_retx_drain
   sess_t                             release_r;
 
   // A new segment granted before the halt can still commit after it, behind
-  // a long frame on the MAC. The handoff therefore waits until the removal
-  // has settled and the session has no new frame offered or granted and not
-  // yet in its list, so that the walk meets every committed segment.
+  // a long frame on the MAC, and an order whose risk check was in flight at
+  // the halt is still offered after a passing verdict. The handoff therefore
+  // waits until the removal has settled and the session has no new frame
+  // picked, offered or granted and not yet in its list, so that the walk
+  // meets every committed segment.
   always_comb begin
-    new_held = offered;
+    new_held = offered | i_unoffered;
     for (int port = 0; port < NUM_PORTS; port++) begin
       new_held = new_held | i_pending[port];
     end
@@ -105,10 +108,11 @@ module gsk_retx_drain
     end
   end
 
-  // An offer cannot be withdrawn, so a session with a new frame offered
-  // holds its removal until the grant reserves the frame's blocks. The
-  // scheduler can still put up an offer two cycles after the remove, so
-  // the offer check starts only once the remove has settled for two cycles.
+  // An offer cannot be withdrawn, so a session with a new frame picked or
+  // offered holds its removal until the grant reserves the frame's blocks.
+  // The scheduler can still pick the session in the cycle after the remove,
+  // which shows here two cycles after it, so the check starts only once the
+  // remove has settled for two cycles.
   always_comb begin
     offered = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -127,7 +131,7 @@ module gsk_retx_drain
       for (int session = 0; session < NUM_SESSIONS; session++) begin
         remove_settle_r[session] <= {remove_settle_r[session][0], remove_pend_r[session]};
         remove_ready_r[session] <= remove_pend_r[session] && remove_settle_r[session][1]
-            && i_sess_blocks[session] == '0 && !offered[session]
+            && i_sess_blocks[session] == '0 && !offered[session] && !i_unoffered[session]
             && !rtx_busy[session] && !(removed_load && removed_pick[session])
             && (i_hoff_idle || !i_flush[session]);
       end
@@ -259,6 +263,13 @@ module gsk_retx_drain
   removed_with_no_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       removed_load |-> !offered[removed_pick_idx]);
+
+  removed_with_no_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      removed_load |-> !i_unoffered[removed_pick_idx]);
+
+  handoff_with_no_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_hoff_req & i_unoffered) == '0);
 
   cp_handoff_waits_for_new :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -39,6 +39,7 @@ module gsk_sched_risk
     input  logic         [NUM_PORTS-1:0] i_shrink_ready,
 
     output logic         [NUM_SESSIONS-1:0] o_busy,
+    output logic         [NUM_SESSIONS-1:0] o_unoffered,
     output logic         [NUM_SESSIONS-1:0] o_shrink_wait,
     output logic         [ NUM_ENTRIES-1:0] o_rejected,
     output logic         [ NUM_ENTRIES-1:0] o_reject_copy,
@@ -48,6 +49,7 @@ module gsk_sched_risk
   logic         [   NUM_PORTS-1:0]                   chk_valid_r;
   risk_req_t    [   NUM_PORTS-1:0]                   chk_r;
   logic         [NUM_SESSIONS-1:0]                   busy_r;
+  logic         [NUM_SESSIONS-1:0]                   unoffered_r;
   logic         [NUM_SESSIONS-1:0]                   shrink_wait_r;
   logic         [ NUM_ENTRIES-1:0]                   rejected_r;
   logic         [ NUM_ENTRIES-1:0]                   reject_copy_r;
@@ -95,6 +97,26 @@ module gsk_sched_risk
           busy_r[i_vrd[p].session] <= 1'b0;
         end
       end
+    end
+  end
+
+  // Sessions with a frame picked and not yet offered, registered for the
+  // retransmit manager. A checked order hidden until its verdict is offered
+  // in the cycle after it, and any other pick in the cycle after the pick, so
+  // the register covers every cycle from the one after the pick to the first
+  // cycle of the offer.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unoffered_r <= '0;
+    end else begin
+      logic [NUM_SESSIONS-1:0] picked;
+      picked = busy_r;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (i_pick_fire[p]) begin
+          picked[i_pick[p].session] = 1'b1;
+        end
+      end
+      unoffered_r <= picked;
     end
   end
 
@@ -192,6 +214,7 @@ module gsk_sched_risk
   end
 
   assign o_busy = busy_r;
+  assign o_unoffered = unoffered_r;
   assign o_shrink_wait = shrink_wait_r;
   assign o_rejected = rejected_r;
   assign o_reject_copy = reject_copy_r;
@@ -257,6 +280,22 @@ module gsk_sched_risk
     reject_never_sent :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_end_valid[p] && i_end[p].risk.checked && !i_end[p].risk.pass |-> i_end_failed[p]);
+  end
+
+  // the register follows a check from its pick to the cycle after its verdict
+  unoffered_covers_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (busy_r & ~unoffered_r) == '0);
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_unoffered_check
+    picked_session_unoffered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick_fire[p] |=> unoffered_r[$past(
+        i_pick[p].session
+    )]);
+
+    verdict_session_unoffered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vrd_valid[p] |=> unoffered_r[$past(
+        i_vrd[p].session
+    )]);
   end
 
   two_ports_check_two_sessions :

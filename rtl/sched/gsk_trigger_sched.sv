@@ -43,6 +43,7 @@ module gsk_trigger_sched
     input  logic                     i_release_valid,
     input  sess_t                    i_release,
     output logic  [NUM_SESSIONS-1:0] o_wnd_blocked,
+    output logic  [NUM_SESSIONS-1:0] o_unoffered,
 
     // templates named by queued orders
     output logic [NUM_TEMPLATES-1:0] o_tpl_held,
@@ -719,6 +720,7 @@ module gsk_trigger_sched
       .o_shrink      (o_risk_shrink),
       .i_shrink_ready(i_risk_shrink_ready),
       .o_busy        (risk_busy),
+      .o_unoffered   (o_unoffered),
       .o_shrink_wait (shrink_wait),
       .o_rejected    (rejected),
       .o_reject_copy (reject_copy),
@@ -824,6 +826,12 @@ module gsk_trigger_sched
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         return_valid_r[p] |-> !(pick_try[k] && pick_grant[k][return_session_r[p]]));
     end
+
+    // a frame is marked unoffered up to the first cycle of its offer
+    offer_follows_unoffered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+        o_tx_req_valid[p]
+    ) |-> o_unoffered[o_tx_req[p].session]);
 
     issued_frame_is_certain_behind :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -149,6 +149,7 @@ module gsk_toe
   block_cnt_t     [    NUM_PORTS-1:0]                  free_blocks;
   block_cnt_t     [ NUM_SESSIONS-1:0]                  sess_blocks;
   logic           [ NUM_SESSIONS-1:0]                  wnd_blocked;
+  logic           [ NUM_SESSIONS-1:0]                  unoffered;
   logic                                                probe_valid;
   sess_t                                               probe;
   logic                                                halt_valid;
@@ -403,6 +404,7 @@ module gsk_toe
       .i_release_valid    (release_valid),
       .i_release          (release_session),
       .o_wnd_blocked      (wnd_blocked),
+      .o_unoffered        (unoffered),
       .o_tpl_held         (tpl_held),
       .i_free_blocks      (free_blocks),
       .i_sess_blocks      (sess_blocks),
@@ -560,6 +562,7 @@ module gsk_toe
       .i_dupack_valid  (dupack_valid),
       .i_dupack        (dupack),
       .i_wnd_blocked   (wnd_blocked),
+      .i_unoffered     (unoffered),
       .i_rx_evt_valid  (sess_evt_valid[0] && sess_evt_ready[0]),
       .i_rx_evt        (sess_evt[0]),
       .o_rtx_req_valid (rtx_req_valid),
