@@ -107,6 +107,7 @@ module tb_gsk_retx;
   logic                          init_done;
   logic       [   BST_COUNT-1:0] stat;
   logic       [NUM_SESSIONS-1:0] wnd_blocked;
+  logic       [NUM_SESSIONS-1:0] unoffered;
   logic                          rx_evt_valid;
   sess_evt_t                     rx_evt;
   logic                          probe_valid;
@@ -141,6 +142,7 @@ module tb_gsk_retx;
       .i_dupack_valid  (dupack_valid),
       .i_dupack        (dupack),
       .i_wnd_blocked   (wnd_blocked),
+      .i_unoffered     (unoffered),
       .i_rx_evt_valid  (rx_evt_valid),
       .i_rx_evt        (rx_evt),
       .o_rtx_req_valid (rtx_req_valid),
@@ -273,6 +275,9 @@ module tb_gsk_retx;
   longint     offer_grant_at               [   NUM_PORTS];
   int         offer_delay                  [   NUM_PORTS];
   int         offer_armed                  [   NUM_PORTS];
+  bit         offer_checked                [   NUM_PORTS];
+  longint     check_pick                   [   NUM_PORTS];
+  int         check_cycles                 [   NUM_PORTS];
   sess_cmd_t  cmd_queue                    [           $];
   int         ack_session                  [           $];
   seq_t       ack_una                      [           $];
@@ -653,11 +658,17 @@ module tb_gsk_retx;
     if (offers[port].size() > 0 && offer_armed[port] > 0) begin
       offer_armed[port]++;
     end
-    if (offers[port].size() > 0 && offer_armed[port] == 0 && sess_cmd_valid
+    if (offers[port].size() > 0 && offer_armed[port] == 0 && !offer_checked[port] && sess_cmd_valid
         && sess_cmd.op == SCMD_REMOVE && int'(sess_cmd.session) == offers[port][0].session) begin
       offer_armed[port] = 1;
     end
     if (offer_armed[port] > 0 && offer_armed[port] >= offer_delay[port]) begin
+      offer_armed[port] = -1;
+      offer_grant_at[port] = cycle + 30;
+    end
+    // a checked offer goes up check_cycles after the cycle of its pick
+    if (offers[port].size() > 0 && offer_checked[port] && offer_armed[port] == 0
+        && cycle == check_pick[port] + longint'(check_cycles[port]) - 1) begin
       offer_armed[port] = -1;
       offer_grant_at[port] = cycle + 30;
     end
@@ -894,6 +905,20 @@ module tb_gsk_retx;
       end
       drive_acks();
     end
+  end
+
+  // The scheduler marks a session unoffered from the cycle after its pick to
+  // the first cycle of its offer, as its unit interface gives it.
+  always @(posedge clk) begin
+    logic [NUM_SESSIONS-1:0] marked;
+    marked = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (offer_checked[p] && offers[p].size() > 0 && cycle >= check_pick[p]
+          && cycle < check_pick[p] + longint'(check_cycles[p])) begin
+        marked[offers[p][0].session] = 1'b1;
+      end
+    end
+    unoffered <= marked;
   end
 
   // session commands, one a cycle, the first in the cycle after reset
@@ -1340,7 +1365,7 @@ module tb_gsk_retx;
     segment_t expected[$];
     longint starts[$];
     int port;
-    rtx_allowed   = 1;
+    rtx_allowed = 1;
     rtx_line_rate = 1;
     port = port_of(5);
     install_timed(5, 32'hffff_fc00, NUM_BLOCKS, 2, 8, 3);
@@ -1349,7 +1374,7 @@ module tb_gsk_retx;
     send_segments(5, '{700, 1460, 90});
     expected = seg_list[5];
     `WAIT_UNTIL(count_resent(5) >= 3 && rtx_wire[port].size() == 0, 4 * 1024,
-                "the first round of session 5")
+                    "the first round of session 5")
     wait_cycles(300);
     check_rounds(5, expected, 1, starts);
     check_interval("session 5 round", starts[0] - expected[0].commit_cycle, 2);
@@ -1989,6 +2014,90 @@ module tb_gsk_retx;
     end
   endtask
 
+  // One round: an order of the session is picked lead cycles before the
+  // cycle that carries its remove (after it when lead is negative) and
+  // offered check_len cycles after its pick. With halt set the session is
+  // reset between the pick and the remove, so its older segments and the
+  // order, once committed, go to the host.
+  task automatic check_round(int session, int check_len, int lead, bit halt);
+    int port;
+    int released_before;
+    int handed_before;
+    int older;
+    longint pick;
+    longint command;
+    frame_t frame;
+
+    port = port_of(session);
+    install(session, $urandom, NUM_BLOCKS);
+    while (cmd_queue.size() > 0) @(posedge clk);
+    wait_cycles(2);
+    older = 0;
+    if (halt) begin
+      send_segments(session, '{300, 1460});
+      older = 2;
+    end
+    released_before = released.size();
+    handed_before = hoff_segments;
+    frame = new_segment(session, 40, FATE_COMMIT);
+
+    @(negedge clk);
+    command = cycle + 2 + longint'(lead > 0 ? lead : 0);
+    pick = command - longint'(lead);
+    check_pick[port] = pick;
+    check_cycles[port] = check_len;
+    offer_checked[port] = 1;
+    offer_armed[port] = 0;
+    offers[port].push_back(frame);
+    if (halt) begin
+      while (cycle < pick) @(negedge clk);
+      rst_queue.push_back(session);
+    end
+    while (cycle < command - 1) @(negedge clk);
+    if (halt) hoff_expected[session] = seg_list[session];
+    remove(session);
+
+    `WAIT_UNTIL(offers[port].size() == 0, 500, "the grant of the checked order")
+    `WAIT_UNTIL(frames[port].size() == 0 && payloads[port].size() == 0, 500, "the checked order")
+    if (halt) begin
+      `WAIT_UNTIL(removed_expected.size() == 0, 20_000, "the removal after the handoff")
+      if (hoff_segments - handed_before != older + 1) begin
+        fail($sformatf(
+             "session %0d handed off %0d segments, expected %0d",
+             session,
+             hoff_segments - handed_before,
+             older + 1
+             ));
+      end
+    end else begin
+      wait_cycles(300);
+      if (released.size() != released_before || sess_blocks[session] == '0) begin
+        fail($sformatf("session %0d released before its checked order was acknowledged", session));
+      end
+      ack_session_to(session, snd_nxt[session]);
+      `WAIT_UNTIL(removed_expected.size() == 0, 2000, "the removal after the checked order")
+    end
+    if (released.size() != released_before + 1 || released[$] != session)
+      fail($sformatf("session %0d not released once", session));
+    if (sess_blocks[session] != '0) fail($sformatf("session %0d keeps blocks", session));
+    offer_checked[port] = 0;
+    checks++;
+  endtask
+
+  // A remove or a halt that meets an order between its pick and its offer
+  // waits for the order. The check takes nine cycles from the pick with
+  // SPEC_EN clear, and one cycle with it set.
+  task automatic test_check();
+    int leads[7] = '{-1, 0, 1, 3, 6, 8, 10};
+    int halt_leads[3] = '{2, 5, 8};
+    hoff_stall_pct = 30;
+    foreach (leads[k]) check_round(2 + k % 4, 9, leads[k], 0);
+    foreach (leads[k]) check_round(2 + k % 4, 1, leads[k], 0);
+    foreach (halt_leads[k]) check_round(3 + k % 2, 9, halt_leads[k], 1);
+    for (int s = 2; s < 6; s++) install(s, 32'h0, NUM_BLOCKS);
+    checkpoint(1);
+  endtask
+
   // an acknowledgment that lands while segments are selected for resending
   task automatic test_pin();
     resend_t  list[$];
@@ -2239,6 +2348,9 @@ module tb_gsk_retx;
     rtx_pay_ready = '0;
     sess_evt_ready = 1'b1;
     wnd_blocked = '0;
+    unoffered = '0;
+    offer_checked = '{default: 0};
+    check_pick = '{default: -1};
     rx_evt_valid = 1'b0;
     rx_evt = '0;
     rtx_allowed = 0;
@@ -2264,6 +2376,7 @@ module tb_gsk_retx;
       "halt": test_halt();
       "halt_granted": test_halt_granted();
       "offer": test_offer();
+      "check": test_check();
       "held_link": test_held_link();
       "records_full": test_records_full();
       "walk_reuse": test_walk_reuse();

@@ -93,6 +93,7 @@ module tb_gsk_trigger_sched;
   logic release_valid;
   sess_t release_session;
   logic [NUM_SESSIONS-1:0] wnd_blocked;
+  logic [NUM_SESSIONS-1:0] unoffered;
   logic [NUM_TEMPLATES-1:0] tpl_held;
   block_cnt_t [NUM_PORTS-1:0] free_blocks;
   block_cnt_t [NUM_SESSIONS-1:0] sess_blocks;
@@ -150,6 +151,7 @@ module tb_gsk_trigger_sched;
       .i_release_valid   (release_valid),
       .i_release         (release_session),
       .o_wnd_blocked     (wnd_blocked),
+      .o_unoffered       (unoffered),
       .o_tpl_held        (tpl_held),
       .i_free_blocks     (free_blocks),
       .i_sess_blocks     (sess_blocks),

@@ -42,6 +42,8 @@ int risk_rej_copy[NUM_ENTRIES];
 risk_reason_e risk_rej_reason[NUM_ENTRIES];
 bit risk_void_open[NUM_ENTRIES];
 bit risk_shrink_prev[NUM_PORTS];
+bit risk_offer_was[NUM_PORTS];
+int risk_unoffered_checks;
 bit risk_shrink_was_valid[NUM_PORTS];
 risk_shrink_t risk_shrink_last[NUM_PORTS];
 int risk_requests;
@@ -64,6 +66,7 @@ function automatic void risk_reset();
   for (int p = 0; p < NUM_PORTS; p++) begin
     risk_wait[p].delete();
     risk_shrink_prev[p] = 1'b0;
+    risk_offer_was[p] = 1'b0;
     risk_shrink_was_valid[p] = 1'b0;
   end
   for (int s = 0; s < NUM_SESSIONS; s++) begin
@@ -92,6 +95,7 @@ function automatic void risk_reset();
   risk_held_ends = 0;
   risk_risk_retires = 0;
   risk_hidden_offers = 0;
+  risk_unoffered_checks = 0;
   risk_hidden_marks = 0;
   risk_stat_rollbacks = 0;
   risk_wire_rollbacks = 0;
@@ -214,6 +218,8 @@ task automatic risk_check_final();
   for (int p = 0; p < NUM_PORTS; p++) begin
     check(risk_wait[p].size() == 0 && !risk_shrink_valid[p], "risk: checks or shrinks left over");
   end
+  check(risk_requests == 0 || risk_unoffered_checks > risk_requests, $sformatf(
+        "risk: %0d checks and only %0d unoffered cycles", risk_requests, risk_unoffered_checks));
   // orders dropped at a reject before their grant are no rollback
   check(risk_stat_rollbacks == risk_wire_rollbacks, $sformatf(
         "risk: SST_ROLLBACK counted %0d for %0d new frames aborted or cancelled",
@@ -354,6 +360,27 @@ always @(posedge clk) begin
       risk_shrink_ready[p] <= !(risk_wait[p].size() != 0
                                 && risk_chks[risk_wait[p][0]].vrd_at == cycle + 1)
           && $urandom_range(99, 0) < risk_shrink_ready_pct;
+    end
+
+    // A session is marked unoffered while its check is in flight, up to the
+    // cycle after the verdict, and in the first cycle of any offer.
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      bit in_check;
+      bit offer_new;
+      in_check = risk_busy[s] >= 0 || (risk_last_vrd[s] >= 0 && risk_last_vrd[s] >= cycle - 1);
+      offer_new = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (tx_req_valid[p] && !risk_offer_was[p] && int'(tx_req[p].session) == s) begin
+          offer_new = 1'b1;
+        end
+      end
+      check(unoffered[s] == (in_check || offer_new), $sformatf(
+            "session %0d unoffered %b, check in flight %b, new offer %b", s, unoffered[s],
+            in_check, offer_new));
+      risk_unoffered_checks += int'(unoffered[s]);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      risk_offer_was[p] = tx_req_valid[p];
     end
     risk_status_d2 = risk_status_d1;
     risk_status_d1 = ent_status;
