@@ -28,10 +28,16 @@ module gsk_retx_timer
     output logic o_init_done
 );
 
-  // Every session is visited once every 64 cycles, so a timer counts
-  // visits, 16 to a tick of 1,024 cycles.
-  localparam int VISITS_PER_TICK = 1024 / NUM_SESSIONS;
-  localparam int COUNT_W = 16 + $clog2(VISITS_PER_TICK);
+  // A session is visited once every NUM_SESSIONS cycles, so a timer counts
+  // visits to a tick of 1,024 cycles whatever the number of sessions.
+  localparam int TICK_CYCLES = 1024;
+  localparam int VISITS_PER_TICK = TICK_CYCLES / NUM_SESSIONS;
+  localparam int TICK_SHIFT = $clog2(VISITS_PER_TICK);
+  localparam int COUNT_W = 16 + TICK_SHIFT;
+
+  if (NUM_SESSIONS > TICK_CYCLES || VISITS_PER_TICK != 2 ** TICK_SHIFT) begin : g_size_check
+    $error("gsk_retx_timer: NUM_SESSIONS must be a power of two up to %0d", TICK_CYCLES);
+  end
 
   typedef struct packed {
     logic               running;
@@ -46,6 +52,10 @@ module gsk_retx_timer
     logic [15:0] rto_max;
     logic [3:0]  retry_limit;
   } timer_cfg_t;
+
+  function automatic logic [COUNT_W-1:0] visits(input logic [15:0] ticks);
+    return COUNT_W'(ticks) << TICK_SHIFT;
+  endfunction
 
   logic init_done_r;
   sess_t visit_r;
@@ -192,7 +202,7 @@ module gsk_retx_timer
         next.running = 1'b1;
         next.persist = 1'b0;
         rto          = cfg.rto_init;
-        next.count   = {cfg.rto_init, 4'd0};
+        next.count   = visits(cfg.rto_init);
       end else if (due && retries == cfg.retry_limit) begin
         next.running = 1'b0;
         halt         = 1'b1;
@@ -200,7 +210,7 @@ module gsk_retx_timer
         expire     = 1'b1;
         retries    = retries + 1'b1;
         rto        = rto_backoff;
-        next.count = {rto_backoff, 4'd0};
+        next.count = visits(rto_backoff);
       end else begin
         next.count = next.count - 1'b1;
       end
@@ -208,11 +218,11 @@ module gsk_retx_timer
       if (!next.running || !next.persist) begin
         next.running = 1'b1;
         next.persist = 1'b1;
-        next.count   = {rto, 4'd0};
+        next.count   = visits(rto);
       end else if (due) begin
         probe      = 1'b1;
         rto        = rto_backoff;
-        next.count = {rto_backoff, 4'd0};
+        next.count = visits(rto_backoff);
       end else begin
         next.count = next.count - 1'b1;
       end
