@@ -79,7 +79,7 @@ module gsk_retx_port
   logic ring_valid;
   block_t ring_head;
   logic ring_pop;
-  logic [BLOCK_CNT_W-1:0] ring_count;
+  logic [$clog2(NUM_BLOCKS+1)-1:0] ring_count;
 
   logic row_we;
   logic [ROW_ADDR_W-1:0] row_addr;
