@@ -125,13 +125,17 @@ a stalled host stream never holds back a granted resend.
 Timers
 ------
 
-The timer wheel (``gsk_retx_timer``) keeps one timer per session in a
-64-entry RAM. A sweep visits one session a cycle, so every timer is visited
-every 64 cycles and counts 16 visits to a tick of 1,024 cycles. A visit reads
+The timer wheel (``gsk_retx_timer``) keeps one timer per session in a RAM
+with an entry per session. A sweep visits one session a cycle, so every timer
+is visited once every ``NUM_SESSIONS`` cycles and counts 1,024 /
+``NUM_SESSIONS`` visits to a tick of 1,024 cycles (16 at 64 sessions, 64 at
+the 16 sessions of the layout sizes). A timeout in ticks is turned into visits
+by a shift, so ``NUM_SESSIONS`` must be a power of two no larger than 1,024,
+which elaboration checks. A visit reads
 the timer, the session's ``RTO_INIT``, ``RTO_MAX`` and ``RETRY_LIMIT``, and
 registered copies of ``snd_una``, the end of the session's last committed
 segment and the scheduler's ``i_wnd_blocked`` bit. The timer is written back
-in the next cycle. The wheel clears itself in the 64 cycles after reset.
+in the next cycle. The wheel clears itself in the first sweep after reset.
 
 A session has data outstanding while its last committed segment ends above
 ``snd_una``. Bytes that were outstanding at install never count, because the
@@ -158,8 +162,8 @@ tail starts at the installed ``snd_una``.
 
 An advance of ``snd_una`` sets the timeout back to ``RTO_INIT`` and the
 retries to zero. A timer armed for ``n`` ticks expires exactly ``n`` x 1,024
-cycles after the visit that armed it, which is between 1 and 65 cycles after
-the commit or acknowledgment that caused it. The first resend offer follows
+cycles after the visit that armed it, which is between 1 and
+``NUM_SESSIONS`` + 1 cycles after the commit or acknowledgment that caused it. The first resend offer follows
 the expiry within about 10 cycles.
 
 Duplicate ACKs are counted per session from ``i_dupack_valid``. The third
@@ -189,16 +193,22 @@ A remove stops nothing in this unit. Acknowledgments free the segments and the
 timers run on. When the session is both removed and halted, the reader hands
 each of its unacknowledged segments to the host on ``o_hoff`` in list order.
 The handoff waits until the remove has settled for two cycles and, for two
-cycles more, no new frame of the session is offered on ``i_tx_req_valid`` or
-held by the write side between its grant and its retirement. A segment
-granted before the halt can wait behind a long frame on the MAC and commit
-after it, and it must be in the list before the walk. Once the last beat has
+cycles more, no new frame of the session is marked on ``i_unoffered``,
+offered on ``i_tx_req_valid`` or held by the write side between its grant and
+its retirement. A segment granted before the halt can wait behind a long
+frame on the MAC and commit after it, and an order whose risk check was in
+flight at the halt is still offered after a passing verdict. Both must be in
+the list before the walk. Once the last beat has
 been taken, the walker frees every segment of the session. A removal completes when the session holds no block, no new frame of
-it is offered on ``i_tx_req_valid`` and no resend of it is queued or on the
-wire. An offer cannot be withdrawn, so a frame offered before the remove is
-granted after it and its blocks must be acknowledged too. The scheduler can
-still raise an offer two cycles after the command, so offers are checked only
-from the third cycle after it. After a handoff the removal also waits for
+it is marked on ``i_unoffered`` or offered on ``i_tx_req_valid``, and no
+resend of it is queued or on the wire. An offer cannot be withdrawn, so a
+frame picked or offered before the remove is granted after it and its blocks
+must be acknowledged too. With ``SPEC_EN`` clear a checked order is offered
+only in the cycle after its verdict, nine cycles after its pick, and
+``i_unoffered`` holds the session over that gap. The scheduler can still pick
+the session in the cycle after the command, which shows on ``i_unoffered``
+and ``i_tx_req_valid`` two cycles after it, so both are checked only from
+the third cycle after the command. After a handoff the removal also waits for
 ``i_hoff_idle``, because ``SEV_REMOVED`` takes the host interface's priority
 path and would otherwise overtake the last ``REC_UNACKED`` records. The unit
 then pulses ``o_release_valid`` and reports ``SEV_REMOVED`` with the final
@@ -270,6 +280,10 @@ Ports
      - in
      - per session, the head of the scheduler's queue does not fit the
        window
+   * - ``i_unoffered``
+     - in
+     - per session, registered, a new frame is between its pick and the
+       first cycle of its offer
    * - ``i_rx_evt_valid``, ``i_rx_evt``
      - in
      - TCP receive's session event as the host interface takes it
@@ -347,8 +361,11 @@ Requirements on the neighbours
   cancelled one may end early, and its unused reservation then goes back to
   the ring. The first beat comes after the grant cycle.
 - A session is installed on the port that carries its segments.
-- The scheduler raises no new offer of a removed session later than two
-  cycles after the cycle that carries the remove command.
+- The scheduler picks no frame of a removed session later than the cycle
+  after the cycle that carries the remove command. It marks the session on
+  ``i_unoffered`` from the cycle after each pick to the first cycle of that
+  pick's offer, so a new offer of a removed session never rises while the
+  session is unmarked later than two cycles after the command.
 - The MAC takes the beats of a granted resend one a cycle, and ends every
   resend with a ``CLS_RETX`` frame end.
 
@@ -368,6 +385,10 @@ the session lists.
 
 The tests are named ``retx_<case>`` in ``dv/tests.list`` and select their
 case with ``+test=<case>``.
+The lines ending in ``_layout`` build the unit and the testbench at the
+layout sizes (``GSK_LAYOUT_SIZES``: 16 sessions, 512 blocks per port), where
+the timer intervals are checked against the same ticks of 1,024 cycles. The
+``drain`` case names sessions 20 and 21 and does not run at these sizes.
 
 .. list-table::
    :header-rows: 1
@@ -418,6 +439,14 @@ case with ``+test=<case>``.
        granted frame is open, a late commit reaches the host behind the
        older segments and an aborted one does not, ``SEV_REMOVED`` follows
        the last of them, and every block returns.
+   * - ``check``
+     - an order picked from one cycle after to ten cycles before the remove
+       command and offered one or nine cycles after its pick, with the
+       scheduler's ``i_unoffered`` bit up from the cycle after the pick to
+       the offer. The removal waits for the order's commit and its
+       acknowledgment, and ``SEV_REMOVED`` reports the ``snd_nxt`` after
+       it. With an RST between the pick and the remove, the order commits
+       and is handed off behind the older segments.
    * - ``offer``
      - a frame offered before a remove, or one, two or three cycles after
        the command cycle, is granted after the remove. No release while it

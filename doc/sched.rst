@@ -34,8 +34,9 @@ Structure
        ends held for their risk verdict, sessions with an open or failed
        frame, ``o_wire_vrd``
    * - ``gsk_sched_risk``
-     - risk check requests, sessions with a check in flight, reject marks of
-       the entries, shrink queues
+     - risk check requests, sessions with a check in flight, sessions
+       between a pick and its offer (``o_unoffered``), reject marks of the
+       entries, shrink queues
    * - ``gsk_sched_action``
      - head-action arbiter, action register and its done event
    * - ``gsk_sched_hseg``
@@ -374,6 +375,15 @@ the cycle after a passing verdict. After any other verdict it is dropped as
 a cancelled frame that was never issued, so ``issue_nxt`` does not move and
 ``SST_ROLLBACK`` does not count it.
 
+``o_unoffered`` tells the retransmit manager which sessions have a frame
+between its pick and its offer. A session is marked from the cycle after a
+pick to the cycle after the verdict when the pick asked for a check, and
+for the cycle after the pick otherwise. An offer rises in the cycle after
+the pick or, hidden until its verdict, in the cycle after the verdict, so
+its session is marked in the first cycle of every offer. The retransmit
+manager holds a removal or a handoff of a marked session, because an order
+still in its check is offered and sent after a remove or a halt.
+
 The end of a checked frame waits for its verdict. A frame that the MAC ends
 before its verdict, and an order dropped at its verdict, is held at the port
 until the verdict is in and is then ended in a cycle in which the MAC ends
@@ -523,8 +533,11 @@ waits, that no frame ends before its verdict, that every added check is either
 committed or shrunk exactly once and never shrunk before its frame rolled
 back, that no rejected copy is checked again, that a rejected good trigger
 retires as ``OUT_RISK`` with its reason, and that with ``i_spec_en`` clear an
-order is offered exactly one cycle after a passing verdict. At the end of each
-case the ``SST_ROLLBACK`` pulses must equal the new frames that the wire
+order is offered exactly one cycle after a passing verdict. In every test and
+every cycle, ``o_unoffered`` must mark exactly the sessions with a check in
+flight or whose verdict came in the cycle before, and those whose offer rises
+in that cycle. At the end of each case the ``SST_ROLLBACK`` pulses must
+equal the new frames that the wire
 aborted or cancelled, because an order dropped at a reject before its grant is
 no rollback. A reject counts as void when a frame of the same session failed
 between the pick and the frame's end, and such an order must be checked again.

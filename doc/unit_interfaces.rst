@@ -382,6 +382,12 @@ signals.
      - registered bit per session, set when the session is active and the
        segment at the head of its queue meets every issue condition but the
        window
+   * - ``o_unoffered``
+     - scheduler to retransmit manager
+     - registered bit per session, set from the cycle after a pick to the
+       first cycle of that frame's offer, which with ``SPEC_EN`` clear
+       covers the risk check in flight. The retransmit manager completes
+       no removal and starts no handoff of a marked session.
    * - ``o_probe_valid``, ``o_probe``
      - retransmit manager to TCP transmit
      - persist expiry pulse with the session. TCP transmit offers a probe in
