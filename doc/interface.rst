@@ -2725,7 +2725,9 @@ is zero or above 64, or when ``BLOCK_CAP`` is zero, above 2,048 or below
 is not installed or is already being removed. An operation code of 2 or 3 is refused with SLVERR.
 
 A remove stops the session's issues, waits for its frame on the wire to
-commit or abort and retires its queue as ``OUT_REMOVED``. Committed data is
+commit or abort and retires its queue as ``OUT_REMOVED``. An order whose risk
+check is in flight at the remove counts as a frame on the wire, so the
+removal waits for its verdict and, if it passes, for its commit or abort. Committed data is
 never discarded. ACK processing and retransmission go on until ``snd_una``
 equals ``snd_nxt``, and if the session is halted first (RST, SYN or the retry
 limit), the unacknowledged bytes are passed to the host as ``REC_UNACKED``
