@@ -284,9 +284,10 @@ not its block cap waits at its cap, and each cycle with such a wait pulses
 session sets ``o_wnd_blocked``. Both are taken from the registered bits.
 
 The token bucket of every session holds its credit in sixty-fourths of a
-token. A sweep visits one session a cycle and adds ``token_rate`` to its
-credit, up to ``token_burst`` whole tokens, and the bucket is full at
-install. An order is ready only while one whole token is left, and it spends
+token. A 6-bit refill count steps every cycle, and session ``s`` adds
+``token_rate`` to its credit when the count equals ``s`` modulo 64, up to
+``token_burst`` whole tokens. Every bucket is therefore refilled once every
+64 cycles at any number of sessions, and the bucket is full at install. An order is ready only while one whole token is left, and it spends
 that token in the cycle after its grant. An aborted or cancelled order does
 not get it back. A ``token_rate`` of zero never refills the bucket, so such
 a session sends at most ``token_burst`` orders after its install.

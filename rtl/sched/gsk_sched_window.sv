@@ -32,13 +32,16 @@ module gsk_sched_window
     output logic  [NUM_SESSIONS-1:0] o_token_ok
 );
 
+  localparam int REFILL_CYCLES = 64;
+  localparam int REFILL_W = $clog2(REFILL_CYCLES);
+
   seq_t    [NUM_SESSIONS-1:0] edge_r;
   seq_t    [NUM_SESSIONS-1:0] issue_nxt_r;
   seq_t    [NUM_SESSIONS-1:0] usable_r;
   credit_t [NUM_SESSIONS-1:0] credit_r;
   token_t  [NUM_SESSIONS-1:0] rate_r;
   credit_t [NUM_SESSIONS-1:0] full_r;
-  sess_t                      sweep_r;
+  logic    [    REFILL_W-1:0] refill_r;
   seq_t    [   NUM_PORTS-1:0] issue_end;
 
   // install and window update, registered before they reach the sessions
@@ -138,18 +141,20 @@ module gsk_sched_window
   // Credit is kept in sixty-fourths of a token. The token of an order is
   // taken a cycle after its grant, which is safe because the grant holds the
   // session's ready bit low for two cycles. An aborted order keeps it spent.
+  // Session s is refilled when the refill count equals s modulo its period,
+  // so the period stays 64 cycles whatever the number of sessions.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sweep_r  <= '0;
+      refill_r <= '0;
       credit_r <= '0;
       rate_r   <= '0;
       full_r   <= '0;
     end else begin
-      sweep_r <= sweep_r + 1'b1;
+      refill_r <= refill_r + 1'b1;
       for (int s = 0; s < NUM_SESSIONS; s++) begin
         logic [CREDIT_W:0] filled;
         filled = {1'b0, credit_r[s]};
-        if (sweep_r == sess_t'(s)) begin
+        if (refill_r == REFILL_W'(s % REFILL_CYCLES)) begin
           filled = filled + (CREDIT_W + 1)'(rate_r[s]);
         end
         if (filled > {1'b0, full_r[s]}) begin
@@ -179,13 +184,20 @@ module gsk_sched_window
   end
 
 `ifndef SYNTHESIS
-  seq_t [NUM_SESSIONS-1:0] snd_nxt_r;
-  seq_t [NUM_SESSIONS-1:0] uncommitted_r;
-  logic [NUM_SESSIONS-1:0] tracked_r;
-  seq_t                    upd_nxt_r;
+  seq_t    [NUM_SESSIONS-1:0] snd_nxt_r;
+  seq_t    [NUM_SESSIONS-1:0] uncommitted_r;
+  logic    [NUM_SESSIONS-1:0] tracked_r;
+  seq_t                       upd_nxt_r;
+
+  logic                       install_past_r;
+  logic    [    REFILL_W-1:0] refill_past_r;
+  credit_t [NUM_SESSIONS-1:0] credit_past_r;
 
   always_ff @(posedge i_clk) begin
     upd_nxt_r <= i_wnd_upd.snd_nxt;
+    install_past_r <= install_r;
+    refill_past_r <= refill_r;
+    credit_past_r <= credit_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -226,6 +238,11 @@ module gsk_sched_window
     credit_within_burst :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r[s] <= full_r[s]);
 
+    // one refill of each session in every 64 cycles
+    credit_rises_at_refill :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !install_past_r && credit_r[s] > credit_past_r[s]
+        |-> refill_past_r == REFILL_W'(s % REFILL_CYCLES));
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check

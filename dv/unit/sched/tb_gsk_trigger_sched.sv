@@ -10,6 +10,7 @@ module tb_gsk_trigger_sched;
   localparam int ABORT_CYCLES = 4;
   localparam int MODEL_GAP_CYCLES = 2;
   localparam int THROUGHPUT_CYCLES = 200000;
+  localparam int REFILL_CYCLES = 64;
 
   typedef enum int {
     FATE_SENT,

@@ -520,7 +520,7 @@ task automatic test_throttle();
   wait_quiet(8000);
   check(sent_count == 8, "throttle: all sent");
   check(grant_log.size() == 8, "throttle: grants");
-  check(cycle - start >= (8 - 2 - 1) * NUM_SESSIONS, "throttle: faster than the token rate");
+  check(cycle - start >= (8 - 2 - 1) * REFILL_CYCLES, "throttle: faster than the token rate");
   check_all_final();
 endtask
 
@@ -539,8 +539,32 @@ task automatic test_token_fraction();
   wait_quiet(8000);
   check(sent_count == 5, "token fraction: all sent");
   spread = first_grant[entries[4]] - first_grant[entries[0]];
-  check(spread >= 4 * 256 - NUM_SESSIONS && spread <= 4 * 256 + NUM_SESSIONS + 8, $sformatf(
+  check(spread >= 4 * 256 - REFILL_CYCLES && spread <= 4 * 256 + REFILL_CYCLES + 8, $sformatf(
         "token fraction: five orders spread over %0d cycles", spread));
+  check_all_final();
+endtask
+
+// A rate of 4 refills a sixteenth of a token every 64 cycles, so one order
+// leaves every 1,024 cycles at any number of sessions. The session number
+// fits the layout sizes.
+task automatic test_token_period();
+  int entries[$];
+  int gap;
+  do_reset();
+  set_defaults();
+  install(3, 1'b1, 30000, 16, 0, 4, 1);
+  window_bytes = 30000;
+  for (int i = 0; i < 4; i++) begin
+    entries.push_back(add_trigger(simple_plan(3, 2)));
+  end
+  repeat (3 * 1024) @(posedge clk);
+  wait_quiet(8000);
+  check(sent_count == 4, "token period: all sent");
+  for (int i = 1; i < 4; i++) begin
+    gap = first_grant[entries[i]] - first_grant[entries[i-1]];
+    check(gap >= 1024 - REFILL_CYCLES && gap <= 1024 + REFILL_CYCLES, $sformatf(
+          "token period: %0d cycles between orders %0d and %0d, expected 1024", gap, i - 1, i));
+  end
   check_all_final();
 endtask
 
@@ -1340,6 +1364,7 @@ task automatic run_named(input string name);
     "throttle": test_throttle();
     "token_fraction": test_token_fraction();
     "token_abort": test_token_abort();
+    "token_period": test_token_period();
     "deep_burst": test_deep_burst();
     "latency": test_latency();
     "tpl_held": test_tpl_held();
@@ -1393,6 +1418,7 @@ initial begin
     test_throttle();
     test_token_fraction();
     test_token_abort();
+    test_token_period();
     test_deep_burst();
     test_latency();
     test_tpl_held();
