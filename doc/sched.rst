@@ -188,12 +188,13 @@ first match in this order decides.
    * - anything else
      - wait
 
-Retire outcomes have this priority: ``OUT_REMOVED`` (entries queued or on the
+Retire outcomes have this priority: ``OUT_MALFORMED`` (malformed, or a patch
+count above the template's slots), ``OUT_REMOVED`` (entries queued or on the
 wire at the remove, and heads reached while the removal is in progress),
-``OUT_NO_SESSION``, ``OUT_CLOSING`` (after
-``i_sess_close`` or ``i_halt``), ``OUT_MALFORMED`` (malformed, or a patch
-count above the template's slots), ``OUT_TPL_DISABLED``, ``OUT_RISK`` (the
-active copy was rejected by its risk check), ``OUT_STALE``. A host segment whose
+``OUT_NO_SESSION``, ``OUT_CLOSING`` (after ``i_sess_close`` or ``i_halt``),
+``OUT_TPL_DISABLED``, ``OUT_RISK`` (the active copy was rejected by its risk
+check), ``OUT_STALE``. An entry of the backlog queue is always retired as
+``OUT_BACKLOG``, because it was never queued for its session. A host segment whose
 session is removed, closing or on another port is dropped and its slot is
 released on ``o_hseg_free``.
 

@@ -87,7 +87,9 @@ module gsk_sched_action
     ent_status_t status;
     // verilator lint_on UNUSEDSIGNAL
     sess_t       session;
+    node_why_e   why;
     session = choice_r.queue_id[SESS_W-1:0];
+    why = i_why[choice_r.node[ENTRY_W-1:0]];
     pick = '0;
     pick.queue_id = choice_r.queue_id;
     pick.node = choice_r.node;
@@ -99,16 +101,18 @@ module gsk_sched_action
       pick.kind = i_backlog_kind;
       pick.outcome = OUT_BACKLOG;
     end else begin
+      // the trigger's own fault first, then the session, then the rest
       pick.kind = i_head_info[session].kind;
-      if (i_draining[session]) begin
+      if (why == WHY_MALFORMED) begin
+        pick.outcome = OUT_MALFORMED;
+      end else if (i_draining[session]) begin
         pick.outcome = OUT_REMOVED;
       end else if (!i_installed[session]) begin
         pick.outcome = OUT_NO_SESSION;
       end else if (i_closing[session]) begin
         pick.outcome = OUT_CLOSING;
       end else begin
-        case (i_why[choice_r.node[ENTRY_W-1:0]])
-          WHY_MALFORMED: pick.outcome = OUT_MALFORMED;
+        case (why)
           WHY_TPL_OFF: pick.outcome = OUT_TPL_DISABLED;
           WHY_RISK: pick.outcome = OUT_RISK;
           default: pick.outcome = OUT_STALE;

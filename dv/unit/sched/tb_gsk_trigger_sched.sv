@@ -332,6 +332,9 @@ module tb_gsk_trigger_sched;
     plan[e].outcome = OUT_SENT;
     if (p.exact_found || copy < 0) begin
       plan[e].fate = FATE_UNLINK;
+    end else if (p.malformed || p.patch_cnt > int'(tpl_info[tpl].slots)) begin
+      plan[e].fate = FATE_RETIRE;
+      plan[e].outcome = OUT_MALFORMED;
     end else if (session_removed || removing[session]) begin
       plan[e].fate = FATE_RETIRE;
       plan[e].outcome = OUT_REMOVED;
@@ -341,9 +344,6 @@ module tb_gsk_trigger_sched;
     end else if (session_closing) begin
       plan[e].fate = FATE_RETIRE;
       plan[e].outcome = OUT_CLOSING;
-    end else if (p.malformed || p.patch_cnt > int'(tpl_info[tpl].slots)) begin
-      plan[e].fate = FATE_RETIRE;
-      plan[e].outcome = OUT_MALFORMED;
     end else if (!tpl_info[tpl].enabled) begin
       plan[e].fate = FATE_RETIRE;
       plan[e].outcome = OUT_TPL_DISABLED;

@@ -261,6 +261,75 @@ task automatic test_retire();
   check_all_final();
 endtask
 
+// Held triggers that join a queue together once the session is in the
+// named state, each expected with the first outcome that applies of
+// OUT_MALFORMED, OUT_REMOVED, OUT_NO_SESSION, OUT_CLOSING, OUT_TPL_DISABLED,
+// OUT_RISK and OUT_STALE.
+task automatic order_case(input int session, input bit stale, input outcome_e state_outcome,
+                          input outcome_e good_outcome);
+  int e;
+  plan_t p;
+  p = simple_plan(session, 2);
+  p.malformed = 1'b1;
+  e = add_trigger(p);
+  expect_fate(e, FATE_RETIRE, OUT_MALFORMED);
+  p = simple_plan(session, 2);
+  p.patch_cnt = int'(tpl_info[2].slots) + 1;
+  e = add_trigger(p);
+  expect_fate(e, FATE_RETIRE, OUT_MALFORMED);
+  e = add_trigger(simple_plan(session, 5));
+  expect_fate(e, FATE_RETIRE, state_outcome);
+  e = add_trigger(simple_plan(session, 2));
+  expect_fate(e, FATE_RETIRE, good_outcome);
+  repeat (stale ? 60 : 10) @(posedge clk);
+endtask
+
+task automatic test_outcome_order();
+  do_reset();
+  set_defaults();
+  ack_enable = 1'b0;
+  enq_hold = 1'b1;
+
+  // not installed, and not installed after a close
+  order_case(63, 1'b0, OUT_NO_SESSION, OUT_NO_SESSION);
+  install(25, 1'b0, 4000, 64, 0, 0, 0);
+  close_session(25);
+  remove(25);
+  release_removed(25);
+  order_case(25, 1'b0, OUT_NO_SESSION, OUT_NO_SESSION);
+  enq_hold = 1'b0;
+  wait_quiet(4000);
+
+  // closing, with stale triggers
+  enq_hold = 1'b1;
+  install(20, 1'b0, 4000, 64, 30, 0, 0);
+  close_session(20);
+  order_case(20, 1'b1, OUT_CLOSING, OUT_CLOSING);
+  enq_hold = 1'b0;
+  wait_quiet(4000);
+
+  // removal in progress, with stale triggers
+  enq_hold = 1'b1;
+  install(21, 1'b1, 4000, 64, 30, 0, 0);
+  remove(21);
+  order_case(21, 1'b1, OUT_REMOVED, OUT_REMOVED);
+  enq_hold = 1'b0;
+  wait_quiet(4000);
+
+  // open session, stale triggers
+  enq_hold = 1'b1;
+  install(22, 1'b0, 4000, 64, 30, 0, 0);
+  order_case(22, 1'b1, OUT_TPL_DISABLED, OUT_STALE);
+  enq_hold = 1'b0;
+  wait_quiet(4000);
+
+  check(retire_count[OUT_MALFORMED] == 10 && retire_count[OUT_NO_SESSION] == 4
+          && retire_count[OUT_CLOSING] == 2 && retire_count[OUT_REMOVED] == 2
+          && retire_count[OUT_TPL_DISABLED] == 1 && retire_count[OUT_STALE] == 1,
+        "outcome order: retire counts");
+  check_all_final();
+endtask
+
 // remove and close retire the queue once each verdict is good
 task automatic test_remove_close();
   int e;
@@ -1358,6 +1427,7 @@ task automatic run_named(input string name);
     "caps": test_caps();
     "retire": test_retire();
     "remove_close": test_remove_close();
+    "outcome_order": test_outcome_order();
     "switch": test_switch();
     "rollback": test_rollback();
     "speculation": test_speculation();
@@ -1412,6 +1482,7 @@ initial begin
     test_caps();
     test_retire();
     test_remove_close();
+    test_outcome_order();
     test_switch();
     test_rollback();
     test_speculation();
