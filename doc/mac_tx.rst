@@ -53,6 +53,9 @@ port (parameter ``PORT``).
    * - ``o_tx_start``
      - out
      - pulse in the cycle of the start character
+   * - ``o_tx_commit``
+     - out
+     - high in the preamble cycle, the cycle before the start character
    * - ``o_tx_done_valid``, ``o_tx_done``
      - out
      - one frame end per granted frame, in grant order
@@ -134,6 +137,15 @@ that is not known good when the FCS is due, aborts the frame with the error
 word, the complemented FCS and a terminate, as the interface specification
 describes. The deficit idle count moves only when a frame actually follows
 at the shortest gap, so a cancelled start leaves it unchanged.
+
+``o_tx_commit`` is high in the cycle in which the start word waits in the
+encoder. The verdict of that cycle is the last that can cancel the frame, so
+a verdict that turns bad from then on finds the start character on TXD. The
+scheduler therefore marks no frame late in that cycle. The assertion
+``start_after_commit`` ties every start pulse to a commit in the cycle
+before, and ``committed_order_stopped_by_its_verdict`` requires that an
+order aborted for its verdict carries a bad verdict reason or the risk bit,
+never the good reason of a late or poisoned frame.
 
 The ``risk`` bit of ``i_wire_vrd`` marks an order whose risk check failed.
 It counts as a bad verdict whatever ``known`` and ``good`` say, so the frame

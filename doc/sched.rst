@@ -235,7 +235,14 @@ plus the two by which the bit leads) the frame is late. A late frame keeps
 its grant and its spent token, but ``o_wire_vrd`` reports it as known bad,
 so the MAC cancels it before the start character. It is rolled back like
 any cancelled frame, and its entry is retired as ``OUT_STALE`` from the
-head.
+head. The mark reaches the MAC one cycle after it is made, so no frame is
+marked in the cycle of ``i_tx_commit``, in which the MAC holds the start
+word of the oldest frame that has not started. That frame is sent whole.
+With the stale bit set from cycle ``S + DEADLINE - 1``, an order whose start
+the MAC begins by cycle ``S + DEADLINE + 16`` has its start character on the
+pins by ``S + DEADLINE + 18`` and is sent, and one that would begin later is
+cancelled. The assertion ``started_frame_unmarked`` checks that no started
+frame carries a late or poison mark.
 
 With ``i_spec_en`` a head with an unknown verdict may be sent when
 ``verdict_cyc + 4`` is before ``i_cycle + 6`` plus the cycles from the start

@@ -42,6 +42,7 @@ module gsk_mac_tx
     input logic      i_void,
 
     output logic     o_tx_start,
+    output logic     o_tx_commit,
     output logic     o_tx_done_valid,
     output tx_done_t o_tx_done,
 
@@ -444,7 +445,11 @@ module gsk_mac_tx
 
   // a bad verdict or a void in the preamble cycle takes back the start word before it reaches
   // the pins
-  assign kill   = state_r == A_PRE && stop_start;
+  assign kill = state_r == A_PRE && stop_start;
+
+  // The preamble cycle is the last in which a verdict can stop the start, so a verdict that
+  // turns bad from this cycle on finds the start character on the pins.
+  assign o_tx_commit = state_r == A_PRE;
 
   // a frame ends once its terminate is out and both streams are drained
   assign finish = count_r != '0 && (ended_r || cancelled_r || end_wire) && drained;
@@ -726,6 +731,16 @@ module gsk_mac_tx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tx_done_valid && o_tx_done.aborted && o_tx_done.reason == ABORT_RISK |->
       o_tx_done.class_id == CLS_NEW);
+
+  start_after_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_start |-> $past(o_tx_commit));
+
+  // A frame on the wire is stopped only by its copy's own bad verdict or its risk check, never
+  // by a late or poison mark, which the scheduler reports with the copy's good reason.
+  committed_order_stopped_by_its_verdict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r inside {A_BODY, A_FCS} && vrd_bad && !i_wire_vrd.risk |->
+      i_wire_vrd.reason != VRD_GOOD);
 
   good_verdict_has_good_reason :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

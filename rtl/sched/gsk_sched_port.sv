@@ -22,6 +22,8 @@ module gsk_sched_port
     input logic     i_grant_valid,
     input grant_t   i_grant,
     input logic     i_tx_start,
+    // the MAC's start word can no longer be stopped by a verdict of the next cycle
+    input logic     i_tx_commit,
     input logic     i_tx_done_valid,
     input tx_done_t i_tx_done,
     input ts_t      i_ns_time,
@@ -66,6 +68,7 @@ module gsk_sched_port
   logic                          poison_now;
   logic                          poison_offer;
   logic                          poison_slot;
+  logic                          commit_slot;
   wire_vrd_t                     wire_vrd_nxt;
 
   // risk records of the offer and of frames whose end waits for a verdict
@@ -283,6 +286,10 @@ module gsk_sched_port
 
   assign o_issue_valid = grant_new && offer_valid_r && granted.issued;
 
+  // The frame being committed is the oldest that has not started and does
+  // not end in this cycle.
+  assign commit_slot   = slot_r[0].started || done_any;
+
   // granted frames: start stamp, end, then the new grant
   always_comb begin
     slot_nxt  = slot_r;
@@ -316,10 +323,13 @@ module gsk_sched_port
       end
     end
 
-    // a granted order that waits too long for the wire is dropped
+    // A granted order that waits too long for the wire is dropped. The frame
+    // whose start the MAC commits in this cycle is not marked, because the
+    // mark would reach the MAC only with the start character on the pins.
     for (int i = 0; i < ISSUE_SLOTS; i++) begin
       if (COUNT_W'(i) < count_r && slot_nxt[i].class_id == CLS_NEW && !slot_nxt[i].req.is_hseg
-          && !slot_nxt[i].started && !slot_nxt[i].poison && i_stale[slot_nxt[i].req.entry]) begin
+          && !slot_nxt[i].started && !slot_nxt[i].poison && i_stale[slot_nxt[i].req.entry]
+          && !(i_tx_commit && commit_slot == 1'(i))) begin
         if (slot_nxt[i].late_wait == LATE_W'(LATE_COUNT)) begin
           slot_nxt[i].late = 1'b1;
         end else begin
@@ -572,6 +582,20 @@ module gsk_sched_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_tx_start |-> (count_r != '0 && !slot_r[0].started)
                    || (count_r == COUNT_W'(2) && !slot_r[1].started));
+
+  // a start is committed only for a frame that waits to start
+  commit_only_when_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tx_commit |-> !i_tx_start && COUNT_W'(commit_slot) < count_r && !slot_r[commit_slot].started);
+
+  // No late or poison mark reaches a frame whose start the MAC committed to.
+  // The start of a cancelled frame's successor can meet the cancel's end.
+  logic start_slot;
+  assign start_slot = slot_r[0].started || (done_any && i_tx_done.cancelled);
+
+  started_frame_unmarked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tx_start |-> !slot_r[start_slot].late && !slot_r[start_slot].poison);
 
   sent_frame_was_started :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -194,6 +194,7 @@ module gsk_toe
   beat_t          [    NUM_PORTS-1:0]                  raw_pay;
   wire_vrd_t      [    NUM_PORTS-1:0]                  wire_vrd;
   logic           [    NUM_PORTS-1:0]                  tx_start;
+  logic           [    NUM_PORTS-1:0]                  tx_commit;
   logic           [    NUM_PORTS-1:0]                  tx_done_valid;
   tx_done_t       [    NUM_PORTS-1:0]                  tx_done;
 
@@ -416,6 +417,7 @@ module gsk_toe
       .i_grant_valid      (grant_valid),
       .i_grant            (grant),
       .i_tx_start         (tx_start),
+      .i_tx_commit        (tx_commit),
       .i_tx_done_valid    (tx_done_valid),
       .i_tx_done          (tx_done),
       .o_wire_vrd         (wire_vrd),
@@ -660,6 +662,7 @@ module gsk_toe
         .i_wire_vrd     (wire_vrd[p]),
         .i_void         (tx_void[p]),
         .o_tx_start     (tx_start[p]),
+        .o_tx_commit    (tx_commit[p]),
         .o_tx_done_valid(tx_done_valid[p]),
         .o_tx_done      (tx_done[p]),
         .o_txd          (o_port_txd[p]),

@@ -58,6 +58,8 @@ module tb_gsk_mac_tx;
   wire_vrd_t                         wire_vrd;
   logic                              void_in = 1'b0;
   logic                              tx_start;
+  logic                              tx_commit;
+  logic                              commit_r = 1'b0;
   logic                              tx_done_valid;
   tx_done_t                          tx_done;
   logic      [   XGMII_DW-1:0]       txd;
@@ -98,6 +100,7 @@ module tb_gsk_mac_tx;
       .i_wire_vrd     (wire_vrd),
       .i_void         (void_in),
       .o_tx_start     (tx_start),
+      .o_tx_commit    (tx_commit),
       .o_tx_done_valid(tx_done_valid),
       .o_tx_done      (tx_done),
       .o_txd          (txd),
@@ -147,6 +150,7 @@ module tb_gsk_mac_tx;
   longint byte_count = 0;
   longint wire_bytes_seen = 0;
   int     starts_seen = 0;
+  int     commits_seen = 0;
   int     first_offer = -1;
   int     first_grant = -1;
   int     first_start = -1;
@@ -312,6 +316,7 @@ module tb_gsk_mac_tx;
   // handshakes and grants
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    commit_r <= rst_n && tx_commit;
     if (!rst_n) begin
       // sources are reset with the mac
     end else begin
@@ -322,6 +327,11 @@ module tb_gsk_mac_tx;
       if (first_start < 0 && tx_start) first_start = cycle;
       if (first_hdr < 0 && hdr_valid && hdr_ready) first_hdr = cycle;
       if (tx_start) starts_seen++;
+      // the start character follows its commit, and a commit without one leaves idle on the pins
+      if ((tx_start && !commit_r) || (commit_r && !tx_start && txc != '1))
+        $fatal(1, "start %0b after commit %0b, control %b", tx_start, commit_r, txc);
+      if (commit_r && !tx_start) checks++;
+      if (tx_commit) commits_seen++;
       if (hdr_valid && hdr_ready) begin
         int n;
         n = hdr_sizes[0] >= 4 ? 4 : hdr_sizes[0];
@@ -978,6 +988,7 @@ module tb_gsk_mac_tx;
       $display("underrun: aborted with ABORT_UNDERRUN and counted");
     end
 
+    if (commits_seen < starts_seen) $fatal(1, "%0d commits for %0d starts", commits_seen, starts_seen);
     if (stat_count[TST_FRAMES] != starts_seen || stat_count[TST_ABORTS] != aborts_seen)
       $fatal(
           1,

@@ -51,6 +51,7 @@ module tb_gsk_trigger_sched;
     int      start_at;
     int      end_at;
     int      end_plan;
+    bit      committed;
     bit      started;
     bit      fail;
     bit      doomed;
@@ -107,6 +108,7 @@ module tb_gsk_trigger_sched;
   logic [NUM_PORTS-1:0] grant_valid;
   grant_t [NUM_PORTS-1:0] grant;
   logic [NUM_PORTS-1:0] tx_start;
+  logic [NUM_PORTS-1:0] tx_commit;
   logic [NUM_PORTS-1:0] tx_done_valid;
   tx_done_t [NUM_PORTS-1:0] tx_done;
   wire_vrd_t [NUM_PORTS-1:0] wire_vrd;
@@ -164,6 +166,7 @@ module tb_gsk_trigger_sched;
       .i_grant_valid     (grant_valid),
       .i_grant           (grant),
       .i_tx_start        (tx_start),
+      .i_tx_commit       (tx_commit),
       .i_tx_done_valid   (tx_done_valid),
       .i_tx_done         (tx_done),
       .o_wire_vrd        (wire_vrd),
@@ -230,6 +233,7 @@ module tb_gsk_trigger_sched;
   int ent_arrival[NUM_ENTRIES];
   int ent_aborts[NUM_ENTRIES];
   int first_grant[NUM_ENTRIES];
+  int start_age[NUM_ENTRIES];
   seq_t sent_seq[NUM_ENTRIES];
   ts_t sent_ts[NUM_ENTRIES];
   int sent_port[NUM_ENTRIES];
@@ -601,6 +605,7 @@ module tb_gsk_trigger_sched;
     hseg_valid <= 1'b0;
     grant_valid <= '0;
     tx_start <= '0;
+    tx_commit <= '0;
     tx_done_valid <= '0;
     wnd_upd_valid <= 1'b0;
     repeat (3) @(posedge clk);
@@ -960,11 +965,13 @@ module tb_gsk_trigger_sched;
       if (!rst_n) begin
         grant_valid[p] <= 1'b0;
         tx_start[p] <= 1'b0;
+        tx_commit[p] <= 1'b0;
         tx_done_valid[p] <= 1'b0;
       end else begin
         int new_count;
         grant_valid[p] <= 1'b0;
         tx_start[p] <= 1'b0;
+        tx_commit[p] <= 1'b0;
         tx_done_valid[p] <= 1'b0;
 
         // grants this cycle
@@ -1089,11 +1096,18 @@ module tb_gsk_trigger_sched;
           end
         end
 
-        // frame on the wire
+        // Frame on the wire. The start is committed a cycle before the
+        // verdict is checked and the start pulse goes out, as the MAC does
+        // in its preamble cycle.
         if (frames[p].size() != 0) begin
           frame_t f;
           f = frames[p][0];
-          if (!f.started && !f.fail && cycle >= f.start_at && cycle >= wire_free_at[p]) begin
+          if (!f.started && !f.fail && !f.committed && cycle + 1 >= f.start_at
+              && cycle + 1 >= wire_free_at[p]) begin
+            tx_commit[p] <= 1'b1;
+            f.committed = 1'b1;
+            frames[p][0] = f;
+          end else if (!f.started && !f.fail && f.committed) begin
             if (f.is_new && wire_vrd[p].known && !wire_vrd[p].good) begin
               tx_done_valid[p] <= 1'b1;
               tx_done[p] <= '{
@@ -1117,6 +1131,11 @@ module tb_gsk_trigger_sched;
                       "speculative start with the verdict after the fcs");
               end
               f.started = 1'b1;
+              // age of the start character, which is on the pins with the pulse
+              if (f.is_new && !f.req.is_hseg) begin
+                start_age[f.req.entry] = int'(cyc - cyc_t'(copy_arrival(
+                    int'(f.req.entry), int'(f.req.copy)))) + 1;
+              end
               f.ts = ns_time + ts_t'(NS_STEP);
               if (f.is_new && cycle >= meas_start && cycle < meas_end) begin
                 wire_cycles[p] += frame_cycles(int'(f.req.len)) + MODEL_GAP_CYCLES;
@@ -1142,6 +1161,10 @@ module tb_gsk_trigger_sched;
             risk_abort = 1'b0;
             if (f.is_new) begin
               check(wire_vrd[p].known || f.fail || spec_en, "verdict unknown at the fcs");
+              // the good reason of a bad verdict is a late or poison mark
+              check(!(wire_vrd[p].known && !wire_vrd[p].good && !wire_vrd[p].risk
+                      && wire_vrd[p].reason == VRD_GOOD), $sformatf(
+                    "session %0d: started frame marked late or poisoned", f.req.session));
               if (!(wire_vrd[p].known && wire_vrd[p].good)) begin
                 f.fail = 1'b1;
                 risk_abort = wire_vrd[p].risk;

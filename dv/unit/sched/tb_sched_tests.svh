@@ -923,6 +923,56 @@ task automatic test_deadline_edge();
   check_all_final();
 endtask
 
+// An order offered in time that waits at its port behind a long frame is
+// sent whole or retired stale with nothing on the wire, whichever cycle its
+// wait runs out in relative to the start that the MAC commits to. The last
+// order sent has its start character on the pins 18 cycles after its
+// deadline.
+task automatic test_late_commit();
+  int e;
+  int sent;
+  int stale;
+  int latest;
+  plan_t p;
+  do_reset();
+  set_defaults();
+  tight_wire = 1'b1;
+  window_bytes = 60000;
+  tpl_info[40].len <= TPL_LEN_W'(256);
+  tpl_info[40].enabled <= 1'b1;
+  @(posedge clk);
+  install(4, 1'b0, 60000, 64, 0, 0, 0);
+  install(5, 1'b0, 60000, 64, 20, 0, 0);
+  sent   = 0;
+  stale  = 0;
+  latest = -1;
+  for (int delay = 30; delay < 76; delay++) begin
+    p = simple_plan(4, 40);
+    p.enq_at = cycle + 1;
+    void'(add_trigger(p));
+    repeat (delay) @(posedge clk);
+    p = simple_plan(5, 2);
+    p.enq_at = cycle + 1;
+    p.unordered = 1'b1;
+    p.stale_ok = 1'b1;
+    e = add_trigger(p);
+    wait_quiet(4000);
+    if (plan[e].outcome == OUT_STALE) begin
+      stale++;
+    end else begin
+      sent++;
+      if (start_age[e] > latest) begin
+        latest = start_age[e];
+      end
+    end
+  end
+  check(sent > 0 && stale > 0 && abort_count == 0 && ent_aborts_pending() == 0, $sformatf(
+        "late commit: %0d sent, %0d stale, %0d aborted", sent, stale, abort_count));
+  check(latest == 20 + 18, $sformatf(
+        "late commit: last start character %0d cycles after the arrival, deadline 20", latest));
+  check_all_final();
+endtask
+
 // a trigger that turns stale while its speculative order is on the wire is
 // checked again after the abort and retired
 task automatic test_stale_takeover();
@@ -1442,6 +1492,7 @@ task automatic run_named(input string name);
     "block_cap": test_block_cap();
     "deadline_edge": test_deadline_edge();
     "stale_takeover": test_stale_takeover();
+    "late_commit": test_late_commit();
     "throughput": test_throughput();
     "random": test_random();
     "remove_release": test_remove_release();
@@ -1497,6 +1548,7 @@ initial begin
     test_block_cap();
     test_deadline_edge();
     test_stale_takeover();
+    test_late_commit();
     test_throughput();
     test_random();
     test_remove_release();
