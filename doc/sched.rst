@@ -571,6 +571,26 @@ the append and the new second node is read from the pending link. The last two
 count the cycles in which the case occurs and fail when it never does. A
 single case runs with ``+test=NAME``.
 
+The MAC model commits each start one cycle before its start pulse and
+takes the verdict in that cycle, as the MAC does in its preamble cycle. It
+fails when a started order meets a bad verdict with the good reason, which
+only a late or poison mark gives. In ``late_commit`` (test
+``sched_late_commit``) an order of a session with a deadline of 20 cycles
+waits behind a 256-byte order of another session on the same port, and its
+trigger arrives 30 to 75 cycles after the long one, so that its wait runs
+out in every cycle around the commit of its start. No order may be aborted,
+some must be sent and some retired as ``OUT_STALE``, and the last one sent
+must have its start character on the pins 38 cycles after its arrival.
+
+In ``outcome_order`` held triggers (malformed, with more patches than slots,
+with a disabled template, and good) join the queue of a session that is not
+installed, closing, being removed or open, in the last three cases after
+their deadline has passed. Each must be retired with the first outcome that
+applies. ``token_period`` sends four orders at a ``token_rate`` of 4 and
+requires 1,024 cycles, give or take 64, between grants. It is the only case
+that also runs at the layout sizes (``sched_token_period_layout``), because
+the others name sessions above 15.
+
 In ``take_at_end`` (test ``sched_take_at_end``) a speculative order waits on
 port 0 behind a long frame of its session, and its standby copy takes over for
 a session on port 1, so the failed order is cancelled once the wire is free.
@@ -607,10 +627,10 @@ the same bound, and its figures are not given here.
      - Port 1
    * - ``sched_unit`` (seed 1)
      - 99.9 %
-     - 99.9 %
-   * - ``sched_unit_seed2`` (seed 2)
      - 100.0 %
+   * - ``sched_unit_seed2`` (seed 2)
      - 99.9 %
+     - 100.0 %
 
 Formal proof
 ------------
