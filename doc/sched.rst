@@ -189,12 +189,13 @@ first match in this order decides.
    * - anything else
      - wait
 
-Retire outcomes have this priority: ``OUT_REMOVED`` (entries queued or on the
+Retire outcomes have this priority: ``OUT_MALFORMED`` (malformed, or a patch
+count above the template's slots), ``OUT_REMOVED`` (entries queued or on the
 wire at the remove, and heads reached while the removal is in progress),
-``OUT_NO_SESSION``, ``OUT_CLOSING`` (after
-``i_sess_close`` or ``i_halt``), ``OUT_MALFORMED`` (malformed, or a patch
-count above the template's slots), ``OUT_TPL_DISABLED``, ``OUT_RISK`` (the
-active copy was rejected by its risk check), ``OUT_STALE``. A host segment whose
+``OUT_NO_SESSION``, ``OUT_CLOSING`` (after ``i_sess_close`` or ``i_halt``),
+``OUT_TPL_DISABLED``, ``OUT_RISK`` (the active copy was rejected by its risk
+check), ``OUT_STALE``. An entry of the backlog queue is always retired as
+``OUT_BACKLOG``, because it was never queued for its session. A host segment whose
 session is removed, closing or on another port is dropped and its slot is
 released on ``o_hseg_free``.
 
@@ -235,7 +236,14 @@ plus the two by which the bit leads) the frame is late. A late frame keeps
 its grant and its spent token, but ``o_wire_vrd`` reports it as known bad,
 so the MAC cancels it before the start character. It is rolled back like
 any cancelled frame, and its entry is retired as ``OUT_STALE`` from the
-head.
+head. The mark reaches the MAC one cycle after it is made, so no frame is
+marked in the cycle of ``i_tx_commit``, in which the MAC holds the start
+word of the oldest frame that has not started. That frame is sent whole.
+With the stale bit set from cycle ``S + DEADLINE - 1``, an order whose start
+the MAC begins by cycle ``S + DEADLINE + 16`` has its start character on the
+pins by ``S + DEADLINE + 18`` and is sent, and one that would begin later is
+cancelled. The assertion ``started_frame_unmarked`` checks that no started
+frame carries a late or poison mark.
 
 With ``i_spec_en`` a head with an unknown verdict may be sent when
 ``verdict_cyc + 4`` is before ``i_cycle + 6`` plus the cycles from the start
@@ -285,9 +293,10 @@ not its block cap waits at its cap, and each cycle with such a wait pulses
 session sets ``o_wnd_blocked``. Both are taken from the registered bits.
 
 The token bucket of every session holds its credit in sixty-fourths of a
-token. A sweep visits one session a cycle and adds ``token_rate`` to its
-credit, up to ``token_burst`` whole tokens, and the bucket is full at
-install. An order is ready only while one whole token is left, and it spends
+token. A 6-bit refill count steps every cycle, and session ``s`` adds
+``token_rate`` to its credit when the count equals ``s`` modulo 64, up to
+``token_burst`` whole tokens. Every bucket is therefore refilled once every
+64 cycles at any number of sessions, and the bucket is full at install. An order is ready only while one whole token is left, and it spends
 that token in the cycle after its grant. An aborted or cancelled order does
 not get it back. A ``token_rate`` of zero never refills the bucket, so such
 a session sends at most ``token_burst`` orders after its install.
@@ -575,6 +584,26 @@ the append and the new second node is read from the pending link. The last two
 count the cycles in which the case occurs and fail when it never does. A
 single case runs with ``+test=NAME``.
 
+The MAC model commits each start one cycle before its start pulse and
+takes the verdict in that cycle, as the MAC does in its preamble cycle. It
+fails when a started order meets a bad verdict with the good reason, which
+only a late or poison mark gives. In ``late_commit`` (test
+``sched_late_commit``) an order of a session with a deadline of 20 cycles
+waits behind a 256-byte order of another session on the same port, and its
+trigger arrives 30 to 75 cycles after the long one, so that its wait runs
+out in every cycle around the commit of its start. No order may be aborted,
+some must be sent and some retired as ``OUT_STALE``, and the last one sent
+must have its start character on the pins 38 cycles after its arrival.
+
+In ``outcome_order`` held triggers (malformed, with more patches than slots,
+with a disabled template, and good) join the queue of a session that is not
+installed, closing, being removed or open, in the last three cases after
+their deadline has passed. Each must be retired with the first outcome that
+applies. ``token_period`` sends four orders at a ``token_rate`` of 4 and
+requires 1,024 cycles, give or take 64, between grants. It is the only case
+that also runs at the layout sizes (``sched_token_period_layout``), because
+the others name sessions above 15.
+
 In ``take_at_end`` (test ``sched_take_at_end``) a speculative order waits on
 port 0 behind a long frame of its session, and its standby copy takes over for
 a session on port 1, so the failed order is cancelled once the wire is free.
@@ -611,10 +640,10 @@ the same bound, and its figures are not given here.
      - Port 1
    * - ``sched_unit`` (seed 1)
      - 99.9 %
-     - 99.9 %
-   * - ``sched_unit_seed2`` (seed 2)
      - 100.0 %
+   * - ``sched_unit_seed2`` (seed 2)
      - 99.9 %
+     - 100.0 %
 
 Formal proof
 ------------

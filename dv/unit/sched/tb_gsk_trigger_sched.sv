@@ -10,6 +10,7 @@ module tb_gsk_trigger_sched;
   localparam int ABORT_CYCLES = 4;
   localparam int MODEL_GAP_CYCLES = 2;
   localparam int THROUGHPUT_CYCLES = 200000;
+  localparam int REFILL_CYCLES = 64;
 
   typedef enum int {
     FATE_SENT,
@@ -50,6 +51,7 @@ module tb_gsk_trigger_sched;
     int      start_at;
     int      end_at;
     int      end_plan;
+    bit      committed;
     bit      started;
     bit      fail;
     bit      doomed;
@@ -107,6 +109,7 @@ module tb_gsk_trigger_sched;
   logic [NUM_PORTS-1:0] grant_valid;
   grant_t [NUM_PORTS-1:0] grant;
   logic [NUM_PORTS-1:0] tx_start;
+  logic [NUM_PORTS-1:0] tx_commit;
   logic [NUM_PORTS-1:0] tx_done_valid;
   tx_done_t [NUM_PORTS-1:0] tx_done;
   wire_vrd_t [NUM_PORTS-1:0] wire_vrd;
@@ -165,6 +168,7 @@ module tb_gsk_trigger_sched;
       .i_grant_valid     (grant_valid),
       .i_grant           (grant),
       .i_tx_start        (tx_start),
+      .i_tx_commit       (tx_commit),
       .i_tx_done_valid   (tx_done_valid),
       .i_tx_done         (tx_done),
       .o_wire_vrd        (wire_vrd),
@@ -231,6 +235,7 @@ module tb_gsk_trigger_sched;
   int ent_arrival[NUM_ENTRIES];
   int ent_aborts[NUM_ENTRIES];
   int first_grant[NUM_ENTRIES];
+  int start_age[NUM_ENTRIES];
   seq_t sent_seq[NUM_ENTRIES];
   ts_t sent_ts[NUM_ENTRIES];
   int sent_port[NUM_ENTRIES];
@@ -333,6 +338,9 @@ module tb_gsk_trigger_sched;
     plan[e].outcome = OUT_SENT;
     if (p.exact_found || copy < 0) begin
       plan[e].fate = FATE_UNLINK;
+    end else if (p.malformed || p.patch_cnt > int'(tpl_info[tpl].slots)) begin
+      plan[e].fate = FATE_RETIRE;
+      plan[e].outcome = OUT_MALFORMED;
     end else if (session_removed || removing[session]) begin
       plan[e].fate = FATE_RETIRE;
       plan[e].outcome = OUT_REMOVED;
@@ -342,9 +350,6 @@ module tb_gsk_trigger_sched;
     end else if (session_closing) begin
       plan[e].fate = FATE_RETIRE;
       plan[e].outcome = OUT_CLOSING;
-    end else if (p.malformed || p.patch_cnt > int'(tpl_info[tpl].slots)) begin
-      plan[e].fate = FATE_RETIRE;
-      plan[e].outcome = OUT_MALFORMED;
     end else if (!tpl_info[tpl].enabled) begin
       plan[e].fate = FATE_RETIRE;
       plan[e].outcome = OUT_TPL_DISABLED;
@@ -602,6 +607,7 @@ module tb_gsk_trigger_sched;
     hseg_valid <= 1'b0;
     grant_valid <= '0;
     tx_start <= '0;
+    tx_commit <= '0;
     tx_done_valid <= '0;
     wnd_upd_valid <= 1'b0;
     repeat (3) @(posedge clk);
@@ -961,11 +967,13 @@ module tb_gsk_trigger_sched;
       if (!rst_n) begin
         grant_valid[p] <= 1'b0;
         tx_start[p] <= 1'b0;
+        tx_commit[p] <= 1'b0;
         tx_done_valid[p] <= 1'b0;
       end else begin
         int new_count;
         grant_valid[p] <= 1'b0;
         tx_start[p] <= 1'b0;
+        tx_commit[p] <= 1'b0;
         tx_done_valid[p] <= 1'b0;
 
         // grants this cycle
@@ -1090,11 +1098,18 @@ module tb_gsk_trigger_sched;
           end
         end
 
-        // frame on the wire
+        // Frame on the wire. The start is committed a cycle before the
+        // verdict is checked and the start pulse goes out, as the MAC does
+        // in its preamble cycle.
         if (frames[p].size() != 0) begin
           frame_t f;
           f = frames[p][0];
-          if (!f.started && !f.fail && cycle >= f.start_at && cycle >= wire_free_at[p]) begin
+          if (!f.started && !f.fail && !f.committed && cycle + 1 >= f.start_at
+              && cycle + 1 >= wire_free_at[p]) begin
+            tx_commit[p] <= 1'b1;
+            f.committed = 1'b1;
+            frames[p][0] = f;
+          end else if (!f.started && !f.fail && f.committed) begin
             if (f.is_new && wire_vrd[p].known && !wire_vrd[p].good) begin
               tx_done_valid[p] <= 1'b1;
               tx_done[p] <= '{
@@ -1118,6 +1133,11 @@ module tb_gsk_trigger_sched;
                       "speculative start with the verdict after the fcs");
               end
               f.started = 1'b1;
+              // age of the start character, which is on the pins with the pulse
+              if (f.is_new && !f.req.is_hseg) begin
+                start_age[f.req.entry] = int'(cyc - cyc_t'(copy_arrival(
+                    int'(f.req.entry), int'(f.req.copy)))) + 1;
+              end
               f.ts = ns_time + ts_t'(NS_STEP);
               if (f.is_new && cycle >= meas_start && cycle < meas_end) begin
                 wire_cycles[p] += frame_cycles(int'(f.req.len)) + MODEL_GAP_CYCLES;
@@ -1143,6 +1163,10 @@ module tb_gsk_trigger_sched;
             risk_abort = 1'b0;
             if (f.is_new) begin
               check(wire_vrd[p].known || f.fail || spec_en, "verdict unknown at the fcs");
+              // the good reason of a bad verdict is a late or poison mark
+              check(!(wire_vrd[p].known && !wire_vrd[p].good && !wire_vrd[p].risk
+                      && wire_vrd[p].reason == VRD_GOOD), $sformatf(
+                    "session %0d: started frame marked late or poisoned", f.req.session));
               if (!(wire_vrd[p].known && wire_vrd[p].good)) begin
                 f.fail = 1'b1;
                 risk_abort = wire_vrd[p].risk;

@@ -261,6 +261,75 @@ task automatic test_retire();
   check_all_final();
 endtask
 
+// Held triggers that join a queue together once the session is in the
+// named state, each expected with the first outcome that applies of
+// OUT_MALFORMED, OUT_REMOVED, OUT_NO_SESSION, OUT_CLOSING, OUT_TPL_DISABLED,
+// OUT_RISK and OUT_STALE.
+task automatic order_case(input int session, input bit stale, input outcome_e state_outcome,
+                          input outcome_e good_outcome);
+  int e;
+  plan_t p;
+  p = simple_plan(session, 2);
+  p.malformed = 1'b1;
+  e = add_trigger(p);
+  expect_fate(e, FATE_RETIRE, OUT_MALFORMED);
+  p = simple_plan(session, 2);
+  p.patch_cnt = int'(tpl_info[2].slots) + 1;
+  e = add_trigger(p);
+  expect_fate(e, FATE_RETIRE, OUT_MALFORMED);
+  e = add_trigger(simple_plan(session, 5));
+  expect_fate(e, FATE_RETIRE, state_outcome);
+  e = add_trigger(simple_plan(session, 2));
+  expect_fate(e, FATE_RETIRE, good_outcome);
+  repeat (stale ? 60 : 10) @(posedge clk);
+endtask
+
+task automatic test_outcome_order();
+  do_reset();
+  set_defaults();
+  ack_enable = 1'b0;
+  enq_hold = 1'b1;
+
+  // not installed, and not installed after a close
+  order_case(63, 1'b0, OUT_NO_SESSION, OUT_NO_SESSION);
+  install(25, 1'b0, 4000, 64, 0, 0, 0);
+  close_session(25);
+  remove(25);
+  release_removed(25);
+  order_case(25, 1'b0, OUT_NO_SESSION, OUT_NO_SESSION);
+  enq_hold = 1'b0;
+  wait_quiet(4000);
+
+  // closing, with stale triggers
+  enq_hold = 1'b1;
+  install(20, 1'b0, 4000, 64, 30, 0, 0);
+  close_session(20);
+  order_case(20, 1'b1, OUT_CLOSING, OUT_CLOSING);
+  enq_hold = 1'b0;
+  wait_quiet(4000);
+
+  // removal in progress, with stale triggers
+  enq_hold = 1'b1;
+  install(21, 1'b1, 4000, 64, 30, 0, 0);
+  remove(21);
+  order_case(21, 1'b1, OUT_REMOVED, OUT_REMOVED);
+  enq_hold = 1'b0;
+  wait_quiet(4000);
+
+  // open session, stale triggers
+  enq_hold = 1'b1;
+  install(22, 1'b0, 4000, 64, 30, 0, 0);
+  order_case(22, 1'b1, OUT_TPL_DISABLED, OUT_STALE);
+  enq_hold = 1'b0;
+  wait_quiet(4000);
+
+  check(retire_count[OUT_MALFORMED] == 10 && retire_count[OUT_NO_SESSION] == 4
+          && retire_count[OUT_CLOSING] == 2 && retire_count[OUT_REMOVED] == 2
+          && retire_count[OUT_TPL_DISABLED] == 1 && retire_count[OUT_STALE] == 1,
+        "outcome order: retire counts");
+  check_all_final();
+endtask
+
 // remove and close retire the queue once each verdict is good
 task automatic test_remove_close();
   int e;
@@ -520,7 +589,7 @@ task automatic test_throttle();
   wait_quiet(8000);
   check(sent_count == 8, "throttle: all sent");
   check(grant_log.size() == 8, "throttle: grants");
-  check(cycle - start >= (8 - 2 - 1) * NUM_SESSIONS, "throttle: faster than the token rate");
+  check(cycle - start >= (8 - 2 - 1) * REFILL_CYCLES, "throttle: faster than the token rate");
   check_all_final();
 endtask
 
@@ -539,8 +608,32 @@ task automatic test_token_fraction();
   wait_quiet(8000);
   check(sent_count == 5, "token fraction: all sent");
   spread = first_grant[entries[4]] - first_grant[entries[0]];
-  check(spread >= 4 * 256 - NUM_SESSIONS && spread <= 4 * 256 + NUM_SESSIONS + 8, $sformatf(
+  check(spread >= 4 * 256 - REFILL_CYCLES && spread <= 4 * 256 + REFILL_CYCLES + 8, $sformatf(
         "token fraction: five orders spread over %0d cycles", spread));
+  check_all_final();
+endtask
+
+// A rate of 4 refills a sixteenth of a token every 64 cycles, so one order
+// leaves every 1,024 cycles at any number of sessions. The session number
+// fits the layout sizes.
+task automatic test_token_period();
+  int entries[$];
+  int gap;
+  do_reset();
+  set_defaults();
+  install(3, 1'b1, 30000, 16, 0, 4, 1);
+  window_bytes = 30000;
+  for (int i = 0; i < 4; i++) begin
+    entries.push_back(add_trigger(simple_plan(3, 2)));
+  end
+  repeat (3 * 1024) @(posedge clk);
+  wait_quiet(8000);
+  check(sent_count == 4, "token period: all sent");
+  for (int i = 1; i < 4; i++) begin
+    gap = first_grant[entries[i]] - first_grant[entries[i-1]];
+    check(gap >= 1024 - REFILL_CYCLES && gap <= 1024 + REFILL_CYCLES, $sformatf(
+          "token period: %0d cycles between orders %0d and %0d, expected 1024", gap, i - 1, i));
+  end
   check_all_final();
 endtask
 
@@ -827,6 +920,56 @@ task automatic test_deadline_edge();
   wait_quiet(4000);
   check(retire_count[OUT_STALE] == stale + 1 && first_grant[e] < 0,
         "deadline: a trigger stale at its enqueue was offered");
+  check_all_final();
+endtask
+
+// An order offered in time that waits at its port behind a long frame is
+// sent whole or retired stale with nothing on the wire, whichever cycle its
+// wait runs out in relative to the start that the MAC commits to. The last
+// order sent has its start character on the pins 18 cycles after its
+// deadline.
+task automatic test_late_commit();
+  int e;
+  int sent;
+  int stale;
+  int latest;
+  plan_t p;
+  do_reset();
+  set_defaults();
+  tight_wire = 1'b1;
+  window_bytes = 60000;
+  tpl_info[40].len <= TPL_LEN_W'(256);
+  tpl_info[40].enabled <= 1'b1;
+  @(posedge clk);
+  install(4, 1'b0, 60000, 64, 0, 0, 0);
+  install(5, 1'b0, 60000, 64, 20, 0, 0);
+  sent   = 0;
+  stale  = 0;
+  latest = -1;
+  for (int delay = 30; delay < 76; delay++) begin
+    p = simple_plan(4, 40);
+    p.enq_at = cycle + 1;
+    void'(add_trigger(p));
+    repeat (delay) @(posedge clk);
+    p = simple_plan(5, 2);
+    p.enq_at = cycle + 1;
+    p.unordered = 1'b1;
+    p.stale_ok = 1'b1;
+    e = add_trigger(p);
+    wait_quiet(4000);
+    if (plan[e].outcome == OUT_STALE) begin
+      stale++;
+    end else begin
+      sent++;
+      if (start_age[e] > latest) begin
+        latest = start_age[e];
+      end
+    end
+  end
+  check(sent > 0 && stale > 0 && abort_count == 0 && ent_aborts_pending() == 0, $sformatf(
+        "late commit: %0d sent, %0d stale, %0d aborted", sent, stale, abort_count));
+  check(latest == 20 + 18, $sformatf(
+        "late commit: last start character %0d cycles after the arrival, deadline 20", latest));
   check_all_final();
 endtask
 
@@ -1334,12 +1477,14 @@ task automatic run_named(input string name);
     "caps": test_caps();
     "retire": test_retire();
     "remove_close": test_remove_close();
+    "outcome_order": test_outcome_order();
     "switch": test_switch();
     "rollback": test_rollback();
     "speculation": test_speculation();
     "throttle": test_throttle();
     "token_fraction": test_token_fraction();
     "token_abort": test_token_abort();
+    "token_period": test_token_period();
     "deep_burst": test_deep_burst();
     "latency": test_latency();
     "tpl_held": test_tpl_held();
@@ -1347,6 +1492,7 @@ task automatic run_named(input string name);
     "block_cap": test_block_cap();
     "deadline_edge": test_deadline_edge();
     "stale_takeover": test_stale_takeover();
+    "late_commit": test_late_commit();
     "throughput": test_throughput();
     "random": test_random();
     "remove_release": test_remove_release();
@@ -1387,12 +1533,14 @@ initial begin
     test_caps();
     test_retire();
     test_remove_close();
+    test_outcome_order();
     test_switch();
     test_rollback();
     test_speculation();
     test_throttle();
     test_token_fraction();
     test_token_abort();
+    test_token_period();
     test_deep_burst();
     test_latency();
     test_tpl_held();
@@ -1400,6 +1548,7 @@ initial begin
     test_block_cap();
     test_deadline_edge();
     test_stale_takeover();
+    test_late_commit();
     test_throughput();
     test_random();
     test_remove_release();
