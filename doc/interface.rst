@@ -1000,9 +1000,12 @@ that turned stale while its order was on the wire, or while the other copy
 took over, is retired as ``OUT_STALE`` once the verdict of its active copy is
 good. The start character is that of the copy whose order is offered, so
 after a takeover the time counts from the takeover copy's own start
-character. An order offered in time that is still waiting for its port 16
-cycles after its deadline, behind other frames, is not sent and is retired
-as ``OUT_STALE`` in the same way. ``DEADLINE`` = 0 turns the check off.
+character. An order offered in time that then waits for its port behind
+other frames is sent whole if the transmitter begins it by cycle
+``S + DEADLINE + 16``, which puts its start character on the order port pins
+by cycle ``S + DEADLINE + 18``. Otherwise nothing of it is sent and it is
+retired as ``OUT_STALE`` in the same way. An order whose start character has
+left is never aborted for its deadline. ``DEADLINE`` = 0 turns the check off.
 
 Acknowledgments
 ~~~~~~~~~~~~~~~
@@ -2746,6 +2749,7 @@ while the removal waits for acknowledgments. The outcome is fixed in that cycle
 and reported once the copy's verdict is good, even when the removal has
 completed by then. A trigger that reaches the head after the removal has
 completed finds the session not installed and gets ``OUT_NO_SESSION``.
+A malformed trigger gets ``OUT_MALFORMED`` in each of these cases.
 
 At the pins, a copy reaches the head of an empty queue within 12 cycles
 after its byte 11 is on the feed. A removal completes no later than the
