@@ -80,8 +80,8 @@ step with the address of the matching session.
        match step
    * - ``rcv_nxt``
      - 2,048
-     - flip-flops, exported as ``o_rcv_nxt``, which TCP transmit compares
-       with its last ACK for every session in each cycle
+     - flip-flops without a reset, exported as ``o_rcv_nxt``, which TCP
+       transmit compares with its last ACK for every session in each cycle
    * - receive window
      - 1,024
      - flip-flops, exported as ``o_rcv_wnd`` and read by both header
@@ -97,6 +97,13 @@ step with the address of the matching session.
    * - receive window scale
      - 256
      - 64 x 4 RAM behind ``gsk_ram_1r1w``, written at install
+
+The host reads ``rcv_nxt`` as ``R_RCV_NXT``, and a reset must leave that word
+as it was until the session is installed again. The array therefore has no
+reset, and it is written only while ``i_rst_n`` is high. The reset clears the
+installed bits, so a stale ``rcv_nxt`` is never matched by a segment and never
+reaches a decision. TCP transmit takes an ACK as due only for an installed
+session. A session never installed since power-up reads undefined.
 
 An install and an update of another session in the same cycle are both
 written in that cycle, each through its own port, so installs, removes and
@@ -253,15 +260,20 @@ Acknowledgments are checked equal to ``snd_nxt``, above it and around the
 sequence wrap, with an update in the install cycle, and with an update swept
 across the compare step. Random traffic runs with backpressure on every
 handshake and with ``snd_nxt`` updates inside a band that leaves the model's
-decisions unchanged, and a reset falls in mid-traffic. At the end every
-counter must have counted at least once.
+decisions unchanged, and a reset falls in mid-traffic. A reset after a
+drain, with session 0 opened at ``rcv_nxt`` 0x12345678 just before it, must
+leave ``o_rcv_nxt`` of every session that was installed as the model holds it,
+in the first cycle after the reset, before ``i_init_done`` and after a segment
+on the old 4-tuple of session 1, which goes raw. At the end every counter must
+have counted at least once.
 
 The ``snd_nxt`` table test (``+storm``) presents an update on a random
 session in every cycle while installs of random sessions follow one another
 one to three cycles apart, 200 installs in each of four rounds. After each
 round every session's ``snd_nxt`` is read back through two acknowledgments,
 one equal to the value the testbench last wrote and one above it, and the
-ACK-ahead count is checked after each session.
+ACK-ahead count is checked after each session. The reset check above then
+runs with all 64 sessions installed.
 
 .. list-table::
    :header-rows: 1

@@ -436,7 +436,6 @@ module gsk_tcp_rx_sess
       local_port_r <= '0;
       remote_ip_r <= '0;
       remote_port_r <= '0;
-      rcv_nxt_r <= '0;
       rcv_wnd_r <= '0;
     end else begin
       if (act_first_r && dec_halt_r) begin
@@ -444,9 +443,6 @@ module gsk_tcp_rx_sess
       end
       if (i_halt_valid) begin
         halted_r[i_halt] <= 1'b1;
-      end
-      if (rcv_write) begin
-        rcv_nxt_r[sel_r] <= dec_rcv_nxt_r;
       end
 
       // a removed session stays installed until its release
@@ -460,8 +456,20 @@ module gsk_tcp_rx_sess
         local_port_r[i_sess_cmd.session] <= i_sess_cmd.cfg.local_port;
         remote_ip_r[i_sess_cmd.session] <= i_sess_cmd.cfg.remote_ip;
         remote_port_r[i_sess_cmd.session] <= i_sess_cmd.cfg.remote_port;
-        rcv_nxt_r[i_sess_cmd.session] <= i_sess_cmd.cfg.rcv_nxt;
         rcv_wnd_r[i_sess_cmd.session] <= i_sess_cmd.cfg.rcv_wnd_raw;
+      end
+    end
+  end
+
+  // rcv_nxt is host readback data that a reset keeps, so it has no reset and
+  // is written only out of reset
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (rcv_write) begin
+        rcv_nxt_r[sel_r] <= dec_rcv_nxt_r;
+      end
+      if (install) begin
+        rcv_nxt_r[i_sess_cmd.session] <= i_sess_cmd.cfg.rcv_nxt;
       end
     end
   end
@@ -541,6 +549,15 @@ module gsk_tcp_rx_sess
     !rcv_write && !i_sess_cmd_valid |=> $stable(
       rcv_nxt_r
   ));
+
+  // rcv_nxt without a reset keeps its value through one, and a decision reads
+  // it only for a session installed since
+  rcv_nxt_kept_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> $stable(rcv_nxt_r));
+
+  selected_session_installed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_SELECT |-> (match_r & ~valid_r) == '0);
 
   reservation_never_negative :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pay_push |-> reserved_r != '0);

@@ -1369,6 +1369,49 @@ module tb_gsk_tcp_rx;
     drain("random");
   endtask
 
+  function automatic void check_kept(model_sess_t kept[NUM_SESSIONS], string phase);
+    for (int session = 0; session < NUM_SESSIONS; session++) begin
+      if (kept[session].installed && o_rcv_nxt[session] !== kept[session].rcv_nxt) begin
+        fail($sformatf(
+             "%s: rcv_nxt of session %0d reads %h, %h before the reset",
+             phase,
+             session,
+             o_rcv_nxt[session],
+             kept[session].rcv_nxt
+             ));
+      end
+      checks++;
+    end
+  endfunction
+
+  // A reset uninstalls every session and keeps its rcv_nxt for the host until
+  // the session is installed again. Session 0 is opened at 0x12345678 first.
+  // A segment on the old 4-tuple of session 1 then goes raw.
+  task automatic readback_across_reset();
+    seg_spec_t   spec;
+    model_sess_t kept [NUM_SESSIONS];
+    install(0, 0, 32'h1234_5678, model[0].snd_nxt);
+    drain("before the reset");
+    kept = model;
+
+    reset_dut(4);
+    check_kept(kept, "first cycle after the reset");
+    repeat (20) @(negedge i_clk);
+    check_kept(kept, "before init done");
+    i_init_done = 1'b1;
+
+    model[1] = kept[1];
+    model[1].installed = 1'b0;
+    spec = base_spec(1);
+    spec.payload = random_bytes(24);
+    send(spec);
+    drain("segment of an uninstalled session");
+    check_kept(kept, "after a segment of an uninstalled session");
+
+    setup_sessions();
+    drain("installed again");
+  endtask
+
   // reset in the middle of traffic, with a frame in the first cycle after it
   task automatic reset_under_traffic();
     seg_spec_t spec;
@@ -1415,6 +1458,7 @@ module tb_gsk_tcp_rx;
 
     if ($test$plusargs("storm")) begin
       for (int round = 0; round < 4; round++) update_storm(200);
+      readback_across_reset();
       $display("PASS tb_gsk_tcp_rx: %0d checks, %0d cycles", checks, cycle);
       $finish;
     end
@@ -1430,6 +1474,7 @@ module tb_gsk_tcp_rx;
     i_wnd_upd_valid = 1'b0;
     backpressure = 0;
     random_gaps = 1'b0;
+    readback_across_reset();
     reset_under_traffic();
 
     // every counter must have been exercised
