@@ -53,7 +53,7 @@ Session state
    * - ``snd_una``, ``snd_wnd``, ``snd_wl1``, ``snd_wl2``, ``snd_nxt`` for
        readback
      - 64 x 160 1R1W RAM
-     - event pipeline
+     - event pipeline, for an installed session
    * - ``snd_nxt``, ``snd_una`` copy, installed, port, window scale, 4-tuple,
        right edge moved back
      - flip-flops
@@ -73,6 +73,13 @@ Session state
    * - forced-ACK flag, pure-ACK flag, stopped, probe pending
      - flip-flops
      - ACK unit
+
+A reset keeps the readback copy and ``ack_sent``, which the host reads as
+``R_SND_UNA`` to ``R_ACK_SENT``, as they were until the session is installed
+again. Neither has a reset or a flag of its own, and a session never installed
+since power-up reads undefined. Only ``INSTALLED`` is cleared. The copy is
+written only for an installed session, and an ACK is due only for an
+installed one, so a stale ``ack_sent`` or ``rcv_nxt`` never leads to a frame.
 
 The IP base sum contains the version, DF, TTL, protocol and both addresses,
 and the TCP base sum contains the pseudo-header addresses, the protocol and
@@ -384,9 +391,13 @@ probe. It drives both ports with new segments that are offered for a random
 number of cycles before the grant, retransmits, pure ACKs, probes, raw frames,
 aborts, cancellations, header stalls, session event stalls, ACK events of
 every kind, peer data and forced ACKs. It resets in mid-traffic and reads back
-every session. It checks the cycle of every header beat, with beat 0 two
-cycles after the grant or one after the header ahead, and each later beat one
-cycle after the one before is taken.
+every session, and there only ``INSTALLED`` is checked in the first cycle
+after the reset. A reset after a drain, with session 0 opened at
+``snd_una = snd_nxt`` = 0x1000 just before it, must leave every word of every
+session as the model holds it. While no session is installed, ``rcv_nxt`` of
+every session then moves and no ACK may be offered. It checks the cycle of
+every header beat, with beat 0 two cycles after the grant or one after the
+header ahead, and each later beat one cycle after the one before is taken.
 
 The directed cases include commit and rollback, aborts and cancellations with
 nothing new to acknowledge (no pure ACK), with peer data during the frame or

@@ -351,6 +351,12 @@ module gsk_tcp_tx_ack
     ack_grant_due :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ack_grant[p] && !o_ack_void[p] |-> port_due[p][chosen[p]]);
+
+    // ack_sent and rcv_nxt of a session not installed are stale, even
+    // across a reset, and never lead to a pure ACK
+    ack_grant_installed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ack_grant[p] && !o_ack_void[p] |-> i_installed[chosen[p]]);
   end
 
   no_due_while_stopped :

@@ -54,7 +54,6 @@ module gsk_tcp_tx_announce
   localparam int SEV_W = $bits(sess_evt_t);
 
   // per-session flops
-  logic       [   SESSIONS-1:0] written_r;
   seq_t       [   SESSIONS-1:0] snd_una_r;
 
   // s3 announce
@@ -80,8 +79,6 @@ module gsk_tcp_tx_announce
   // readback
   seq_t                         rd_ack_sent_r;
   logic                         rd_installed_r;
-  logic                         rd_written_r;
-  logic                         rd_written_copy_r;
   readback_t                    rd_ram;
 
   // s3: the state of s2 is registered before snd_wnd is formed for the
@@ -211,53 +208,31 @@ module gsk_tcp_tx_announce
       .o_rd_data(rd_ram)
   );
 
-  // a session reads as written once its install has reached the copy
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      written_r <= '0;
-    end else if (s3_record_r) begin
-      written_r[s3_session_r] <= 1'b1;
-    end
-  end
-
+  // A reset leaves the copy and ack_sent as they were, so the host can read
+  // where each session stood. A session never installed reads undefined.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_installed_r <= 1'b0;
-      rd_written_r   <= 1'b0;
     end else if (i_rd_valid) begin
       rd_installed_r <= i_installed[i_rd_session];
-      rd_written_r   <= written_r[i_rd_session];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_rd_valid) begin
-      rd_ack_sent_r <= written_r[i_rd_session] ? i_ack_sent[i_rd_session] : '0;
+      rd_ack_sent_r <= i_ack_sent[i_rd_session];
     end
   end
 
-  // The copy is taken in every cycle, so it is not merged with rd_written_r
-  // and each drives half of the mask. o_rd_state is read only in the cycle
-  // after i_rd_valid, when the two agree.
-  always_ff @(posedge i_clk) begin
-    rd_written_copy_r <= written_r[i_rd_session];
-  end
-
-  // a session never installed reads as zero
-  always_comb begin
-    o_rd_state = '0;
-    o_rd_state.installed = rd_installed_r;
-    o_rd_state.ack_sent = rd_ack_sent_r;
-    if (rd_written_r) begin
-      o_rd_state.snd_una = rd_ram.una;
-      o_rd_state.snd_nxt = rd_ram.nxt;
-      o_rd_state.snd_wnd = rd_ram.wnd;
-    end
-    if (rd_written_copy_r) begin
-      o_rd_state.snd_wl1 = rd_ram.wl1;
-      o_rd_state.snd_wl2 = rd_ram.wl2;
-    end
-  end
+  assign o_rd_state = '{
+          snd_una: rd_ram.una,
+          snd_nxt: rd_ram.nxt,
+          snd_wnd: rd_ram.wnd,
+          snd_wl1: rd_ram.wl1,
+          snd_wl2: rd_ram.wl2,
+          ack_sent: rd_ack_sent_r,
+          installed: rd_installed_r
+      };
 
 `ifndef SYNTHESIS
   sev_never_dropped :
@@ -269,10 +244,11 @@ module gsk_tcp_tx_announce
       o_sess_evt
   ));
 
-  written_copy_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rd_valid
-  ) |-> rd_written_copy_r == rd_written_r);
+  // the copy moves only for an installed session, so after a reset it keeps
+  // every word until the install
+  readback_only_installed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s3_record_r |-> i_installed[s3_session_r]);
 
   una_not_above_nxt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wnd_upd_valid |-> seq_le(

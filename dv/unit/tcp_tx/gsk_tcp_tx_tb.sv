@@ -233,7 +233,6 @@ module gsk_tcp_tx_tb;
   int       last_ack_grant                   [   NUM_PORTS];
   bit       rd_pending = 1'b0;
   int       rd_expect_session;
-  bit       rd_expect_zero;
 
   // what was checked
   int       headers_checked = 0;
@@ -881,20 +880,25 @@ module gsk_tcp_tx_tb;
     end
   endtask
 
+  // Only INSTALLED is defined for a session whose state the model does not
+  // know, which is one never installed or one reset in mid-traffic.
   task automatic check_readback();
     int s = rd_expect_session;
     sess_state_t want;
     want = '0;
-    if (model[s].ever && !rd_expect_zero) begin
-      want.snd_una   = model[s].una;
-      want.snd_nxt   = model[s].nxt;
-      want.snd_wnd   = model[s].wnd;
-      want.snd_wl1   = model[s].wl1;
-      want.snd_wl2   = model[s].wl2;
-      want.ack_sent  = model[s].ack_sent;
-      want.installed = model[s].installed;
+    want.installed = model[s].installed;
+    if (model[s].ever) begin
+      want.snd_una  = model[s].una;
+      want.snd_nxt  = model[s].nxt;
+      want.snd_wnd  = model[s].wnd;
+      want.snd_wl1  = model[s].wl1;
+      want.snd_wl2  = model[s].wl2;
+      want.ack_sent = model[s].ack_sent;
+      if (rd_state !== want) $fatal(1, "session %0d readback %h, expected %h", s, rd_state, want);
+    end else if (rd_state.installed !== want.installed) begin
+      $fatal(1, "session %0d reads installed %b, expected %b", s, rd_state.installed,
+             want.installed);
     end
-    if (rd_state !== want) $fatal(1, "session %0d readback %h, expected %h", s, rd_state, want);
     readbacks_checked++;
   endtask
 
@@ -1334,11 +1338,23 @@ module gsk_tcp_tx_tb;
     stats_checked++;
   endtask
 
-  task automatic clear_test_state();
+  // a reset uninstalls every session and keeps its readback words
+  task automatic clear_test_state(bit keep_readback);
+    session_t kept;
     for (int s = 0; s < session_count; s++) begin
+      kept = model[s];
       model[s] = '{default: 0};
       model[s].last_due = -1000;
       model[s].last_ahead = -1000;
+      if (keep_readback) begin
+        model[s].ever = kept.ever;
+        model[s].una = kept.una;
+        model[s].nxt = kept.nxt;
+        model[s].wnd = kept.wnd;
+        model[s].wl1 = kept.wl1;
+        model[s].wl2 = kept.wl2;
+        model[s].ack_sent = kept.ack_sent;
+      end
       expected[s].delete();
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1361,13 +1377,15 @@ module gsk_tcp_tx_tb;
     rd_pending = 1'b0;
   endtask
 
-  task automatic apply_reset(int cycles);
+  // Events still in flight at a reset in mid-traffic leave the model unsure
+  // of the words, so only a reset after a drain keeps them in the model.
+  task automatic apply_reset(int cycles, bit keep_readback = 1'b0);
     rst_n <= 1'b0;
     tx_req_valid <= '0;
     sess_cmd_valid <= 1'b0;
     rd_valid <= 1'b0;
     repeat (cycles) @(negedge clk);
-    clear_test_state();
+    clear_test_state(keep_readback);
     rst_n <= 1'b1;
   endtask
 
@@ -1998,6 +2016,31 @@ module gsk_tcp_tx_tb;
     drain();
   endtask
 
+  // A reset after a drain uninstalls every session and keeps all of its
+  // readback words, until the session is installed again. Session 0 is
+  // opened at snd_una = snd_nxt = 0x1000 first. rcv_nxt then moves for every
+  // session, and no ACK may follow for a session that is not installed.
+  task automatic directed_reset();
+    drain();
+    remove(0);
+    pulse_release(0);
+    repeat (8) @(negedge clk);
+    install(0, 1'b0, 32'h1000, 32'h1000, 16'd8000, 4'd0, 32'h5000_0000);
+    drain();
+    check_all_readback();
+    apply_reset(4, 1'b1);
+    check_all_readback();
+    for (int s = 0; s < session_count; s++) rcv_nxt[s] <= rcv_nxt[s] + 32'd100;
+    repeat (40) begin
+      @(negedge clk);
+      if (ack_req_valid != '0) $fatal(1, "ACK offered after a reset with no session installed");
+    end
+    check_all_readback();
+    install_traffic();
+    repeat (10) @(negedge clk);
+    check_all_readback();
+  endtask
+
   task automatic random_phase(int cycles, bit with_reset);
     int reset_at = with_reset ? rand_range(cycles / 4, cycles / 2) : -1;
     traffic_on = 1;
@@ -2010,11 +2053,9 @@ module gsk_tcp_tx_tb;
         // the first cycle out of reset carries a readback and an install
         rd_valid   <= 1'b1;
         rd_session <= sess_t'(TRAFFIC_SESSIONS - 1);
-        rd_expect_zero = 1'b1;
         @(negedge clk);
         rd_valid <= 1'b0;
         @(negedge clk);
-        rd_expect_zero = 1'b0;
         install_traffic();
         traffic_on = 1;
       end
@@ -2052,7 +2093,6 @@ module gsk_tcp_tx_tb;
     sess_evt_ready = 1'b0;
     rd_valid = 1'b0;
     rd_session = '0;
-    rd_expect_zero = 1'b0;
     rcv_nxt = '0;
     rcv_wnd = '0;
     local_mac = {48'h02_00_00_00_01_01, 48'h02_00_00_00_00_01};
@@ -2072,6 +2112,7 @@ module gsk_tcp_tx_tb;
     directed();
     directed_offer();
     directed_session();
+    directed_reset();
 
     random_phase(20000, 1'b0);
     early_abort   = 1'b1;
