@@ -189,8 +189,10 @@ for at least one rising edge. It returns every register to its reset value,
 sets every statistics counter and the nanosecond counter to zero, uninstalls
 every session, disables every template, empties every FIFO and queue, and
 forgets every trigger in flight. It does not clear template bytes, template
-descriptors or the session readback words other than ``INSTALLED``. These
-read as undefined until they are written or until a session is installed.
+descriptors or the session readback words other than ``INSTALLED``. A reset
+leaves each of them as it was, so the session readback words show where
+each session stood until it is installed again. A word never written since
+power-up reads undefined.
 
 In the text below, cycle 0 is the first rising edge of ``i_clk`` at which
 ``i_rst_n`` is high after a reset. From cycle 0 the block runs an
