@@ -263,12 +263,23 @@ Weaknesses
    * - Area
      - Weakness
    * - Module length
-     - ``gsk_trigger_sched`` has 665 lines of logic before its assertions
-       and ``gsk_host_if_regs`` 636, above the house limit of about 600.
+     - ``gsk_trigger_sched`` has 669 lines of logic before its assertions
+       and ``gsk_host_if_regs`` 651, above the house limit of about 600.
        The scheduler's takeover pick, requeue, ready bits, port picks, done
        FIFOs, statistics and risk record are submodules of their own, and
        most of what is left is declarations and port maps, which the risk
        check's ports made longer. No further boundary has been split out.
+   * - Entry reserve at the layout sizes
+     - ``ENTRY_RESERVE`` reaches the scheduler in a field as wide as an
+       entry index, so at the layout sizes a value of 16 or more acts as 15
+       and a trigger is still admitted when every entry is free. At the
+       product's sizes the register and the field agree.
+   * - Removal hold after an offer
+     - The retransmit manager holds a removal or a handoff while an order
+       of the session is between its pick and its offer. With
+       ``CTRL.SPEC_EN`` set, a checked order keeps that hold until the cycle
+       after its verdict although it was offered earlier, which delays the
+       removal by up to 8 cycles and changes no outcome.
    * - Flop arrays over 4,096 bits
      - The match fields of the TCP receive session table (4,224 bits) are
        flops, because every bit is compared in parallel.
