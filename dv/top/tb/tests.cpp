@@ -1430,8 +1430,16 @@ bool tc_withheld_ack(Env& env) {
   test.default_config(6);
   int victim = test.sessions[0];
   int port = env.config.sessions[victim].port;
-  // a low cap makes the withheld session run out of blocks early
-  env.config.sessions[victim].block_cap = 16;
+  // a low cap makes the withheld session run out of blocks early, and the
+  // smallest MSS lets the install take it
+  constexpr int kTemplate = 3;
+  constexpr int kCap = 16;
+  env.config.sessions[victim].mss = 256;
+  env.config.sessions[victim].block_cap = kCap;
+  if (gsk::install_refused(env.config.sessions[victim])) {
+    env.check.fail("the model refuses BLOCK_CAP " + std::to_string(kCap) + " with MSS 256");
+    return false;
+  }
   if (!test.bring_up()) return false;
   test.allowed_peer_flags = {"tcp.analysis.duplicate_ack"};
   ExchangePeer& peer = *env.peers[port];
@@ -1455,7 +1463,8 @@ bool tc_withheld_ack(Env& env) {
   int triggers = 0;
   while (test.feeds_free() + 2000 < end) {
     int session = triggers % 3 == 0 && sent[victim] < 10 ? victim : others[triggers % others.size()];
-    test.send_pair(test.random_trigger(session, 3), 0, {}, {}, true, true, test.feeds_free() + 120);
+    test.send_pair(test.random_trigger(session, kTemplate), 0, {}, {}, true, true,
+                   test.feeds_free() + 120);
     sent[session]++;
     triggers++;
   }
@@ -1466,6 +1475,13 @@ bool tc_withheld_ack(Env& env) {
   env.check.expect(victim_frames < sent[victim], "the withheld session sent all " +
                                                      std::to_string(victim_frames) +
                                                      " orders, so its block cap was never reached");
+  int length = static_cast<int>(env.config.templates[kTemplate].payload.size());
+  int order_blocks = gsk::segment_blocks(length);
+  int held = std::min(sent[victim], kCap / order_blocks);
+  env.check.expect(victim_frames == held,
+                   "the withheld session sent " + std::to_string(victim_frames) + " orders of " +
+                       std::to_string(order_blocks) + " blocks under a cap of " +
+                       std::to_string(kCap) + ", expected " + std::to_string(held));
   for (int session : others) {
     int frames = static_cast<int>(peer.sessions[session].data_frames - frames_before[session]);
     env.check.expect(frames == sent[session], "session " + std::to_string(session) + " sent " +
@@ -1480,7 +1496,8 @@ bool tc_withheld_ack(Env& env) {
   peer.send_ack(victim);
   env.drain(100000);
   for (int i = 0; i < 20; i++) {
-    test.send_pair(test.random_trigger(victim, 3), 0, {}, {}, true, true, test.feeds_free() + 120);
+    test.send_pair(test.random_trigger(victim, kTemplate), 0, {}, {}, true, true,
+                   test.feeds_free() + 120);
     triggers++;
   }
   test.min_orders = triggers;

@@ -1343,16 +1343,24 @@ bool tc_gen_sample_window(Env& env) {
   return ok && check.failures.empty();
 }
 
-// one-byte orders take one block each, so with ACKs withheld the fourth grant
-// brings the session to a cap of four and the next two wait at it
+// one-byte orders take one block each, so with ACKs withheld the fifth grant
+// brings the session to a cap of five and the next three wait at it. Five is
+// the lowest cap an install takes, the blocks of a segment of the smallest MSS.
 bool tc_block_cap_hit(Env& env) {
   TopTest test(env);
   test.default_config(2);
   int victim = test.sessions[0];
   int port = env.config.sessions[victim].port;
-  constexpr int kCap = 4;
-  constexpr int kOrders = 6;
+  constexpr int kMss = 256;
+  constexpr int kCap = 5;
+  constexpr int kOrders = kCap + 3;
+  static_assert(kCap == (kMss + 16 + 63) / 64, "the cap is the blocks of a segment of MSS bytes");
+  env.config.sessions[victim].mss = kMss;
   env.config.sessions[victim].block_cap = kCap;
+  if (gsk::install_refused(env.config.sessions[victim])) {
+    env.check.fail("the model refuses BLOCK_CAP " + text(kCap) + " with MSS " + text(kMss));
+    return false;
+  }
   if (!test.bring_up()) return false;
   Checker& check = env.check;
   test.allowed_peer_flags = {"tcp.analysis.duplicate_ack"};
