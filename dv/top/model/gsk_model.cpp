@@ -51,13 +51,14 @@ Outcome first_outcome(Outcome a, Outcome b) {
 int segment_blocks(int len) { return (len + 16 + 63) / 64; }
 
 // the largest segment is one of MSS bytes, and a template of at most 256
-// bytes never needs more blocks than a segment of the smallest MSS
+// bytes never needs more blocks than a segment of the smallest MSS. The caps
+// stop at the built entries and blocks, 64 and 2,048 at the product's sizes.
 bool install_refused(const SessionConfig& session) {
   return session.snd_wscale > 14 || session.rcv_wscale > 14 || session.mss < 256 ||
          session.mss > 1460 || session.token_burst == 0 || session.rto_init == 0 ||
          session.rto_init > session.rto_max || session.retry_limit == 0 ||
-         session.entry_cap == 0 || session.entry_cap > 64 || session.block_cap == 0 ||
-         session.block_cap > 2048 || session.block_cap < segment_blocks(session.mss);
+         session.entry_cap == 0 || session.entry_cap > kNumEntries || session.block_cap == 0 ||
+         session.block_cap > kNumBlocks || session.block_cap < segment_blocks(session.mss);
 }
 
 const char* fate_name(CopyFate fate) {
@@ -142,8 +143,10 @@ CopyClass classify_copy(const BlockConfig& config, int feed, const Bytes& frame,
       trigger.patches[k] = get64(body + at);
     }
   }
+  // a session byte past the last built session is malformed, which at the
+  // product's sizes is bits 7:6 set
   size_t needed = kTriggerFixedBytes + 8u * trigger.patch_count;
-  result.malformed = (trigger.session_byte & 0xC0) != 0 ||
+  result.malformed = trigger.session_byte >= kBuiltSessions ||
                      (trigger.template_byte & 0x80) != 0 ||
                      trigger.patch_count > kNumSlots || trigger.reserved != 0 ||
                      payload_bytes < needed ||

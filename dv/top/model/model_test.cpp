@@ -186,6 +186,14 @@ void test_classify() {
   reserved.reserved = 1;
   EXPECT(classify_copy(config, 0, trigger_frame(config, reserved), {}).malformed);
 
+  // session bytes up to the last built session, then past it
+  for (int byte : {0, kBuiltSessions - 1, kBuiltSessions, 63, 64, 0x80, 0xFF}) {
+    Trigger named = trigger;
+    named.session_byte = static_cast<uint8_t>(byte);
+    cls = classify_copy(config, 0, trigger_frame(config, named), {});
+    EXPECT(cls.good && cls.malformed == (byte >= kBuiltSessions));
+  }
+
   config.groups[3].feed_enable[1] = false;
   EXPECT(!classify_copy(config, 1, frame, {}).is_trigger);
   EXPECT(classify_copy(config, 0, frame, {}).is_trigger);
@@ -996,13 +1004,23 @@ void test_install_refusal() {
   session.rto_init = 1;
   session.rto_max = 1;
   session.retry_limit = 1;
-  session.entry_cap = 64;
+  session.entry_cap = static_cast<uint8_t>(kNumEntries);
   session.block_cap = 24;
   EXPECT(!install_refused(session));
   session.block_cap = 23;
   EXPECT(install_refused(session));
+  session.block_cap = static_cast<uint16_t>(kNumBlocks);
+  EXPECT(!install_refused(session));
+  session.block_cap = static_cast<uint16_t>(kNumBlocks + 1);
+  EXPECT(install_refused(session));
   session.block_cap = 2049;
   EXPECT(install_refused(session));
+  session.block_cap = 24;
+  session.entry_cap = static_cast<uint8_t>(kNumEntries + 1);
+  EXPECT(install_refused(session));
+  session.entry_cap = 65;
+  EXPECT(install_refused(session));
+  session.entry_cap = static_cast<uint8_t>(kNumEntries);
   session.mss = 256;
   for (int cap = 0; cap <= 4; cap++) {
     session.block_cap = static_cast<uint16_t>(cap);
