@@ -225,6 +225,13 @@ bool tl_sizes_entry_cap(Env& env) {
   gsk::SessionConfig good = test.session_defaults(spare, 0);
   std::vector<uint32_t> accepted;
   std::vector<uint32_t> refused;
+  // the model's install rule, with the caps of the build
+  auto allowed_caps = [&](uint32_t entry_cap, uint32_t block_cap) {
+    gsk::SessionConfig staged = good;
+    staged.entry_cap = static_cast<uint8_t>(entry_cap);
+    staged.block_cap = static_cast<uint16_t>(block_cap);
+    return !gsk::install_refused(staged);
+  };
   auto try_install = [&](uint32_t entry_cap, uint32_t block_cap) {
     gsk::SessionConfig staged = good;
     staged.entry_cap = static_cast<uint8_t>(entry_cap);
@@ -241,7 +248,7 @@ bool tl_sizes_entry_cap(Env& env) {
   };
 
   for (uint32_t cap = 0; cap < 128; cap++) {
-    bool allowed = cap >= 1 && cap <= static_cast<uint32_t>(gsk::kNumEntries);
+    bool allowed = allowed_caps(cap, gsk::kNumBlocks);
     bool taken = try_install(cap, gsk::kNumBlocks);
     if (taken && !allowed) accepted.push_back(cap);
     if (!taken && allowed) refused.push_back(cap);
@@ -252,7 +259,9 @@ bool tl_sizes_entry_cap(Env& env) {
 
   accepted.clear();
   refused.clear();
-  std::vector<uint32_t> block_caps = {0, 1, 2, 255, 256, 257, 511};
+  // the lowest cap holds a segment of MSS bytes
+  uint32_t lowest = static_cast<uint32_t>(gsk::segment_blocks(good.mss));
+  std::vector<uint32_t> block_caps = {0, 1, 2, lowest - 1, lowest, lowest + 1, 255, 256, 257, 511};
   for (uint32_t cap = gsk::kNumBlocks; cap < 4096; cap += cap < gsk::kNumBlocks + 64 ? 1 : 61) {
     block_caps.push_back(cap);
   }
@@ -260,13 +269,14 @@ bool tl_sizes_entry_cap(Env& env) {
   std::sort(block_caps.begin(), block_caps.end());
   block_caps.erase(std::unique(block_caps.begin(), block_caps.end()), block_caps.end());
   for (uint32_t cap : block_caps) {
-    bool allowed = cap >= 1 && cap <= static_cast<uint32_t>(gsk::kNumBlocks);
+    bool allowed = allowed_caps(gsk::kNumEntries, cap);
     bool taken = try_install(gsk::kNumEntries, cap);
     if (taken && !allowed) accepted.push_back(cap);
     if (!taken && allowed) refused.push_back(cap);
   }
-  check.expect(accepted.empty(), "installs with BLOCK_CAP " + ranges(accepted) +
-                                     " accepted, the build allows 1 to " + text(gsk::kNumBlocks));
+  check.expect(accepted.empty(), "installs with BLOCK_CAP " + ranges(accepted) + " and MSS " +
+                                     text(good.mss) + " accepted, the build allows " +
+                                     text(lowest) + " to " + text(gsk::kNumBlocks));
   check.expect(refused.empty(), "installs with BLOCK_CAP " + ranges(refused) + " refused");
   return ok && check.failures.empty();
 }
