@@ -45,6 +45,14 @@ Failing tests
    * - ``xfail: tl_sizes_token_rate``
      - At the layout sizes the token buckets are refilled every 16 cycles,
        not every 64.
+   * - ``xfail: tl_sizes_session_range``
+     - At the layout sizes a trigger whose session byte is 16 to 63 is
+       counted in ``FST_MALFORMED``, but its report carries bits 3:0 of the
+       byte in ``SOURCE``, with the port of that session, instead of the
+       session the byte names. When that session is not installed (bytes 16
+       and 32, or every byte once session 15 is removed), and for byte 64,
+       the trigger is retired as ``OUT_NO_SESSION`` instead of
+       ``OUT_MALFORMED`` (``tc_outcome_order``).
    * - ``xfail: tc_basic_sf_sizes``
      - At the layout sizes every trigger is retired as ``OUT_BACKLOG`` after
        reset (``tl_sizes_entry_cap``).
@@ -138,7 +146,7 @@ Not built or not run
        entries, 512 blocks per port) are used by ``make pnr-quick`` and
        ``make pnr-quick-UNIT``, whose runs stay in ``build/pnr-quick`` and
        fail ``make pnr-table``. The top-level harness is also built at
-       these sizes for the four ``tl_sizes_`` tests and for
+       these sizes for the five ``tl_sizes_`` tests and for
        ``tc_basic_sf``, ``tc_bad_copy`` and ``tc_host_segments`` (the
        ``_sizes`` lines), and every one of them fails (Failing tests). No
        unit test or proof runs at the layout sizes, and the floorplan

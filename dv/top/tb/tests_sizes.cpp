@@ -385,6 +385,141 @@ bool tl_sizes_token_rate(Env& env) {
   return ok && check.failures.empty();
 }
 
+// At the layout sizes a session byte past the last built session is
+// malformed, as bits 7:6 are at the product's sizes. Bytes 31 and 63 match the
+// last session in their low four bits, and that session is on port 1 so that a
+// report naming it would show.
+bool tl_sizes_session_range(Env& env) {
+  if (!layout_build(env)) return false;
+  TopTest test(env);
+  test.default_config(3);
+  constexpr int kLast = gsk::kBuiltSessions - 1;
+  constexpr int kTemplate = 1;
+  env.config.sessions[kLast] = test.session_defaults(kLast, 1);
+  if (std::find(test.sessions.begin(), test.sessions.end(), kLast) == test.sessions.end()) {
+    test.sessions.push_back(kLast);
+  }
+  if (!test.bring_up()) return false;
+  cap_ports(test);
+  Checker& check = env.check;
+
+  struct Case {
+    uint64_t id = 0;
+    int byte = 0;
+    bool installed = false;
+    gsk::Outcome wanted = gsk::Outcome::kSent;
+  };
+  std::vector<Case> cases;
+  const int bytes[] = {kLast, 16, 31, 32, 63, 64};
+  uint64_t malformed_cases = 0;
+  uint64_t absent_cases = 0;
+
+  // one trigger at a time, with the counters it moves
+  auto send_case = [&](int byte, bool installed) {
+    Case one;
+    one.byte = byte;
+    one.installed = installed;
+    if (byte >= gsk::kBuiltSessions) {
+      one.wanted = gsk::Outcome::kMalformed;
+    } else if (!installed) {
+      one.wanted = gsk::Outcome::kNoSession;
+    }
+    gsk::Trigger trigger = test.random_trigger(kLast, kTemplate);
+    trigger.session_byte = static_cast<uint8_t>(byte);
+    one.id = trigger.id;
+
+    bool malformed = one.wanted == gsk::Outcome::kMalformed;
+    bool absent = one.wanted == gsk::Outcome::kNoSession;
+    uint32_t feed_before[gsk::kNumFeeds];
+    for (int f = 0; f < gsk::kNumFeeds; f++) feed_before[f] = env.read(reg::feed_counter(f, 15));
+    uint32_t malformed_before = env.read(reg::sched_counter(7));
+    uint32_t absent_before = env.read(reg::sched_counter(8));
+    test.send_pair(trigger, 0, {}, {}, true, true, test.feeds_free() + 40);
+    env.run(test.feeds_free() - env.cycle + 1500);
+
+    std::string what = "session byte " + text(byte) + (installed ? "" : " after the removal");
+    for (int f = 0; f < gsk::kNumFeeds; f++) {
+      uint32_t counted = env.read(reg::feed_counter(f, 15)) - feed_before[f];
+      check.expect(counted == (malformed ? 1u : 0u),
+                   what + ": FST_MALFORMED of feed " + std::string(f ? "B" : "A") + " rose by " +
+                       text(counted) + ", expected " + text(malformed ? 1 : 0));
+    }
+    uint32_t counted = env.read(reg::sched_counter(7)) - malformed_before;
+    check.expect(counted == (malformed ? 1u : 0u), what + ": SST_MALFORMED rose by " +
+                                                       text(counted) + ", expected " +
+                                                       text(malformed ? 1 : 0));
+    counted = env.read(reg::sched_counter(8)) - absent_before;
+    check.expect(counted == (absent ? 1u : 0u), what + ": SST_NO_SESSION rose by " +
+                                                    text(counted) + ", expected " +
+                                                    text(absent ? 1 : 0));
+    malformed_cases += malformed;
+    absent_cases += absent;
+    cases.push_back(one);
+  };
+
+  for (int byte : bytes) send_case(byte, true);
+
+  // the same bytes with the last session removed
+  check.expect(test.driver.session_command(kLast, 1) == reg::kOkay,
+               "remove of session " + text(kLast) + " refused");
+  uint64_t remove_response = env.cycle;
+  test.expected_events[kLast].push_back({static_cast<int>(gsk::SessionEvent::kRemoved), 0});
+  env.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusCommandBusy) == 0; }, 50000,
+                "removal of session " + text(kLast));
+  uint64_t removed = 0;
+  env.run_until(
+      [&] {
+        for (const StreamRecord& record : env.host_rx->records) {
+          gsk::HostRecord decoded = gsk::decode_record(record.bytes);
+          if (decoded.error.empty() &&
+              decoded.type == static_cast<int>(gsk::RecordType::kSessionEvent) &&
+              decoded.source == kLast && decoded.length == 12 &&
+              (decoded.word(0) & 7) == static_cast<uint32_t>(gsk::SessionEvent::kRemoved)) {
+            removed = record.first_cycle;
+          }
+        }
+        return removed != 0;
+      },
+      20000, "SEV_REMOVED record of session " + text(kLast));
+  test.removals[kLast] = {remove_response, removed};
+  test.removed_at[kLast] = removed;
+  env.run(200);
+  for (int byte : bytes) send_case(byte, false);
+
+  test.min_orders = 1;
+  bool ok = test.finish();
+
+  // the model against the rule, then the block's reports
+  std::map<uint64_t, gsk::Outcome> model;
+  for (const gsk::Commit& commit : test.dedup->commits()) model[commit.id] = commit.outcome;
+  std::map<uint64_t, gsk::Outcome> reported;
+  const auto& records = env.host_rx->records;
+  for (size_t i = test.host_records_from; i < records.size(); i++) {
+    gsk::TriggerReport report;
+    if (gsk::parse_trigger_report(gsk::decode_record(records[i].bytes), report) && !report.compact) {
+      reported[report.id] = report.outcome;
+    }
+  }
+  for (const Case& one : cases) {
+    std::string what = "session byte " + text(one.byte) + (one.installed ? "" : " after the removal");
+    auto found = model.find(one.id);
+    if (found == model.end()) {
+      check.fail(what + ": no outcome in the model");
+    } else {
+      check.expect(found->second == one.wanted, what + ": model outcome " +
+                                                    gsk::outcome_name(found->second) + ", rule " +
+                                                    gsk::outcome_name(one.wanted));
+    }
+    auto seen = reported.find(one.id);
+    std::printf("%s: %s expected, block reported %s\n", what.c_str(), gsk::outcome_name(one.wanted),
+                seen == reported.end() ? "nothing" : gsk::outcome_name(seen->second));
+  }
+  std::printf("%zu cases, %llu malformed, %llu for the removed session\n", cases.size(),
+              static_cast<unsigned long long>(malformed_cases),
+              static_cast<unsigned long long>(absent_cases));
+  return ok && check.failures.empty();
+}
+
 namespace {
 
 const bool registered = [] {
@@ -393,6 +528,7 @@ const bool registered = [] {
   tests["tl_sizes_entry_cap"] = tl_sizes_entry_cap;
   tests["tl_sizes_rto"] = tl_sizes_rto;
   tests["tl_sizes_token_rate"] = tl_sizes_token_rate;
+  tests["tl_sizes_session_range"] = tl_sizes_session_range;
   return true;
 }();
 
