@@ -2211,13 +2211,16 @@ bool tc_install_block_cap(Env& env) {
 // removal at its end. While CMD_BUSY is set it is refused with no side
 // effect, and once it is clear it disables the template. The specification
 // gives no cycle for the end of a removal, so either answer is taken and the
-// orders that follow must match it.
+// orders that follow must match it. A refusal after the SEV_REMOVED record
+// has started, or of a disable written once CMD_BUSY reads clear, is wrong.
 bool tc_remove_then_refused_command(Env& env) {
   TopTest test(env);
   test.default_config(2);
   constexpr int kFirstTemplate = 10;
   constexpr int kDelays = 6;
-  for (int i = 0; i < 2 * kDelays; i++) {
+  // the last trial of each sweep waits for CMD_BUSY to read clear
+  constexpr int kTrials = kDelays + 1;
+  for (int i = 0; i < 2 * kTrials; i++) {
     test.set_template(kFirstTemplate + i, 24 + 4 * i, {{0, 4}, {8, 2}});
   }
   if (!test.bring_up()) return false;
@@ -2226,15 +2229,30 @@ bool tc_remove_then_refused_command(Env& env) {
   AxilMaster& axil = *env.axil;
   int refused = 0;
   int accepted = 0;
+  int accepted_after_clear = 0;
 
-  for (int i = 0; i < 2 * kDelays; i++) {
-    int delay = i % kDelays;
+  auto removed_event = [&](int session) -> const StreamRecord* {
+    for (const StreamRecord& record : env.host_rx->records) {
+      gsk::HostRecord decoded = gsk::decode_record(record.bytes);
+      if (decoded.error.empty() &&
+          decoded.type == static_cast<int>(gsk::RecordType::kSessionEvent) &&
+          decoded.source == session && decoded.length == 12 &&
+          (decoded.word(0) & 7) == static_cast<uint32_t>(gsk::SessionEvent::kRemoved)) {
+        return &record;
+      }
+    }
+    return nullptr;
+  };
+
+  for (int i = 0; i < 2 * kTrials; i++) {
+    int delay = i % kTrials;
+    bool after_clear = delay == kDelays;
     int session = 50 + i;
     int tpl = kFirstTemplate + i;
     env.config.sessions[session] = test.session_defaults(session, i % 2);
     if (!test.driver.install_session(session)) return false;
     // the second sweep removes a session that carried an acknowledged order
-    if (i >= kDelays) {
+    if (i >= kTrials) {
       test.send_pair(test.random_trigger(session, 1), 0, {}, {}, true, true,
                      test.feeds_free() + 20);
     }
@@ -2250,7 +2268,12 @@ bool tc_remove_then_refused_command(Env& env) {
     check.expect(axil.result(remove).response == reg::kOkay,
                  "remove of idle session " + text(session) + " answered " +
                      text(axil.result(remove).response));
-    while (env.cycle < response + delay) env.step();
+    if (after_clear) {
+      env.run_until([&] { return (env.read(reg::kStatus) & reg::kStatusCommandBusy) == 0; },
+                    20000, "removal completing");
+    } else {
+      while (env.cycle < response + delay) env.step();
+    }
     int disable = axil.post_write(reg::template_descriptor(tpl) + reg::kTemplateControl, 0);
     env.run_until([&] { return axil.done(disable); }, 5000, "template disable answered");
     axil.max_delay = 3;
@@ -2273,20 +2296,33 @@ bool tc_remove_then_refused_command(Env& env) {
     test.expected_events[session].push_back({static_cast<int>(gsk::SessionEvent::kRemoved), 0});
     check.expect((env.read(reg::session_word(session, 0)) & 1) == 0,
                  "session " + text(session) + " still installed after its removal");
+    env.run_until([&] { return removed_event(session) != nullptr; }, 20000,
+                  "SEV_REMOVED record of session " + text(session));
+    const StreamRecord* event = removed_event(session);
+    uint64_t event_cycle = event ? event->first_cycle : 0;
+
     bool enabled = env.read(reg::template_descriptor(tpl) + reg::kTemplateControl) & 1;
-    std::string what = "disable of template " + text(tpl) + " " + text(delay) +
-                       " cycles after the remove's response";
+    std::string what = "disable of template " + text(tpl) + " " +
+                       (after_clear ? std::string("once CMD_BUSY read clear")
+                                    : text(delay) + " cycles after the remove's response");
     if (answer == reg::kSlaveError) {
       refused++;
       check.expect(enabled, what + " answered SLVERR but disabled the template");
+      check.expect(!after_clear, what + " answered SLVERR");
+      // the removal completes no later than its record's header word
+      check.expect(event_cycle == 0 || event_cycle >= complete,
+                   what + " answered SLVERR, but the SEV_REMOVED record started at cycle " +
+                       text(event_cycle) + ", before the write was complete at " +
+                       text(complete));
     } else if (answer == reg::kOkay) {
       accepted++;
+      accepted_after_clear += after_clear;
       check.expect(!enabled, what + " answered OKAY but the template is still enabled");
       env.config.templates[tpl].enabled = false;
     } else {
       check.fail(what + " answered " + text(answer));
     }
-    if (i >= kDelays) test.removed_at[session] = env.cycle;
+    if (i >= kTrials) test.removed_at[session] = env.cycle;
 
     // orders naming the template on the sessions that stay
     for (int k = 0; k < 3; k++) {
@@ -2294,7 +2330,11 @@ bool tc_remove_then_refused_command(Env& env) {
       test.send_pair(trigger, 0, {}, {}, true, true, test.feeds_free() + 20);
     }
   }
-  std::printf("disables refused %d, accepted %d\n", refused, accepted);
+  std::printf("disables refused %d, accepted %d (%d once CMD_BUSY read clear)\n", refused,
+              accepted, accepted_after_clear);
+  check.expect(accepted_after_clear == 2, text(accepted_after_clear) +
+                                              " of 2 disables written once CMD_BUSY read clear "
+                                              "were accepted");
   test.min_orders = 1;
   bool ok = test.finish();
   return ok && check.failures.empty();
