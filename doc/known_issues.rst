@@ -32,70 +32,6 @@ Failing tests
        block disagreed with the model.
    * - ``xfail: tc_risk_void_reject_macros``
      - As ``tc_risk_void_reject``, with the RAM macro models.
-   * - ``xfail: tl_sizes_registers``
-     - At the layout sizes the reject counters of sessions 8 to 15 (0xB20
-       to 0xB3C) answer DECERR, and 0xB80 to 0xB9C answer OKAY.
-   * - ``xfail: tl_sizes_entry_cap``
-     - At the layout sizes every trigger is retired as ``OUT_BACKLOG``
-       while ``PORT_ENTRY_CAP`` holds its reset value, and installs with
-       ``ENTRY_CAP`` 33 to 48, 65 to 80 and 97 to 112 are accepted.
-   * - ``xfail: tl_sizes_rto``
-     - At the layout sizes the retransmission and persist ticks are 256
-       cycles, not 1,024.
-   * - ``xfail: tl_sizes_token_rate``
-     - At the layout sizes the token buckets are refilled every 16 cycles,
-       not every 64.
-   * - ``xfail: tl_sizes_session_range``
-     - At the layout sizes a trigger whose session byte is 16 to 63 is
-       counted in ``FST_MALFORMED``, but its report carries bits 3:0 of the
-       byte in ``SOURCE``, with the port of that session, instead of the
-       session the byte names. When that session is not installed (bytes 16
-       and 32, or every byte once session 15 is removed), and for byte 64,
-       the trigger is retired as ``OUT_NO_SESSION`` instead of
-       ``OUT_MALFORMED`` (``tc_outcome_order``).
-   * - ``xfail: tc_basic_sf_sizes``
-     - At the layout sizes every trigger is retired as ``OUT_BACKLOG`` after
-       reset (``tl_sizes_entry_cap``).
-   * - ``xfail: tc_bad_copy_sizes``
-     - As ``tc_basic_sf_sizes``.
-   * - ``xfail: tc_host_segments_sizes``
-     - As ``tc_basic_sf_sizes``, so host segments leave ahead of orders
-       that joined their queues earlier.
-   * - ``xfail: tc_risk_remove_in_check``
-     - With ``CTRL.SPEC_EN`` clear, a remove during an order's risk check
-       completes before the order is sent, so ``SEV_REMOVED`` misses the
-       order's bytes and its retransmit block is never released.
-   * - ``xfail: tc_risk_remove_in_check_macros``
-     - As ``tc_risk_remove_in_check``, with the RAM macro models.
-   * - ``xfail: tc_port_wait_end``
-     - An order whose port wait ends near ``DEADLINE`` + 16 starts and is
-       aborted as ``ABORT_VERDICT`` with a good verdict before its
-       ``OUT_STALE`` report.
-   * - ``xfail: tc_port_wait_end_macros``
-     - As ``tc_port_wait_end``, with the RAM macro models.
-   * - ``xfail: tc_reset_keeps_templates``
-     - After a reset ``TPL_LEN`` reads 0 and the session readback words read
-       0, and enabling the kept descriptor answers SLVERR. With ``TPL_LEN``
-       written again, triggers with patches are retired as ``OUT_MALFORMED``.
-   * - ``xfail: tc_reset_keeps_templates_macros``
-     - As ``tc_reset_keeps_templates``, with the RAM macro models.
-   * - ``xfail: tc_install_block_cap``
-     - An install with ``BLOCK_CAP`` below ceil((``MSS`` + 16) / 64) is
-       accepted instead of refused with SLVERR.
-   * - ``xfail: tc_install_block_cap_macros``
-     - As ``tc_install_block_cap``, with the RAM macro models.
-   * - ``xfail: tc_outcome_order``
-     - A malformed trigger for a session that is not installed, being
-       removed or closing is reported with the session's outcome instead of
-       ``OUT_MALFORMED``.
-   * - ``xfail: tc_outcome_order_macros``
-     - As ``tc_outcome_order``, with the RAM macro models.
-   * - ``xfail: tc_remove_then_refused_command``
-     - A ``TPL_CTRL`` write refused while a removal that has ended still
-       holds ``CMD_BUSY`` fails the register slave's assertion
-       ``error_has_no_side_effect``.
-   * - ``xfail: tc_remove_then_refused_command_macros``
-     - As ``tc_remove_then_refused_command``, with the RAM macro models.
 
 Coverage
 --------
@@ -145,12 +81,14 @@ Not built or not run
        sizes of ``gsk_pkg`` (``GSK_LAYOUT_SIZES``: 16 sessions, 16 in-flight
        entries, 512 blocks per port) are used by ``make pnr-quick`` and
        ``make pnr-quick-UNIT``, whose runs stay in ``build/pnr-quick`` and
-       fail ``make pnr-table``. The top-level harness is also built at
-       these sizes for the five ``tl_sizes_`` tests and for
-       ``tc_basic_sf``, ``tc_bad_copy`` and ``tc_host_segments`` (the
-       ``_sizes`` lines), and every one of them fails (Failing tests). No
-       unit test or proof runs at the layout sizes, and the floorplan
-       settings of the dedup front have not been run at them.
+       fail ``make pnr-table``. The top-level harness runs at these sizes
+       in the five ``tl_sizes_`` tests and in ``tc_basic_sf``,
+       ``tc_bad_copy`` and ``tc_host_segments`` (the ``_sizes`` lines), and
+       the unit tests of the scheduler, the retransmit manager and the host
+       interface have layout-size lines. The other unit tests and the proofs
+       run at the product's sizes only, the coverage of the layout-size
+       lines is merged with the rest, and the floorplan settings of the
+       dedup front have not been run at these sizes.
    * - Gate-level netlist
      - ``make gate-test`` and ``make gate-xstart`` pass on the netlist of
        ``make synth`` of the RTL that ships (300 orders compared in

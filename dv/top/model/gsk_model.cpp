@@ -193,7 +193,7 @@ Bytes apply_template(const TemplateConfig& tpl, const Trigger& trigger) {
 
 Bytes DedupModel::order_payload(const Trigger& trigger,
                                 Outcome& outcome) const {
-  const SessionConfig& session = config_.sessions[trigger.session_byte & 0x3F];
+  const SessionConfig& session = config_.sessions[trigger.session_byte & (kBuiltSessions - 1)];
   const TemplateConfig& tpl = config_.templates[trigger.template_byte & 0x7F];
   if (trigger.patch_count > tpl.slot_count) {
     outcome = Outcome::kMalformed;
@@ -367,7 +367,7 @@ void DedupModel::resolve() {
       if (reported != duplicate_report.end() && cls.is_trigger && cls.good) {
         Commit report;
         report.id = id;
-        report.session = cls.trigger.session_byte & 0x3F;
+        report.session = cls.trigger.session_byte & (kBuiltSessions - 1);
         report.feed = copy.feed;
         report.copy_index = index;
         report.outcome = reported->second;
@@ -411,7 +411,7 @@ void DedupModel::resolve() {
 
     Entry entry;
     entry.id = id;
-    entry.session = cls.trigger.session_byte & 0x3F;
+    entry.session = cls.trigger.session_byte & (kBuiltSessions - 1);
     entry.queue_cycle = when;
     entry.feed = copy.feed;
     entry.members.push_back(index);
@@ -448,7 +448,7 @@ void DedupModel::resolve() {
     Commit commit;
     commit.id = entry.id;
     // a takeover copy is sent on its own session
-    commit.session = cls.trigger.session_byte & 0x3F;
+    commit.session = cls.trigger.session_byte & (kBuiltSessions - 1);
     commit.feed = copy.feed;
     commit.copy_index = entry.winner;
     commit.queue = {entry.queue_cycle, entry.queue_cycle};
