@@ -224,6 +224,44 @@ described in :doc:`models`).
      - retx_halt_granted and tc_halt_granted_order (both failed before the
        fix), and tc_halt_granted_variants (SYN, retry limit, host segment,
        reinstall).
+   * - DR-21
+     - With ``CTRL.SPEC_EN`` clear, an order in its risk check is offered
+       only after its verdict. A remove whose removal waits for blocks,
+       offers and granted frames alone completes under it, and the order
+       then commits on the removed session, its blocks never freed.
+     - lost data and leaked blocks
+     - The scheduler marks every session with a frame between its pick and
+       its offer, and the retransmit manager holds the removal and the
+       handoff of a halted session on that mark.
+     - retx_check (failed before the fix) and tc_risk_remove_in_check
+       (removes and halts across the check window, both speculation
+       settings, reinstall).
+   * - DR-22
+     - A reset clears flops that hold configuration which the specification
+       keeps: the template length and slot count next to slot words kept in
+       RAM, and the readback copies of ``rcv_nxt`` and the send state.
+     - lost configuration and session state
+     - The template length lives in the descriptor RAM, the copies are
+       reloaded from it after a reset, and the session words are data
+       without a reset that nothing reads before an install.
+     - build_unit, tcp_rx_unit and tcp_tx_seed1 (each failed before the
+       fix), tc_reset_keeps_templates.
+   * - DR-23
+     - A session installed with ``BLOCK_CAP`` below the blocks of its
+       largest segment never issues that segment, so its queue and the
+       host transmit staging stop.
+     - hang
+     - An install is refused when ``BLOCK_CAP`` is below
+       ceil((``MSS`` + 16) / 64).
+     - host_if_unit and tc_install_block_cap (both failed before the fix).
+   * - DR-24
+     - The port marks a waiting order late in the cycle in which the MAC
+       has already committed to its start word, so a good order leaves as
+       an errored frame reported with ``ABORT_VERDICT``.
+     - errored frame on the exchange's link
+     - MAC transmit signals the commit one cycle before the start, and
+       the port marks no frame late from then on.
+     - sched_late_commit and tc_port_wait_end (both failed before the fix).
    * - LB-1
      - A trigger without a patch is granted in cycle 9. A MAC that starts a
        frame only once its header beat and its first payload beat are valid
