@@ -53,8 +53,11 @@ module gsk_retx_timer
     logic [3:0]  retry_limit;
   } timer_cfg_t;
 
+  // A timer is loaded at the first visit after its event and expires at the
+  // visit that finds a count of one, so one visit is added to keep the
+  // expiry at least the full number of ticks after the event.
   function automatic logic [COUNT_W-1:0] visits(input logic [15:0] ticks);
-    return COUNT_W'(ticks) << TICK_SHIFT;
+    return (COUNT_W'(ticks) << TICK_SHIFT) + 1'b1;
   endfunction
 
   logic init_done_r;
