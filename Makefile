@@ -322,7 +322,8 @@ gate:
 
 # Synthesis times setup only, so the netlist of make synth is timed for hold
 # at the fast corner by the router's timer, with the same ideal clock. Hold
-# into macro write data is reported apart and left to layout (syn/hold.tcl).
+# into macro write data and into the block outputs is reported apart and left
+# to layout (syn/hold.tcl).
 .PHONY: synth-check
 
 synth-check:
@@ -334,9 +335,10 @@ synth-check:
 	@setup=$$(awk '$$1 == "worst_slack_ps" { print $$2 }' $(BUILD)/synth/gsk_toe/summary.txt); \
 	hold=$$(awk '$$1 == "worst_hold_slack_ps" { print $$2 }' $(BUILD)/synth/gsk_toe/hold.log); \
 	macro=$$(awk '$$1 == "macro_data_hold_slack_ps" { print $$2 }' $(BUILD)/synth/gsk_toe/hold.log); \
-	if [ -z "$$setup" ] || [ -z "$$hold" ] || [ -z "$$macro" ]; then echo "FAIL gsk_toe synthesis: slack not found"; exit 1; fi; \
+	outputs=$$(awk '$$1 == "block_output_hold_slack_ps" { print $$2 }' $(BUILD)/synth/gsk_toe/hold.log); \
+	if [ -z "$$setup" ] || [ -z "$$hold" ] || [ -z "$$macro" ] || [ -z "$$outputs" ]; then echo "FAIL gsk_toe synthesis: slack not found"; exit 1; fi; \
 	line="gsk_toe setup at the slow corner $$setup ps, hold at the fast corner $$hold ps"; \
-	line="$$line, macro write data left to layout $$macro ps"; \
+	line="$$line, left to layout: macro write data $$macro ps, block outputs $$outputs ps"; \
 	if awk -v s=$$setup -v h=$$hold 'BEGIN { exit !(s >= 0 && h >= 0) }'; then echo "PASS $$line"; \
 	else echo "FAIL $$line"; grep '^hold_path' $(BUILD)/synth/gsk_toe/hold.log; exit 1; fi
 

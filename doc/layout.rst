@@ -199,6 +199,63 @@ AXI4-Lite ready and valid outputs, the host stream ``tvalid`` and
 Results
 -------
 
+Every unit is laid out at the product's sizes in a fresh run of
+``make pnr-UNIT``, and its routed netlist is checked by ``make equiv-UNIT``
+after it. The units were laid out on the four commits in the table, and
+at each of them the unit's RTL, the constraints and the layout settings are
+those of this tree. Slack is in ps after extraction, as ``make pnr-table``
+prints it. Feed receive and MAC transmit are laid out once each, as the
+instance of feed A (``FEED`` 0) and of port 0 (``PORT`` 0). The time is the
+wall time of synthesis and layout with 2 or 3 threads on a shared 8-core
+machine while tests ran beside them.
+
+=====================  ===========  =======  ========  =======  ========  =======  =====  ===========  ======  =======
+Unit                   Commit       Cells    Setup WC  Hold WC  Setup BC  Hold BC  DRC    Equivalence  Result  Minutes
+=====================  ===========  =======  ========  =======  ========  =======  =====  ===========  ======  =======
+feed receive (feed A)  ``5a4013f``  12,508   +430.3    +55.0    +612.3    +36.2    0      proved       pass    1
+dedup front            ``5663fd7``  111,174  +145.7    +52.4    +481.1    +25.8    0      proved       pass    9
+exact table            ``5663fd7``  6,048    +487.8    +60.9    +640.6    +11.8    0      proved       pass    2
+trigger scheduler      ``a3f1337``  276,929  +337.5    +49.0    +450.8    +32.6    0      proved       pass    11
+order builder          ``5a4013f``  42,590   +301.5    +57.7    +557.1    +18.5    0      proved       pass    5
+TCP transmit           ``5663fd7``  113,493  +409.0    +34.6    +534.4    +34.8    0      proved       pass    4
+retransmit manager     RETX_ROW
+TCP receive            ``5663fd7``  78,668   +205.5    +62.1    +503.8    +30.3    0      proved       pass    3
+MAC transmit (port 0)  ``5663fd7``  3,865    +502.7    +57.2    +644.4    +39.7    0      proved       pass    1
+host interface         ``5663fd7``  90,845   +330.4    +43.5    +558.7    +27.7    0      proved       pass    5
+risk check             ``5663fd7``  92,082   +435.4    +44.7    +623.0    +28.8    0      proved       pass    5
+=====================  ===========  =======  ========  =======  ========  =======  =====  ===========  ======  =======
+
+The block outputs of MAC transmit and the host interface are timed with the
+minimum output delay of -100 ps (synthesis page, Constraints), so each of
+them holds 100 ps past the clock at the unit's reference pin. The dedup
+front, the exact table and the risk check gave the same netlists and
+figures as their runs of release 1.0.1 and of the risk check below, because
+their RTL has not changed since.
+
+The clock reference of each run is below, with the spread of the insertion
+delay over the unit's flip-flops at the slow corner, both from the log of
+the clock tree step, and the worst setup slack of the unit's synthesis in
+the same run, before placement.
+
+=====================  ==============  ===============  =========
+Unit                   Reference (ps)  Flip-flops (ps)  Synthesis
+=====================  ==============  ===============  =========
+feed receive (feed A)  131.5           129.8 to 133.2   +211.7
+dedup front            628.6           296.1 to 643.9   +240.8
+exact table            429.7           428.2 to 458.0   +496.3
+trigger scheduler      371.1           367.8 to 375.2   +156.6
+order builder          283.0           278.2 to 291.0   +246.8
+TCP transmit           380.6           90.1 to 387.6    +488.5
+retransmit manager     RETX_CLOCK
+TCP receive            271.5           263.5 to 289.0   +305.1
+MAC transmit (port 0)  92.3            91.4 to 93.0     +462.9
+host interface         649.3           269.4 to 667.8   +313.4
+risk check             258.4           253.7 to 264.9   +276.9
+=====================  ==============  ===============  =========
+
+Release 1.0.1 runs
+------------------
+
 Every figure below comes from ``make pnr`` on commit ``f3e0bcc`` of the
 tree, with each unit laid out in a fresh run at the product's sizes and its
 routed netlist checked by ``make equiv-UNIT`` in the same command. Slack is in

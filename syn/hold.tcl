@@ -48,6 +48,30 @@ foreach path $paths {
 }
 set_false_path -hold -to $macro_data
 
+# The block outputs must hold 100 ps past the edge for their receivers,
+# which a register that drives its pin through no gate misses under an
+# ideal clock. Layout places the hold buffers, and the layouts of MAC
+# transmit and the host interface sign off this hold, so it is reported
+# here and left to them in the same way.
+set block_outputs [get_ports {o_port_txd* o_port_txc* o_axil_* o_hrx_* o_htx_* o_irq}]
+if {![llength $block_outputs]} {
+  puts "error: no block output found"
+  exit 1
+}
+set paths [find_timing_paths -path_delay min -to $block_outputs -group_path_count 5 \
+  -endpoint_path_count 1]
+set worst [worst_hold $paths]
+if {$worst eq ""} {
+  puts "error: no hold path to the block outputs timed"
+  exit 1
+}
+puts [format "block_output_hold_slack_ps %.1f" $worst]
+foreach path $paths {
+  puts [format "block_output_hold_path %.1f %s %s" [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+set_false_path -hold -to $block_outputs
+
 # ideal clocks and wires from fan-out, as in synthesis
 set worst [worst_hold [find_timing_paths -path_delay min -group_path_count 1]]
 if {$worst eq ""} {
