@@ -218,7 +218,7 @@ exact table            ``5663fd7``  6,048    +487.8    +60.9    +640.6    +11.8 
 trigger scheduler      ``a3f1337``  276,929  +337.5    +49.0    +450.8    +32.6    0      proved       pass    11
 order builder          ``5a4013f``  42,590   +301.5    +57.7    +557.1    +18.5    0      proved       pass    5
 TCP transmit           ``5663fd7``  113,493  +409.0    +34.6    +534.4    +34.8    0      proved       pass    4
-retransmit manager     RETX_ROW
+retransmit manager     ``788cf4a``  130,931  +335.7    +48.0    +573.8    +19.5    0      proved       pass    9
 TCP receive            ``5663fd7``  78,668   +205.5    +62.1    +503.8    +30.3    0      proved       pass    3
 MAC transmit (port 0)  ``5663fd7``  3,865    +502.7    +57.2    +644.4    +39.7    0      proved       pass    1
 host interface         ``5663fd7``  90,845   +330.4    +43.5    +558.7    +27.7    0      proved       pass    5
@@ -228,8 +228,8 @@ risk check             ``5663fd7``  92,082   +435.4    +44.7    +623.0    +28.8 
 The block outputs of MAC transmit and the host interface are timed with the
 minimum output delay of -100 ps (synthesis page, Constraints), so each of
 them holds 100 ps past the clock at the unit's reference pin. The dedup
-front, the exact table and the risk check gave the same netlists and
-figures as their runs of release 1.0.1 and of the risk check below, because
+front, the exact table and the risk check gave the same cell counts and
+slacks as their runs of release 1.0.1 and of the risk check below, because
 their RTL has not changed since.
 
 The clock reference of each run is below, with the spread of the insertion
@@ -246,7 +246,7 @@ exact table            429.7           428.2 to 458.0   +496.3
 trigger scheduler      371.1           367.8 to 375.2   +156.6
 order builder          283.0           278.2 to 291.0   +246.8
 TCP transmit           380.6           90.1 to 387.6    +488.5
-retransmit manager     RETX_CLOCK
+retransmit manager     682.9           388.9 to 700.6   +461.0
 TCP receive            271.5           263.5 to 289.0   +305.1
 MAC transmit (port 0)  92.3            91.4 to 93.0     +462.9
 host interface         649.3           269.4 to 667.8   +313.4
@@ -865,7 +865,7 @@ input at both corners. ``pnr/check.py`` fails the unit where such an input
 has no timed path, which would be the case if a library dropped a
 conditional group at one corner. In every unit laid out with these settings
 each input of each such cell type has a timed path at both corners, and the
-least hold slack through them at ``BC`` is +42.3 ps (feed receive).
+least hold slack through them at ``BC`` is +44.0 ps (host interface).
 
 Gate-level results
 ------------------
