@@ -67,10 +67,11 @@ Not built or not run
    * - Risk check closure
      - The pre-trade risk check is built, connected and tested at the top
        level, and it is off after reset (``CTRL.RISK_EN``). Its closure is
-       not complete. ``gsk_risk`` and the five units it changed are laid
-       out on the RTL of this tree (layout page, Risk check runs), but
-       ``make synth``, ``make synth-check``, ``make gate-test`` and
-       ``make gate-xstart`` have not been run with it.
+       not complete: two of its top-level tests fail on their own
+       stimulus and two of its cover points are not hit (above). Every unit
+       is laid out on the RTL of this tree, and ``make synth``,
+       ``make synth-check``, ``make gate-test`` and ``make gate-xstart``
+       ran on it.
    * - Risk proof widths
      - ``formal/risk_exposure`` proves the exposure invariants of the whole
        unit with a quantity and a price of 4 bits. At the product's widths
@@ -91,8 +92,8 @@ Not built or not run
        dedup front have not been run at these sizes.
    * - Gate-level netlist
      - ``make gate-test`` and ``make gate-xstart`` pass on the netlist of
-       ``make synth`` of the RTL that ships (300 orders compared in
-       ``tc_basic_sf_sim``). No routed netlist runs in the
+       ``make synth`` of the RTL that ships (978,315 cells, 300 orders
+       compared in ``tc_basic_sf_sim``). No routed netlist runs in the
        simulator, because the full design is laid out unit by unit only.
    * - Dedup unit testbench
      - The dedup front's unit testbench checks against a transaction-level
@@ -109,19 +110,21 @@ Timing
    * - Path
      - State
    * - Full-design hold before layout
-     - ``make synth-check`` gives a worst hold slack of +9.6 ps at the fast
-       corner with hold into the write data pins of the RAM macros taken out
-       by a false path in ``syn/hold.tcl``. Into those pins the worst hold
-       slack is -1.8 ps, from the field registers of feed receive with no
-       gate between them and the dedup field-store macros. The
-       macro hold time is a flat 50 ps of the typical Liberty. Synthesis places no hold buffer, so these paths are left to
-       the layout flow, which repairs hold at the fast corner. The exception
-       is not in ``syn/gsk_toe.sdc``.
+     - ``make synth-check`` gives a worst hold slack of +5.2 ps at the fast
+       corner with hold into the write data pins of the RAM macros and into
+       the block outputs taken out by false paths in ``syn/hold.tcl``. Into
+       the macro pins the worst hold slack is -1.5 ps, from the send-state
+       registers of TCP transmit with no gate between them and the readback
+       macros, and the macro hold time is a flat 50 ps of the typical
+       Liberty. Into the block outputs it is -59.6 ps, from registers that
+       drive the pins directly. Synthesis places no hold buffer, so these
+       paths are left to the layout flow, which repairs hold at the fast
+       corner. The exceptions are not in ``syn/gsk_toe.sdc``.
    * - Full-design setup
-     - ``make synth`` meets the clock before placement with +201.0 ps
-       (848,221 cells), short of the +320 ps target of the synthesis page,
-       from the scheduler's queue links into the drain count of its session
-       table. It builds with a setup
+     - ``make synth`` meets the clock before placement with +175.2 ps
+       (978,315 cells), short of the +320 ps target of the synthesis page,
+       from the first multiply stage of the risk check into its
+       cross-product register. It builds with a setup
        margin of 320 ps that it removes before the reports, because without
        one synthesis sized against its own layout estimate and left nets of
        fan-out 24 to 103 in the scheduler's template lookup unbuffered, and
@@ -131,10 +134,11 @@ Timing
    * - Unit ports
      - Under the unit budgets with the skew allowance of the synthesis page,
        the synthesis step of each layout run of the results gives these
-       worst setup slacks at the slow corner: exact table +496, MAC transmit
-       +512, TCP transmit +476, retransmit manager +426, host interface
-       +381, dedup front +319, order builder +297, feed receive +212,
-       trigger scheduler +201 and TCP receive +159.
+       worst setup slacks at the slow corner: exact table +496, TCP
+       transmit +489, MAC transmit +463, retransmit manager +461, host
+       interface +313, TCP receive +305, risk check +277, order builder
+       +247, dedup front +241, feed receive +212 and trigger scheduler
+       +157.
    * - TCP transmit ACK-due pick
      - The worst path of ``make synth-tcp_tx`` runs from the registered due
        flags of the ACK unit through the round-robin pick at a grant into the
@@ -179,9 +183,9 @@ Timing
      - The unit's floorplan settings (macro fence, clock pin, density 0.50)
        have not been run at the layout sizes.
    * - Hold margins after layout
-     - Every unit meets hold at both corners, but the retransmit manager
-       keeps only +1.8 ps at the fast corner on a unit output, and the exact
-       table +11.8 ps. A unit output must hold against the clock at the
+     - Every unit meets hold at both corners, but the exact table keeps
+       only +11.8 ps at the fast corner, the order builder +18.5 ps and the
+       retransmit manager +19.5 ps. A unit output must hold against the clock at the
        unit's reference pin, and that clock's arrival moved by up to 32 ps
        between the repair and the extracted wires in earlier runs (layout
        page). The repair margin of 40 ps covers that move in every run of

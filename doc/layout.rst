@@ -870,10 +870,10 @@ least hold slack through them at ``BC`` is +44.0 ps (host interface).
 Gate-level results
 ------------------
 
-``make gate-test`` passes on the netlist of ``make synth`` (850,430 cells) of
+``make gate-test`` passes on the netlist of ``make synth`` (978,315 cells) of
 the RTL that ships.
 ``tc_basic_sf_sim`` on the netlist compared 300 orders and 300 frames with
-the reference model in 24,624 cycles, and the frame checks and the
+the reference model in 24,540 cycles, and the frame checks and the
 independent rebuild of every frame found all of them clean.
 ``make gate-xstart`` passes on the same netlist: every control output is
 known from the first cycle after reset through the 256 cycles of the check.

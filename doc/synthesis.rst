@@ -181,8 +181,9 @@ Synthesis times setup alone and places no hold buffer. ``make synth-check``
 times the netlist of ``make synth`` for hold at the fast corner (FF, 0.77 V,
 25 C) with the same constraints and ideal clock. It prints one line with the
 worst setup slack at the slow corner, the worst hold slack at the fast
-corner, and the worst hold slack into the write data pins of the RAM macros.
-It fails if either of the first two is negative.
+corner, and the worst hold slack into the write data pins of the RAM macros
+and into the block outputs. It fails if either of the first two is
+negative.
 
 Hold into the macro write data is timed and reported first, and then taken
 out of the hold check by a false path in ``syn/hold.tcl``. The macro Liberty
@@ -190,7 +191,11 @@ gives one flat hold time of 50 ps at the typical corner, and a flip-flop
 that drives the write data with no gate between misses it by a few ps at
 the fast corner. The layout flow repairs hold on these paths with buffers,
 which synthesis cannot place. The exception is in the hold check alone, not
-in ``syn/gsk_toe.sdc``, so layout still sees and repairs these paths.
+in ``syn/gsk_toe.sdc``, so layout still sees and repairs these paths. Hold
+into the block outputs is reported and taken out in the same way, because
+a register that drives its output pin through no gate cannot hold 100 ps
+past an ideal clock edge. The layouts of MAC transmit and the host
+interface repair and sign off that hold.
 
 Slack is computed on estimated wires and ideal clocks, with buffer trees
 counted on nets that reach eight or more data pins, as placement builds
@@ -224,17 +229,16 @@ Every figure below was taken before placement, slack in ps and area in um2.
 Each unit has a target of at least +320 ps alone, and the full design the
 same, a tenth of the period.
 
-``make synth`` on the full design gives 848,221 cells (345,017 um2) and
-meets the clock at the slow corner with a worst setup slack of +201.0 ps,
-from the link of the scheduler's queues into the drain count of its session
-table (depth 46). TCP transmit's ACK-due pick into the void flag of port 0's
-header pipeline has +445.1 ps (depth 42). This is the run on commit
-``4bb9164``, whose RTL and full-design constraints are those of the layout
-results.
+``make synth`` on the full design gives 978,315 cells (368,665 um2) and
+meets the clock at the slow corner with a worst setup slack of +175.2 ps,
+from the quantity register of the risk check's first multiply stage into
+its cross-product register (depth 45). This is the run on commit
+``788cf4a``, whose RTL is that of this tree.
 
 ``make synth-check`` on the same netlist gives a worst hold slack of
-+9.6 ps at the fast corner. Into the macro write data the worst hold slack
-is -1.8 ps. These paths are left to layout as described above.
++5.2 ps at the fast corner. Into the macro write data the worst hold slack
+is -1.5 ps, and into the block outputs -59.6 ps. These paths are left to
+layout as described above.
 
 The units synthesized alone with the unit budgets give the figures below.
 The rows of the scheduler and the retransmit manager were taken from the
