@@ -335,12 +335,18 @@ Weaknesses
        that arrived after the host stopped, without the cap rule, because
        the unsent reports held back by the stopped host keep their entries
        and the entry reserve is then reached.
-   * - Sent after an overloaded copy
-     - When one copy of an ID is overloaded and the other copy is sent, the
-       top-level report check accepts the overload report beside the order
-       but checks only the session of the order's own report, because the
-       reference model keeps no overloads and may name the other copy. The
-       order itself is still compared byte for byte.
+   * - Decided after an overloaded copy
+     - The reference model keeps no overloads and names the first copy of
+       an ID. The top-level report check takes a report from a later copy
+       of the same trigger, with that copy's feed and arrival, when the first
+       copy has an overload report or when ``DST_OVL_DROP`` covers the
+       missing one. The counter bounds the number of such triggers but does
+       not say which trigger lost its overload report, so a block that hands
+       an ID to the second copy without an overload passes while overload
+       reports are being dropped. Each overload report must name a copy of
+       its own ID, but an overload report of the later copy beside the first
+       copy's own outcome is taken without checking that the first copy's
+       entry was free by then. The order is still compared byte for byte.
    * - Formal proof of the dedup front
      - ``formal/dedup_commit`` proves the entry table with the Bloom filter
        and the exact table taken as sets, so their arrays, generation closes

@@ -74,6 +74,7 @@ constexpr int kFeedCounters = 20;
 constexpr int kDedupHeaders = 0;
 constexpr int kDedupNew = 1;
 constexpr int kDedupOverload = 7;
+constexpr int kDedupOverloadDrop = 15;
 constexpr int kDedupCounters = 16;
 constexpr int kExactLookup = 0;
 constexpr int kExactFound = 1;

@@ -160,42 +160,91 @@ struct MissingReports {
   size_t unsent = 0;
 };
 
+bool names_copy(const gsk::TriggerReport& report, const gsk::FeedCopy& copy,
+                const NsClock& clock) {
+  return report.feed == copy.feed &&
+         (report.compact || report.arrival_ns == clock.at(copy.start_cycle));
+}
+
+bool overload_report(const ReportSeen& seen) {
+  return !seen.report.compact && seen.report.outcome == gsk::Outcome::kOverload;
+}
+
+// the model's winner, then the later good copies of the same trigger that
+// the model left without a commit of their own
+std::vector<int> copies_of(TopTest& test, const gsk::Commit& commit) {
+  const std::vector<gsk::FeedCopy>& copies = test.dedup->copies();
+  const std::vector<gsk::CopyResult>& results = test.dedup->results();
+  const gsk::FeedCopy& winner = copies[commit.copy_index];
+  Bytes trigger = gsk::encode_trigger(results[commit.copy_index].copy_class.trigger);
+  std::vector<int> list = {commit.copy_index};
+  for (size_t i = 0; i < copies.size(); i++) {
+    const gsk::CopyResult& result = results[i];
+    const gsk::FeedCopy& copy = copies[i];
+    if (result.fate == gsk::CopyFate::kWinner || !result.copy_class.is_trigger ||
+        !result.copy_class.good || result.copy_class.trigger.id != commit.id) {
+      continue;
+    }
+    bool later = copy.header_cycle > winner.header_cycle ||
+                 (copy.header_cycle == winner.header_cycle && winner.feed == 0 && copy.feed == 1);
+    if (later && gsk::encode_trigger(result.copy_class.trigger) == trigger) {
+      list.push_back(static_cast<int>(i));
+    }
+  }
+  return list;
+}
+
 void check_reports(TopTest& test, const HostView& view, const NsClock& clock,
                    const std::map<uint64_t, gsk::Outcome>& overrides = {},
                    MissingReports* missing = nullptr) {
   Env& env = test.env;
+  const std::vector<gsk::FeedCopy>& copies = test.dedup->copies();
+  size_t unreported_overloads = 0;
   for (const gsk::Commit& commit : test.dedup->commits()) {
     gsk::Outcome outcome = commit.outcome;
     auto forced = overrides.find(commit.id);
     if (forced != overrides.end()) outcome = forced->second;
     bool sent = outcome == gsk::Outcome::kSent;
+    bool overload = outcome == gsk::Outcome::kOverload;
     std::string what = "trigger " + gsk::hex(reinterpret_cast<const uint8_t*>(&commit.id), 8);
+
+    // An overloaded copy leaves its ID unknown, so a later copy is handled as
+    // a first copy and decides with its own feed and arrival. Each overload
+    // report names a copy of its own, and the model, which has no overloads,
+    // names the first.
+    std::vector<int> candidates = copies_of(test, commit);
+    std::set<int> overloaded;
+    std::vector<ReportSeen> decided;
     auto found = view.reports.find(commit.id);
-    // An overloaded copy leaves its ID unknown, so the other feed's copy can
-    // still be sent. The overload report of that copy stands beside the order,
-    // and the model, which has no overloads here, may name either copy.
-    std::vector<ReportSeen> others;
-    bool other_copy = false;
-    if (sent && found != view.reports.end()) {
+    if (found != view.reports.end()) {
       for (const ReportSeen& seen : found->second) {
-        if (!seen.report.compact && seen.report.outcome == gsk::Outcome::kOverload) continue;
-        others.push_back(seen);
+        if (overload_report(seen)) {
+          int named = -1;
+          for (int index : candidates) {
+            if (!overloaded.count(index) && names_copy(seen.report, copies[index], clock)) {
+              named = index;
+              break;
+            }
+          }
+          env.check.expect(named >= 0, what + ": overload report of feed " +
+                                           text(seen.report.feed) + " at " +
+                                           text(seen.report.arrival_ns) + " ns names no copy");
+          if (named >= 0) overloaded.insert(named);
+          if (!overload) continue;
+        }
+        decided.push_back(seen);
       }
-      size_t overloads = found->second.size() - others.size();
-      other_copy = overloads != 0;
-      if (other_copy) {
-        env.check.expect(overloads == 1, what + ": sent with " + text(overloads) +
-                                             " overload reports");
-        std::printf("%s: overload report of one copy, order from the other\n", what.c_str());
-        if (others.empty()) found = view.reports.end();
-      }
+    }
+    if (!overload && !overloaded.empty()) {
+      std::printf("%s: overload report of one copy, %s from the other\n", what.c_str(),
+                  decided.empty() ? "nothing" : sent ? "order" : "report");
     }
     if (sent && !env.config.sent_reports) {
-      env.check.expect(found == view.reports.end(), what + ": report while sent reports are off");
+      env.check.expect(decided.empty(), what + ": report while sent reports are off");
       continue;
     }
-    if (found == view.reports.end()) {
-      if (outcome == gsk::Outcome::kOverload) continue;
+    if (decided.empty()) {
+      if (overload) continue;
       if (missing) {
         (sent ? missing->sent : missing->unsent)++;
       } else {
@@ -204,17 +253,42 @@ void check_reports(TopTest& test, const HostView& view, const NsClock& clock,
       continue;
     }
     // each copy that finds no free entry is reported on its own
-    const std::vector<ReportSeen>& list = others.empty() ? found->second : others;
-    size_t allowed = outcome == gsk::Outcome::kOverload ? gsk::kNumFeeds : 1;
-    env.check.expect(list.size() <= allowed, what + ": " + text(list.size()) + " reports");
-    const ReportSeen& seen = list.front();
+    size_t allowed = overload ? gsk::kNumFeeds : 1;
+    env.check.expect(decided.size() <= allowed, what + ": " + text(decided.size()) + " reports");
+    if (overload) {
+      for (const ReportSeen& seen : decided) {
+        env.check.expect(overload_report(seen), what + ": outcome " +
+                                                    gsk::outcome_name(seen.report.outcome) +
+                                                    " beside an overload report");
+      }
+    }
+    const ReportSeen& seen = decided.front();
     const gsk::TriggerReport& report = seen.report;
-    const gsk::FeedCopy& winner = test.dedup->copies()[commit.copy_index];
+
+    // a later copy decides only after the first copy's overload, whose report
+    // may have been dropped
+    int deciding = commit.copy_index;
+    bool first_overloaded = overloaded.count(commit.copy_index) != 0;
+    if (overload || first_overloaded || !names_copy(report, copies[deciding], clock)) {
+      for (size_t k = 1; k < candidates.size(); k++) {
+        bool free = overload || !overloaded.count(candidates[k]);
+        if (free && names_copy(report, copies[candidates[k]], clock)) {
+          deciding = candidates[k];
+          break;
+        }
+      }
+    }
+    env.check.expect(overload || !overloaded.count(deciding),
+                     what + ": decided by a copy with an overload report");
+    if (deciding != commit.copy_index && !first_overloaded) unreported_overloads++;
+    if (deciding != commit.copy_index) {
+      std::printf("%s: decided by the copy on feed %d after the other copy's overload\n",
+                  what.c_str(), copies[deciding].feed);
+    }
+    const gsk::FeedCopy& winner = copies[deciding];
     uint64_t arrival = clock.at(winner.start_cycle);
     env.check.expect(report.session == commit.session, what + ": session " + text(report.session));
-    // the copy that was sent after the other's overload is not the model's
-    if (other_copy) continue;
-    env.check.expect(report.feed == commit.feed, what + ": feed " + text(report.feed));
+    env.check.expect(report.feed == winner.feed, what + ": feed " + text(report.feed));
     if (report.compact) {
       env.check.expect(sent && env.config.compact_reports, what + ": compact report");
     } else {
@@ -252,6 +326,14 @@ void check_reports(TopTest& test, const HostView& view, const NsClock& clock,
                                                      ", harness clock " + text(start));
     }
   }
+
+  // every overload report missing ahead of a later copy's decision was dropped
+  if (unreported_overloads > 0) {
+    uint32_t drops = env.read(reg::dedup_counter(reg::kDedupOverloadDrop));
+    env.check.expect(unreported_overloads <= drops,
+                     text(unreported_overloads) + " triggers decided by a later copy with no " +
+                         "overload report of the first, DST_OVL_DROP " + text(drops));
+  }
 }
 
 bool settle(TopTest& test, uint64_t extra = 200000) {
@@ -285,10 +367,14 @@ Outcomes finish_with(TopTest& test, const std::vector<gsk::Outcome>& allowed,
   for (const gsk::Commit& commit : test.dedup->commits()) {
     gsk::Outcome outcome = commit.outcome;
     auto found = result.view.reports.find(commit.id);
-    if (found != result.view.reports.end() && !found->second.front().report.compact) {
-      gsk::Outcome seen = found->second.front().report.outcome;
-      bool may = std::find(allowed.begin(), allowed.end(), seen) != allowed.end();
-      if (outcome == gsk::Outcome::kSent && may) outcome = seen;
+    if (found != result.view.reports.end()) {
+      for (const ReportSeen& seen : found->second) {
+        if (overload_report(seen)) continue;
+        bool may = !seen.report.compact && std::find(allowed.begin(), allowed.end(),
+                                                     seen.report.outcome) != allowed.end();
+        if (outcome == gsk::Outcome::kSent && may) outcome = seen.report.outcome;
+        break;
+      }
     }
     if (overloaded && overloaded(commit)) outcome = gsk::Outcome::kOverload;
     result.outcome[commit.id] = outcome;
@@ -1320,13 +1406,13 @@ bool tc_host_report_line_rate(Env& env) {
   auto overloaded = [&](const gsk::Commit& commit) {
     auto report = early.reports.find(commit.id);
     if (report != early.reports.end()) {
-      bool overload_report = !report->second.front().report.compact &&
-                             report->second.front().report.outcome == gsk::Outcome::kOverload;
-      if (overload_report && commit.outcome == gsk::Outcome::kSent &&
+      bool overloads_only =
+          std::all_of(report->second.begin(), report->second.end(), overload_report);
+      if (overloads_only && commit.outcome == gsk::Outcome::kSent &&
           on_wire[commit.session].count(commit.payload) != 0) {
         return false;
       }
-      return overload_report;
+      return overloads_only;
     }
     if (commit.outcome == gsk::Outcome::kSent) {
       return on_wire[commit.session].count(commit.payload) == 0;
