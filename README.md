@@ -35,11 +35,10 @@ met.
 
 The tree also holds the pre-trade risk check of the next release, off after
 reset (`CTRL.RISK_EN`). It is built, connected and tested at the top level,
-and the units it adds or changes are laid out at the product's sizes
-(layout results below), but its closure is not complete: two of its
-top-level tests fail on their own stimulus, two of its cover points are not
-hit, its proof runs at narrow widths, and the full design has not been
-synthesized with it (`doc/known_issues.rst`).
+laid out with every other unit and synthesized in the full design (results
+below), but its closure is not complete: two of its top-level tests fail on
+their own stimulus, two of its cover points are not hit and its proof runs
+at narrow widths (`doc/known_issues.rst`).
 
 ## Features
 
@@ -125,8 +124,10 @@ per unit and the cover points of the coverage page, `doc/coverage.rst`), `make f
 planted faults of `dv/mutants/mutants.tsv`, deliberate test bugs each applied
 to a copy of the tree and run against its test, and the equivalence proofs
 of the rows marked equivalent, `doc/mutants.rst`). Every unit test of a unit
-with RAMs and every top-level test also runs with the simulation models of
-the RAM macros (the `_macros` lines), which give X after a cycle without a read. A failing test,
+with RAMs and every top-level test at the product's sizes also runs with the
+simulation models of the RAM macros (the `_macros` lines), which give X after
+a cycle without a read. The `_sizes`, `_layout` and `tl_sizes_` lines run at
+the layout sizes (`doc/layout.rst`, Sizes). A failing test,
 a coverage figure or a cover point that is listed in `doc/known_issues.rst` is
 reported as XFAIL and does not fail the run. `.ci/run` installs what the
 checks need, checks that every tool is on the path, and calls `make ci`.
@@ -171,7 +172,7 @@ every frame with scapy. Every figure was taken on the RTL that ships.
 | With random IDs and 4,096 unique IDs per generation, at most 0.1 % of first copies take the exact-table path | 0.0070 % (1 of 14,288) | `tm_bloom_fp` | `make test` |
 | Idle-port latency with risk checks enabled and not binding | 9 cycles with one patch, 8 with two to four, as without checks, on both feeds with and without a VLAN tag | `tm_latency_risk` | `make test` |
 | Port throughput with risk checks enabled and not binding, and with one session alone filling a port | 100 % on port 0 and on port 1, in both | `tm_throughput_risk`, `tm_throughput_risk_one_session` | `make test` |
-| 312.5 MHz with no negative setup or hold slack after routing, at the slow and fast corners | 10 of 10 units pass at both corners at the product's sizes, laid out from one commit, with every port timed from the clock at the unit's registers. The least margins are +162.9 ps of setup (TCP receive) and +1.8 ps of hold (retransmit manager, fast corner) | layout results below | `make pnr` |
+| 312.5 MHz with no negative setup or hold slack after routing, at the slow and fast corners | 11 of 11 units pass at both corners at the product's sizes, each laid out on the RTL of this tree, with every port timed from the clock at the unit's registers and the block outputs holding 100 ps for their receivers. The least margins are +145.7 ps of setup (dedup front) and +11.8 ps of hold (exact table, fast corner) | layout results below | `make pnr` |
 | Line and branch coverage of at least 90 % each, for the whole design and every unit | 99.6 % of lines and 99.0 % of branches for the design, every unit at least 98.0 % and 96.5 % (the risk check 98.0 % and 97.9 %) | every Verilator test | `make coverage` |
 | Every cover point of the coverage page hit | 157 of 159, `cp_abort_late` excluded with its reason, and two cover points of the risk check not hit (`doc/known_issues.rst`) | `doc/coverage.rst` | `make coverage` |
 | Formal proofs at small sizes of the dedup commit and abort logic and the retransmit ring, and of TCP transmit's send state, the scheduler queues, drain count and takeover wait, TCP receive's send-state table and the risk check's exposure | 8 proofs: `retx_ring`, `sched_queues`, `sched_drain` and `tcp_rx_table` unbounded, `sched_take` unbounded against a model of the scheduler around its append, `risk_exposure` unbounded with 4-bit quantity and price, `dedup_commit` unbounded at 2 entries and to 12 cycles at 3, `tcp_tx_state` to 10 cycles | `doc/formal.rst` | `make formal` |
@@ -184,9 +185,9 @@ Further figures:
 | Same load with 1 % of the data segments lost on both ports (`tm_throughput_loss`) | 100 % on both ports, 99.0 % and 99.1 % of it new segments | `make test` |
 | Same load with every 97th new segment of a session lost (`tm_throughput_retx`) | 100 % on both ports, 99.0 % and 99.0 % of it new segments | `make test` |
 | Tests of `dv/tests.list` | 363 passed, 0 failed, and 4 known failures of two risk tests and their macro variants (`doc/known_issues.rst`) | `make test` |
-| Worst setup slack of the full design at the slow corner before placement (848,221 cells), built with a 320 ps setup margin that is removed before the report | +201.0 ps, in the scheduler's drain count (`doc/synthesis.rst`) | `make synth` |
-| Worst hold slack of the full design at the fast corner before placement, with hold into the RAM macros' write data (-1.8 ps) left to layout | +9.6 ps | `make synth-check` |
-| `tc_basic_sf_sim` on the netlist of release 1.0 | pass, 300 orders compared | `make gate-test` |
+| Worst setup slack of the full design at the slow corner before placement (978,315 cells), built with a 320 ps setup margin that is removed before the report | +175.2 ps, in the risk check's first multiply stage (`doc/synthesis.rst`) | `make synth` |
+| Worst hold slack of the full design at the fast corner before placement, with hold into the RAM macros' write data (-1.5 ps) and into the block outputs (-59.6 ps) left to layout | +5.2 ps | `make synth-check` |
+| `tc_basic_sf_sim` on the netlist of `make synth` of this tree | pass, 300 orders compared | `make gate-test` |
 | Control outputs known after reset, same netlist started from X | all known for 256 cycles | `make gate-xstart` |
 
 The idle-port latency is counted to the cycle in which the order's start
@@ -205,56 +206,46 @@ violation, no negative slack and its routed netlist proved equal to its
 sources. Layout comes from `make pnr-UNIT`, equivalence from
 `make equiv-UNIT`, and `make pnr` runs both for every unit.
 
-| Unit | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| feed receive (feed A) | 12,508 | +430.3 | +55.0 | +612.3 | +36.2 | 0 | proved | pass |
-| dedup front | 110,125 | +188.7 | +55.7 | +499.4 | +31.4 | 0 | proved | pass |
-| exact table | 6,048 | +487.8 | +60.9 | +640.6 | +11.8 | 0 | proved | pass |
-| trigger scheduler | 261,312 | +352.8 | +39.6 | +461.9 | +33.9 | 0 | proved | pass |
-| order builder | 36,979 | +320.4 | +54.7 | +561.0 | +29.9 | 0 | proved | pass |
-| TCP transmit | 113,344 | +311.4 | +42.0 | +551.8 | +38.0 | 0 | proved | pass |
-| retransmit manager | 130,458 | +473.6 | +64.5 | +631.2 | +1.8 | 0 | proved | pass |
-| TCP receive | 78,507 | +162.9 | +54.1 | +472.7 | +34.6 | 0 | proved | pass |
-| MAC transmit (port 0) | 3,803 | +504.2 | +58.0 | +651.2 | +39.9 | 0 | proved | pass |
-| host interface | 84,691 | +324.9 | +49.3 | +590.9 | +34.5 | 0 | proved | pass |
+| Unit | Commit | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| feed receive (feed A) | `5a4013f` | 12,508 | +430.3 | +55.0 | +612.3 | +36.2 | 0 | proved | pass |
+| dedup front | `5663fd7` | 111,174 | +145.7 | +52.4 | +481.1 | +25.8 | 0 | proved | pass |
+| exact table | `5663fd7` | 6,048 | +487.8 | +60.9 | +640.6 | +11.8 | 0 | proved | pass |
+| trigger scheduler | `a3f1337` | 276,929 | +337.5 | +49.0 | +450.8 | +32.6 | 0 | proved | pass |
+| order builder | `5a4013f` | 42,590 | +301.5 | +57.7 | +557.1 | +18.5 | 0 | proved | pass |
+| TCP transmit | `5663fd7` | 113,493 | +409.0 | +34.6 | +534.4 | +34.8 | 0 | proved | pass |
+| retransmit manager | `788cf4a` | 130,931 | +335.7 | +48.0 | +573.8 | +19.5 | 0 | proved | pass |
+| TCP receive | `5663fd7` | 78,668 | +205.5 | +62.1 | +503.8 | +30.3 | 0 | proved | pass |
+| MAC transmit (port 0) | `5663fd7` | 3,865 | +502.7 | +57.2 | +644.4 | +39.7 | 0 | proved | pass |
+| host interface | `5663fd7` | 90,845 | +330.4 | +43.5 | +558.7 | +27.7 | 0 | proved | pass |
+| risk check | `5663fd7` | 92,082 | +435.4 | +44.7 | +623.0 | +28.8 | 0 | proved | pass |
 
-Every row comes from `make pnr` on commit `f3e0bcc`, each unit in a fresh
-run. The unit ports are timed from the clock at the unit's own registers:
+Every row comes from a fresh run of `make pnr-UNIT` followed by
+`make equiv-UNIT` on the commit named in it. At each of these commits the
+unit's RTL, the constraints and the layout settings are those of this
+tree. The unit ports are timed from the clock at the unit's own registers:
 once the clock tree is built, the layout flow takes a flip-flop of median
 insertion delay as the reference of every port delay, at each corner, and
 each side of a path between units also takes 20 ps of a 40 ps skew
-allowance (`doc/synthesis.rst`, `doc/layout.rst`). Every unit repairs hold
-with the same 40 ps margin. The dedup front keeps its floorplan, the
-scheduler its density of 0.50 and the retransmit manager its macro halo of
-6 um (`pnr/config.mk`). After that commit the risk check was added (below).
-
-The risk check adds `gsk_risk` and changes the RTL of five units. Those six
-units were laid out by `make pnr` on commit `2e79cf9`, whose RTL is that of
-this tree, with the same settings.
-
-| Unit | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| dedup front | 111,174 | +145.7 | +52.4 | +481.1 | +25.8 | 0 | proved | pass |
-| trigger scheduler | 277,140 | +327.3 | +29.4 | +453.5 | +31.9 | 0 | proved | pass |
-| order builder | 43,627 | +298.3 | +54.6 | +550.0 | +29.5 | 0 | proved | pass |
-| MAC transmit (port 0) | 3,868 | +504.6 | +54.3 | +651.4 | +39.1 | 0 | proved | pass |
-| host interface | 90,808 | +274.5 | +44.5 | +560.0 | +29.5 | 0 | proved | pass |
-| risk check | 92,082 | +435.4 | +44.7 | +623.0 | +28.8 | 0 | proved | pass |
+allowance. The block outputs of MAC transmit and the host interface must
+hold 100 ps past that clock for their receivers (`doc/synthesis.rst`,
+`doc/layout.rst`). Every unit repairs hold with the same 40 ps margin. The
+dedup front keeps its floorplan, the scheduler its density of 0.50 and the
+retransmit manager its macro halo of 6 um (`pnr/config.mk`). The earlier
+runs of release 1.0.1 and of the risk check are kept on the layout page.
+No layout needed an engineering change order or a metal patch, so the
+tree holds no such script.
 
 ## Runs not made
 
 - The full design is not laid out as one block, and no routed netlist is
   simulated.
-- No test or proof runs at the reduced layout sizes of `make pnr-quick`.
-- `make pnr` ran as three commands side by side, each on part of the
-  units, and three of the units were started again after the disk filled
-  (`doc/layout.rst`).
-- `make synth` and `make synth-check` ran on commit `4bb9164`, whose RTL and
-  full-design constraints are those of `f3e0bcc` (the constraints changed
-  only in the skew allowance of unit ports, which the full design does not
-  have), so their figures are of the design without the risk check.
-  `make gate-test` and `make gate-xstart` were not run again, and their
-  rows are those of release 1.0.
+- `make pnr` did not run as one command. The units were laid out by
+  `make pnr-UNIT` and `make equiv-UNIT` in four folders, each checked out
+  at the commit of its rows, up to three runs side by side.
+- The layout sizes of `make pnr-quick` were not laid out. The top-level
+  harness and the unit tests of the scheduler, the retransmit manager and
+  the host interface run at those sizes, and lint and the proofs do not.
 
 ## Tools
 
