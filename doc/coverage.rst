@@ -68,7 +68,7 @@ Results
 -------
 
 Figures of ``make coverage`` over the Verilator tests of ``dv/tests.list``
-(287 coverage files), with the exclusions above, in the run of ``.ci/run``
+(309 coverage files), with the exclusions above, in the run of ``.ci/run``
 that the README reports.
 
 .. list-table::
@@ -95,40 +95,40 @@ that the README reports.
      - 45 of 45
      - 100.0
    * - sched
-     - 1,489 of 1,493
+     - 1,505 of 1,509
      - 99.7
-     - 464 of 469
+     - 467 of 472
      - 98.9
    * - build
-     - 403 of 411
-     - 98.1
-     - 141 of 146
-     - 96.6
-   * - tcp_tx
-     - 628 of 628
+     - 429 of 429
      - 100.0
-     - 262 of 262
+     - 155 of 159
+     - 97.5
+   * - tcp_tx
+     - 608 of 608
+     - 100.0
+     - 254 of 254
      - 100.0
    * - retx
-     - 871 of 871
+     - 873 of 873
      - 100.0
      - 384 of 384
      - 100.0
    * - tcp_rx
-     - 423 of 424
+     - 425 of 426
      - 99.8
-     - 192 of 199
-     - 96.5
+     - 197 of 203
+     - 97.0
    * - mac_tx
      - 402 of 403
      - 99.8
      - 168 of 169
      - 99.4
    * - host_if
-     - 851 of 851
+     - 864 of 864
      - 100.0
-     - 345 of 348
-     - 99.1
+     - 351 of 354
+     - 99.2
    * - risk
      - 478 of 488
      - 98.0
@@ -144,16 +144,16 @@ that the README reports.
      - 100.0
      - 2 of 2
      - 100.0
-   * - whole design
-     - 7,155 of 7,184
-     - 99.6
-     - 2,683 of 2,711
+   * - design
+     - 7,194 of 7,215
+     - 99.7
+     - 2,703 of 2,729
      - 99.0
 
 All 13 units and the whole design meet the target. Every cover point was
 hit, apart from ``cp_abort_late``, which is excluded above, and
-``cp_risk_reject_takeover`` and ``cp_risk_void_reject``, which are listed in
-:doc:`known_issues`.
+``cp_risk_cancel``, ``cp_risk_reject_takeover`` and ``cp_risk_void_reject``,
+which are listed in :doc:`known_issues`.
 
 Cover points
 ------------
