@@ -246,7 +246,7 @@ top-level test hit the point in ``make coverage``.
    * - ``cp_risk_wire_abort``, ``cp_risk_cancel``
      - an order port ends an order with ``ABORT_RISK`` after its start
        character (``tc_risk_short_templates``), or cancels a granted order
-       with ``ABORT_RISK`` before it (``tc_risk_random``)
+       with ``ABORT_RISK`` before it (``tc_risk_cancel_sweep``)
    * - ``cp_persist_zero_window``, ``cp_persist_short_window``
      - a persist probe with the last announced window zero, or open but too
        small for the head segment

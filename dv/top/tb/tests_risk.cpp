@@ -1980,6 +1980,193 @@ bool tc_risk_short_templates(Env& env) {
   return bench.finish();
 }
 
+// a rejected order of port 0 behind a raw host frame whose length grows a
+// byte at a time, so that the order's start moves from before its verdict to
+// after it, through the cycles between its grant and its start
+bool tc_risk_cancel_sweep(Env& env) {
+  TopTest test(env);
+  RiskBench bench(test);
+  if (!start(test, bench, 2, true)) return false;
+  int session = test.sessions[0];
+  if (env.config.sessions[session].port != 0) {
+    env.check.fail("stimulus: session " + std::to_string(session) + " is not on port 0");
+    return false;
+  }
+  RiskLimits limits = wide_limits();
+  limits.order_quantity = 100;
+  bench.commit_limits(session, limits);
+  bench.gap = 120;
+  env.host_tx->valid_probability = 1.0;
+  const size_t order_bytes = env.config.templates[kBuy].payload.size();
+  uint32_t next_seq = env.config.sessions[session].snd_nxt;
+
+  auto read_snd_nxt = [&](const std::string& when) {
+    uint32_t value = env.read(reg::session_word(session, 2));
+    env.check.expect(value == next_seq, "session " + std::to_string(session) + " snd_nxt reads " +
+                                            std::to_string(value) + " " + when + ", expected " +
+                                            std::to_string(next_seq));
+  };
+  auto expect_counters = [&](const std::string& when) {
+    const gsk::RiskState& state = bench.timeline.state();
+    for (int index : {gsk::kRiskStatChecks, static_cast<int>(RiskReason::kOrderQuantity)}) {
+      uint32_t value = env.read(reg::risk_counter(index));
+      env.check.expect(value == state.stats[index], "risk counter " + std::to_string(index) + " reads " +
+                                                        std::to_string(value) + " " + when + ", model " +
+                                                        std::to_string(state.stats[index]));
+    }
+    uint32_t rejects = env.read(reg::session_rejects(session));
+    env.check.expect(rejects == state.rejects[session], "session reject counter reads " +
+                                                            std::to_string(rejects) + " " + when + ", model " +
+                                                            std::to_string(state.rejects[session]));
+    RiskExposure exposure = test.driver.read_exposure(session);
+    env.check.expect(exposure == bench.exposure(session), "exposure reads " + gsk::exposure_text(exposure) +
+                                                              " " + when + ", model " +
+                                                              gsk::exposure_text(bench.exposure(session)));
+  };
+  // a passing order on the session, sent whole at the next sequence number
+  auto passing = [&](const std::string& name) {
+    uint64_t id = single(bench, bench.order(session, kBuy, 1, 10), RiskReason::kNone, name);
+    const RoundReport& report = bench.report(id);
+    bool sent = report.reported && report.report.outcome == gsk::Outcome::kSent;
+    env.check.expect(sent, name + ": trigger " + std::to_string(id) + " not reported sent");
+    env.check.expect(!sent || report.report.seq == next_seq,
+                     name + ": sent at sequence " + std::to_string(report.report.seq) + ", expected " +
+                         std::to_string(next_seq));
+    if (sent) next_seq += static_cast<uint32_t>(order_bytes);
+    read_snd_nxt("after " + name);
+    return id;
+  };
+
+  // pick of an order on the idle port, counted from its copy's start
+  read_snd_nxt("after bring-up");
+  uint64_t calibration = passing("calibration");
+  std::vector<const RiskCheck*> picks = bench.checks_of(calibration);
+  if (picks.empty() || !picks.back()->pick.exact()) {
+    env.check.fail("calibration order left no exact pick on the idle port");
+    return bench.finish();
+  }
+  int64_t pick_after_copy = static_cast<int64_t>(picks.back()->pick.hi) -
+                            static_cast<int64_t>(copy_start(bench, calibration));
+
+  // The blocker ends (12 + length) / 4 cycles after its start, and the copy
+  // starts one cycle after it, so the centre length ends the blocker in the
+  // cycle of the order's verdict.
+  int64_t centre = 4 * (1 + pick_after_copy + static_cast<int64_t>(kVerdict)) - 12;
+  int64_t first = std::max<int64_t>(14, centre - 48);
+  int64_t last = centre + 64;
+  std::printf("cancel sweep: pick %lld cycles after the copy, raw lengths %lld to %lld\n",
+              static_cast<long long>(pick_after_copy), static_cast<long long>(first),
+              static_cast<long long>(last));
+
+  int on_wire = 0;
+  int off_wire = 0;
+  bool first_on_wire = false;
+  int64_t last_abort = -1;
+  for (int64_t length = first; length <= last; length++) {
+    std::string name = "raw frame of " + std::to_string(length) + " bytes";
+    uint64_t idle = bench.idle_from();
+    env.run_until([&] { return env.cycle >= idle && !env.port_tx[0]->in_frame(); }, 5000,
+                  "idle feeds and port");
+    size_t frames_from = env.block_frames[0].size();
+
+    // The blocker carries a local experimental EtherType, so the packet
+    // checks leave its random body alone. The order's copy starts in the
+    // cycle after the blocker's start character.
+    const gsk::PortConfig& port = env.config.ports[0];
+    Bytes raw(port.next_hop_mac.begin(), port.next_hop_mac.end());
+    raw.insert(raw.end(), port.local_mac.begin(), port.local_mac.end());
+    raw.push_back(0x88);
+    raw.push_back(0xB5);
+    while (raw.size() < static_cast<size_t>(length)) raw.push_back(static_cast<uint8_t>(env.random()));
+    Bytes wire = raw;
+    if (wire.size() < 60) wire.resize(60, 0);
+    uint32_t crc = gsk::crc32(wire);
+    for (int i = 0; i < 4; i++) wire.push_back(static_cast<uint8_t>(crc >> (8 * i)));
+    test.raw_from_host[0].push_back(wire);
+    env.host_tx->send(gsk::encode_record(gsk::RecordType::kRawPort, 0, raw));
+    if (!env.run_until([&] { return env.port_tx[0]->in_frame(); }, 5000, name + " started")) break;
+    uint64_t planned = env.cycle + 1;
+    gsk::Trigger trigger = bench.order(session, kBuy, 200, 10);
+    uint64_t id = bench.send(trigger, planned);
+    env.check.expect(copy_start(bench, id) == planned, "stimulus: " + name + ": copy placed at " +
+                                                           std::to_string(copy_start(bench, id)) +
+                                                           ", planned " + std::to_string(planned));
+    bench.round(name);
+
+    // outcome against the model
+    gsk::RiskVerdict verdict = bench.last_verdict(id);
+    env.check.expect(verdict.checked && !verdict.pass && verdict.reason == RiskReason::kOrderQuantity,
+                     "stimulus: " + name + ": the model does not reject the order on its quantity");
+    const RoundReport& report = bench.report(id);
+    env.check.expect(report.reported && report.report.outcome == gsk::Outcome::kRisk &&
+                         report.report.risk_reason == static_cast<int>(verdict.reason),
+                     name + ": trigger " + std::to_string(id) + " reported " +
+                         (report.reported ? gsk::outcome_name(report.report.outcome) : "nothing") +
+                         " with reason bits " + std::to_string(report.report.risk_reason) + ", model OUT_RISK with " +
+                         reason_text(verdict.reason));
+
+    // the order's frames on port 0, errored or whole
+    int errored = 0;
+    bool blocker_seen = false;
+    uint64_t blocker_end = 0;
+    for (size_t i = frames_from; i < env.block_frames[0].size(); i++) {
+      const ReceivedFrame& frame = env.block_frames[0][i];
+      if (!frame.error_char && frame.bytes == wire) {
+        blocker_seen = true;
+        blocker_end = frame.end_cycle;
+        continue;
+      }
+      if (frame.error_char) {
+        errored++;
+        continue;
+      }
+      gsk::ParsedFrame parsed = gsk::parse_frame(frame.bytes);
+      bool order = parsed.is_tcp && parsed.packet.payload.size() == order_bytes &&
+                   parsed.packet.tcp.seq == next_seq;
+      env.check.expect(!order, name + ": the rejected order was sent whole at cycle " +
+                                   std::to_string(frame.start_cycle));
+    }
+    env.check.expect(blocker_seen, name + ": the raw frame did not leave port 0 whole");
+    const std::vector<gsk::AbortReport>& aborts = bench.aborts[id];
+    env.check.expect(static_cast<int>(aborts.size()) == errored && errored <= 1,
+                     name + ": " + std::to_string(errored) + " errored frames on port 0 and " +
+                         std::to_string(aborts.size()) + " abort reports");
+    for (const gsk::AbortReport& abort : aborts) {
+      env.check.expect(abort.reason == gsk::kAbortRisk && abort.risk_reason == static_cast<int>(verdict.reason) &&
+                           abort.port == 0 && abort.seq == next_seq,
+                       name + ": abort report with reason " + std::to_string(abort.reason) + ", reason bits " +
+                           std::to_string(abort.risk_reason) + ", port " + std::to_string(abort.port) +
+                           " and sequence " + std::to_string(abort.seq));
+    }
+    if (errored > 0) {
+      on_wire++;
+      last_abort = length;
+      first_on_wire |= length == first;
+    } else {
+      off_wire++;
+    }
+    std::printf("cancel sweep: %lld bytes, blocker ends %lld cycles after the copy's start, order %s\n",
+                static_cast<long long>(length),
+                static_cast<long long>(blocker_end) - static_cast<long long>(planned),
+                errored ? "aborted on the wire" : "not on the wire");
+
+    // sequence state, counters and exposure, then the session's next order
+    read_snd_nxt("after " + name);
+    expect_counters("after " + name);
+    passing("order after " + name);
+  }
+
+  std::printf("cancel sweep: %d orders aborted on the wire, %d with nothing on the wire\n", on_wire, off_wire);
+  env.check.expect(on_wire > 0 && off_wire > 0,
+                   "stimulus: the sweep does not span the order's start, " + std::to_string(on_wire) +
+                       " aborted and " + std::to_string(off_wire) + " with nothing on the wire");
+  env.check.expect(first_on_wire,
+                   "stimulus: the shortest blocker already leaves nothing of the order on the wire");
+  env.check.expect(last_abort < last - 16,
+                   "stimulus: fewer than 16 blocker lengths after the last abort on the wire");
+  return bench.finish();
+}
+
 // RL-6: order 1 passes and waits at a busy port, order 2 is rejected on open
 // quantity only because of it, order 1 is cancelled at its grant as stale and
 // order 2 marked failed behind it. The reject is void and order 2 is checked
@@ -2591,6 +2778,7 @@ const bool registered = [] {
   tests["tc_risk_both_ports"] = tc_risk_both_ports;
   tests["tc_risk_entry_reuse"] = tc_risk_entry_reuse;
   tests["tc_risk_short_templates"] = tc_risk_short_templates;
+  tests["tc_risk_cancel_sweep"] = tc_risk_cancel_sweep;
   tests["tc_risk_void_reject"] = tc_risk_void_reject;
   tests["tc_risk_random"] = tc_risk_random;
   tests["tm_latency_risk"] = tm_latency_risk;
