@@ -151,9 +151,10 @@ that the README reports.
      - 99.0
 
 All 13 units and the whole design meet the target. Every cover point was
-hit, apart from ``cp_abort_late``, which is excluded above, and
-``cp_risk_cancel``, ``cp_risk_reject_takeover`` and ``cp_risk_void_reject``,
-which are listed in :doc:`known_issues`.
+hit, apart from ``cp_abort_late``, which is excluded above,
+``cp_risk_reject_takeover`` and ``cp_risk_void_reject``, which are listed in
+:doc:`known_issues`, and ``cp_risk_cancel``, which ``tc_risk_cancel_sweep``
+hits 67 times in its own run and which was added after that run.
 
 Cover points
 ------------

@@ -37,8 +37,8 @@ Coverage
 --------
 
 ``cp_abort_late`` is excluded, with its reason, in
-``dv/coverage/exclusions.txt``. Three cover points of the risk check are
-not hit by any test.
+``dv/coverage/exclusions.txt``. Two cover points of the risk check are not
+hit by any test.
 
 .. list-table::
    :header-rows: 1
@@ -50,11 +50,6 @@ not hit by any test.
      - No test rejects a copy whose trigger verdict then turns bad while
        the other feed's copy is present, so the takeover after a reject is
        checked only by the scheduler's unit test (``sched_risk``).
-   * - ``xfail: cp_risk_cancel``
-     - Only the random stimulus of ``tc_risk_random`` can cancel a granted
-       order with ``ABORT_RISK`` before its start, and with the seeds of
-       ``dv/tests.list`` it does not. No directed test places a failing risk
-       verdict between a grant and its start character.
    * - ``xfail: cp_risk_void_reject``
      - ``tc_risk_void_reject`` does not reach a void reject (failing tests
        above). Void rejects are reached and checked only in the scheduler's

@@ -148,13 +148,13 @@ which `.ci/run` installs.
 
 ### CI time
 
-A clean clone of this tree passed lint, the 403 tests of `dv/tests.list`
-(399 passed and 4 known failures), elaboration, the eight proofs and the 56
-planted faults under `.ci/run` with an empty HOME on an 8-core machine, in
-22 minutes of wall time and 149 minutes of CPU time. Its coverage step
-failed on one cover point of the risk check, which is now listed in
-`doc/known_issues.rst`, and the tree is otherwise that of the run. At that
-CPU time a two-core machine needs about 75 minutes. The run limited to two
+A clean clone of this tree passed `.ci/run` with an empty HOME on an
+8-core machine, while one other test build ran beside it: lint, 403 tests
+(399 passed and 4 known failures), elaboration, coverage, the eight proofs
+and the 56 planted faults took 25 minutes of wall time and 155 minutes of
+CPU time. One directed test of the risk check, `tc_risk_cancel_sweep`, and
+its macro variant were added after that run and passed alone. At that CPU
+time a two-core machine needs about 80 minutes. The run limited to two
 cores was last made on release 1.0 (73 minutes for 309 tests).
 
 ## Results
@@ -174,7 +174,7 @@ every frame with scapy. Every figure was taken on the RTL that ships.
 | Port throughput with risk checks enabled and not binding, and with one session alone filling a port | 100 % on port 0 and on port 1, in both | `tm_throughput_risk`, `tm_throughput_risk_one_session` | `make test` |
 | 312.5 MHz with no negative setup or hold slack after routing, at the slow and fast corners | 11 of 11 units pass at both corners at the product's sizes, each laid out on the RTL of this tree, with every port timed from the clock at the unit's registers and the block outputs holding 100 ps for their receivers. The least margins are +145.7 ps of setup (dedup front) and +11.8 ps of hold (exact table, fast corner) | layout results below | `make pnr` |
 | Line and branch coverage of at least 90 % each, for the whole design and every unit | 99.7 % of lines and 99.0 % of branches for the design, every unit at least 98.0 % and 97.0 % (the risk check 98.0 % and 97.9 %) | every Verilator test | `make coverage` |
-| Every cover point of the coverage page hit | 154 of 158, `cp_abort_late` excluded with its reason, and three cover points of the risk check not hit (`doc/known_issues.rst`) | `doc/coverage.rst` | `make coverage` |
+| Every cover point of the coverage page hit | 154 of 158 in the clean-clone run, with `cp_abort_late` excluded with its reason and two cover points of the risk check not hit (`doc/known_issues.rst`). The fourth, `cp_risk_cancel`, was hit there by no test and 67 times by `tc_risk_cancel_sweep`, added after that run | `doc/coverage.rst` | `make coverage` |
 | Formal proofs at small sizes of the dedup commit and abort logic and the retransmit ring, and of TCP transmit's send state, the scheduler queues, drain count and takeover wait, TCP receive's send-state table and the risk check's exposure | 8 proofs: `retx_ring`, `sched_queues`, `sched_drain` and `tcp_rx_table` unbounded, `sched_take` unbounded against a model of the scheduler around its append, `risk_exposure` unbounded with 4-bit quantity and price, `dedup_commit` unbounded at 2 entries and to 12 cycles at 3, `tcp_tx_state` to 10 cycles | `doc/formal.rst` | `make formal` |
 | Planted faults killed or proved equivalent, at most two waived | 56 rows: 52 killed, 2 proved equivalent, 2 waived | `doc/mutants.rst` | `make mutants` |
 
@@ -184,7 +184,7 @@ Further figures:
 | --- | --- | --- |
 | Same load with 1 % of the data segments lost on both ports (`tm_throughput_loss`) | 100 % on both ports, 98.9 % and 99.1 % of it new segments | `make test` |
 | Same load with every 97th new segment of a session lost (`tm_throughput_retx`) | 100 % on both ports, 99.0 % and 98.9 % of it new segments | `make test` |
-| Tests of `dv/tests.list` | 399 passed, 0 failed, and 4 known failures of two risk tests and their macro variants (`doc/known_issues.rst`) | `make test` |
+| Tests of `dv/tests.list` | 399 passed, 0 failed, and 4 known failures of two risk tests and their macro variants (`doc/known_issues.rst`) in the clean-clone run, and `tc_risk_cancel_sweep` and its macro variant passed alone after it | `make test` |
 | Worst setup slack of the full design at the slow corner before placement (978,315 cells), built with a 320 ps setup margin that is removed before the report | +175.2 ps, in the risk check's first multiply stage (`doc/synthesis.rst`) | `make synth` |
 | Worst hold slack of the full design at the fast corner before placement, with hold into the RAM macros' write data (-1.5 ps) and into the block outputs (-59.6 ps) left to layout | +5.2 ps | `make synth-check` |
 | `tc_basic_sf_sim` on the netlist of `make synth` of this tree | pass, 300 orders compared | `make gate-test` |
