@@ -219,11 +219,6 @@ Weaknesses
        FIFOs, statistics and risk record are submodules of their own, and
        most of what is left is declarations and port maps, which the risk
        check's ports made longer. No further boundary has been split out.
-   * - Entry reserve at the layout sizes
-     - ``ENTRY_RESERVE`` reaches the scheduler in a field as wide as an
-       entry index, so at the layout sizes a value of 16 or more acts as 15
-       and a trigger is still admitted when every entry is free. At the
-       product's sizes the register and the field agree.
    * - Removal hold after an offer
      - The retransmit manager holds a removal or a handoff while an order
        of the session is between its pick and its offer. With

@@ -85,7 +85,8 @@ Retransmit blocks per port (``NUM_BLOCKS``)   2,048    512
 ============================================  =======  ======
 
 At the layout sizes ``CAPS`` reads 0x00804010, an install is refused when
-``ENTRY_CAP`` is above 16 or ``BLOCK_CAP`` above 512, a trigger whose
+``ENTRY_CAP`` is above 16 or ``BLOCK_CAP`` above 512, ``ENTRY_RESERVE`` of
+16 or more acts as 15, a trigger whose
 session byte is 16 or above is malformed, as one with bit 6 or 7 set is at
 the product's sizes, a trigger report's ``SOURCE`` holds bits 3:0 of the
 session byte where the product's holds bits 5:0, and the session readback words of sessions 16 to 63
