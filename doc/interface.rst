@@ -1765,7 +1765,8 @@ range, when a word before the last has ``tkeep`` other than 0xF or the last
 word's ``tkeep`` is zero or not contiguous, when the port is above 1 or the
 session above 63, or when the session is not installed and active when the
 record is checked. The length check counts every word before the last as
-four bytes. A refused record counts once, under the first that applies of
+four bytes, and a last word whose ``tkeep`` is zero or not contiguous as four
+bytes. A refused record counts once, under the first that applies of
 type (with the port of a raw frame), length, byte enables and session (an
 index above 63 or a session that is not active).
 
